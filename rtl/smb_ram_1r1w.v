@@ -1,0 +1,36 @@
+// Simple dual-port RAM wrapper
+
+module smb_ram_1r1w #(
+    parameter DEPTH  = 64,
+    parameter WIDTH  = 64,
+    parameter ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+  // Behavioral array, mapped to macros by synthesis
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [WIDTH-1:0] rd_data_reg;
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      mem_reg[wr_addr] <= wr_data;
+    end
+  end
+
+  // A read of the address written in the same cycle returns the old word
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data_reg <= mem_reg[rd_addr];
+    end
+  end
+
+  assign rd_data = rd_data_reg;
+
+endmodule

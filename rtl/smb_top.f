@@ -1,0 +1,18 @@
++incdir+rtl
+rtl/smb_ram_1r1w.v
+rtl/smb_fifo.v
+rtl/smb_rr_pick.v
+rtl/smb_pi.v
+rtl/smb_regs.v
+rtl/smb_qctx.v
+rtl/smb_arb.v
+rtl/smb_fetch.v
+rtl/smb_ctag.v
+rtl/smb_dptr.v
+rtl/smb_h2d.v
+rtl/smb_d2h.v
+rtl/smb_cq.v
+rtl/smb_be.v
+rtl/smb_err.v
+rtl/smb_hif.v
+rtl/smb_top.v
