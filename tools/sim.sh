@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Run one simulation for the regression runner
+#   sim.sh LOG TOP SEED [FILE_LISTS...] [-- PLUSARGS...]
+set -u
+log=$1
+top=$2
+seed=$3
+shift 3
+
+args=()
+plus=()
+while [ $# -gt 0 ]; do
+  if [ "$1" = "--" ]; then
+    shift
+    plus=("$@")
+    break
+  fi
+  args+=(-f "$1")
+  shift
+done
+
+mkdir -p "$(dirname "$log")"
+case " ${plus[*]:-} " in
+  *" +RANDOM_INIT "*)
+    extra=(--two-state=random:"$seed" --two-state-module smb_top)
+    ;;
+  *)
+    extra=()
+    ;;
+esac
+exec poppy sim --error-exit 1 "${args[@]}" --top "$top" --seed "$seed" "${extra[@]}" "${plus[@]}" >"$log" 2>&1

@@ -1,0 +1,10 @@
+# Tool bindings for the Makefile
+
+# Simulation wrapper used by the regression runner
+SIM_WRAPPER := tools/sim.sh
+
+# Elaboration check: latches, loops, undriven and multiply driven nets
+ELAB_CMD := gatesyn lint --top smb_top --rules chip --no-latches -f rtl/smb_top.f
+
+# Tools whose presence the CI script checks
+TOOL_BINARIES := poppy gatesyn
