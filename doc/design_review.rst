@@ -1,0 +1,166 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported the
+faults they could show. A second reading of the plan added cases R1 to R5. Each row
+gives the failing case, its severity, the fix now in the design, and the test or run
+that covers it. A row whose cover is "not yet covered" has no passing test on the
+current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - A picked SQ is picked again before its new head is written back, so its
+       entries are fetched twice. A doorbell between the fetch's read and its head
+       write-back is lost against a stale compare, so entries wait forever.
+     - high
+     - The picked SQ is masked until write-back. "Has work" is recomputed at
+       write-back against the current tail, and a same-cycle doorbell wins.
+     - not yet covered
+   * - O2
+     - Firmware's completion of Identify is posted while the data write is still
+       outstanding on another ID, so the CQE passes its data.
+     - high
+     - Moves report done only after every write response, and firmware completes
+       the command after move-done.
+     - not yet covered
+   * - O3
+     - One full CQ holds about 1,016 parked commands and their tags, so every other
+       SQ stops.
+     - high
+     - One CQ entry is reserved per fetched SQE, so a full CQ stops only its own SQs.
+     - not yet covered
+   * - O4
+     - Admin data moved into a slot consumes credit that no data-done reports, so
+       writes stop after enough admin moves.
+     - high
+     - Admin moves neither reserve nor consume credit.
+     - not yet covered
+   * - O5
+     - Eight tags held for the urgent class in round-robin mode cap the block at
+       1,016 commands.
+     - high
+     - Tags are held back only while WRR with urgent is selected and an urgent SQ
+       exists.
+     - not yet covered
+   * - O6
+     - An Abort that misses the lookup is answered "not aborted", and the held
+       window then aborts the command at admission, or a newer command reusing the
+       CID.
+     - medium
+     - The Abort waits for the fetch reads of that SQ outstanding at the request,
+       matches only their SQEs, and answers after that.
+     - not yet covered (Abort is not built)
+   * - E1
+     - A back-end abort of the second Write in a stream skips the first Write's
+       undrained beats, and the aborted Write's beats in flight land as the next
+       command's data.
+     - high
+     - The stop is recorded against the command's pages, its beats in flight are
+       dropped by count, and the read-side skip waits for the drain to reach it.
+     - not yet covered
+   * - E2
+     - An SQ deleted with a fetch read outstanding drains to zero, is re-created,
+       and then the stale SQEs are admitted.
+     - high
+     - The in-flight count includes reserved tags of outstanding fetch reads, whose
+       SQEs are dropped on return, and no retry is issued for a deleting SQ.
+     - not yet covered
+   * - E3
+     - CC.EN cleared with Writes in progress never reports their consumption and
+       leaves stale reservations, so after a few clears no full-length Write can
+       start.
+     - high
+     - The quiesce descriptor carries the consumed count, and reservations are reset
+       with the tag pool.
+     - not yet covered
+   * - E4
+     - After reset, parity is checked on never-written context entries, and MSI-X
+       mask bits held in a RAM read random.
+     - high
+     - Written bits in registers gate every parity check. Mask bits and PBA are
+       registers.
+     - not yet covered
+   * - E5
+     - CC.EN cleared with a host write burst half sent stops its data beats, the
+       bridge never returns a response, and CSTS.RDY never falls.
+     - high
+     - Only new bursts stop. An accepted burst sends all its data beats, and the
+       DRAM reads feeding it are kept.
+     - not yet covered
+   * - B1
+     - Under saturation the held urgent tags queue behind hundreds of transfers, so
+       the ninth urgent command waits tens of thousands of cycles.
+     - high
+     - Urgent commands go to the head of both data queues, with one stream and one
+       device-to-host context kept for them while an urgent SQ exists.
+     - not yet covered
+   * - B2
+     - Urgent reads outside the token bucket add to a backlog that grows with each
+       one, past the 450-cycle budget.
+     - high
+     - Urgent reads are charged to the bucket and may drive it negative.
+     - not yet covered
+   * - B3
+     - With PRP1 offset 20h and 512-byte sectors, 448 bytes of a sector are committed
+       before its guard is known.
+     - high
+     - The boundary advances only to checked sector ends, room is counted in staging
+       entries, and the next page's first read is cut to the room left. See R3 for
+       the stricter rule that replaced it.
+     - not yet covered
+   * - B4
+     - Strided CIDs fill one set of the CID table and a blocked insertion stops
+       admission, including urgent entries.
+     - medium
+     - Insertion never waits. An entry that does not fit is admitted unindexed and
+       logged, and an Abort of it answers "not found".
+     - not yet covered (Abort is not built)
+   * - R1
+     - The CQE's SQ head is the fetch head. With a fetch read outstanding or retried,
+       the host sees slots as free, refills them, and the late read returns the new
+       SQEs, so commands are lost and others run twice.
+     - high
+     - A second head per SQ advances in queue order over SQEs received without
+       error. It is the CQE's SQ head, and the fetch head is used only for
+       arbitration.
+     - not yet covered
+   * - R2
+     - A failed Write sends data-done while its DRAM writes are still outstanding.
+       The tag is reused and a late burst overwrites the new command's data, and the
+       consumed count is too low.
+     - high
+     - A failed or stopped Write first skips its remaining committed beats and
+       collects every DRAM write response. Only then is data-done sent with the final
+       count, and the tag freed.
+     - not yet covered
+   * - R3
+     - With protection information the boundary moves at checked sector ends, so
+       3,584 bytes of a page whose last beat fails twice are already in DRAM and
+       counted.
+     - high
+     - The boundary moves only at page ends, after every sector touching the page
+       has passed.
+     - not yet covered
+   * - R4
+     - Asynchronous Event Requests hold every admin CQ reservation, so no later admin
+       command is fetched.
+     - high
+     - Not fixed yet. The planned fix releases the reservation when firmware accepts
+       the request and reserves again before its CQE is posted.
+     - not yet covered (listed as a known issue)
+   * - R5
+     - ``rst_n`` alone in mid-traffic leaves the bridge expecting data beats and the
+       back end's credit total far ahead of the reset consumed count.
+     - high
+     - The specification requires the bridge ports, the DRAM port and the back end to
+       be reset together with the block.
+     - not yet covered

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Regression runner
+#   run_tests.sh TEST_LIST KNOWN_ISSUES_LIST
+# Each test line: name top seed file-lists... [-- plusargs...]
+# A test passes when the simulator exits 0 and its log ends with "1 passed, 0 failed"
+# or, for a unit bench, with "N passed, 0 failed" for some N > 0.
+set -u
+list=$1
+known=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+out=build/test
+mkdir -p "$out"
+jobs=${JOBS:-$(nproc)}
+sim=${SIM_WRAPPER:-tools/sim.sh}
+
+run_one() {
+  local line=$1
+  local name top seed rest
+  read -r name top seed rest <<<"$line"
+  local log="$out/$name.log"
+  local start=$SECONDS
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-1200}" "$sim" "$log" "$top" "$seed" $rest
+  local rc=$?
+  local result=FAIL
+  if [ $rc -eq 0 ] && grep -Eq '^[[:space:]]*[1-9][0-9]* passed, 0 failed[[:space:]]*$' "$log"; then
+    result=PASS
+  fi
+  echo "$result $name ($((SECONDS - start)) s)" | tee "$out/$name.result"
+}
+export -f run_one
+export out sim
+
+echo "Running $(grep -cvE '^\s*(#|$)' "$list") tests from $list on $jobs jobs"
+grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+
+pass=0
+fail=0
+unexpected=0
+while read -r name _; do
+  case "$name" in ''|'#'*) continue ;; esac
+  if grep -q '^PASS' "$out/$name.result" 2>/dev/null; then
+    pass=$((pass + 1))
+  else
+    fail=$((fail + 1))
+    if grep -qE "^$name( |$)" "$known" 2>/dev/null; then
+      echo "known issue: $name (log $out/$name.log)"
+    else
+      echo "FAILED: $name (log $out/$name.log)"
+      tail -n 20 "$out/$name.log" 2>/dev/null | sed 's/^/    /'
+      unexpected=$((unexpected + 1))
+    fi
+  fi
+done <"$list"
+
+echo "$pass passed, $fail failed"
+[ "$unexpected" -eq 0 ]
