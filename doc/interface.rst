@@ -740,3 +740,50 @@ Requests that meet on one resource
      - The CQE is dropped. Its data writes complete.
    * - Reads and writes in flight on BAR0 at the same time
      - Order is free
+
+Protocol models
+---------------
+
+The host-to-device page protocol and the staging pointer rules were model-checked
+before the staging RTL was written. ``make model`` runs both models, outside CI.
+
+.. list-table:: Model results (``make model``)
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Result
+   * - ``page_protocol``
+     - One stream, two Write commands of two pages of two beats, a 4-entry segment,
+       up to two failed beats, stops of either command at any time, credit window
+       of one command, CC.EN cleared at any time
+     - No error in 157,359 states
+   * - ``staging_pipeline``
+     - One command of three pages of two beats, a 4-entry segment, every
+       same-cycle combination of arrival (clean, failed or dropped), drain, read
+       issue and stop
+     - No error in 475 states
+
+The models check that no failed beat is drained or counted as credit, that every
+committed beat is drained exactly once and in order, that each command gets exactly
+one data-done and one completion, that credit is never used beyond what the back end
+has authorized, and that no state other than the finished one is stuck.
+
+The first run of the pipeline model found that the drop count could exceed the
+segment depth. A rollback turns every beat in flight into a drop, and a refetch
+issued at once adds a new read on top. The design therefore counts reads whose beats
+will be dropped against the stream's eight outstanding reads and its staging room.
+The same rules fixed these decisions:
+
+* A stopped or failed Write never writes more of its data to DRAM. Its committed
+  beats are skipped when the drain reaches them.
+* Data-done is sent only after every DRAM write response of the command, and the tag
+  is freed only after that.
+* The next command enters a stream only when no read of the previous one is in
+  flight, dropped reads included.
+* When CC.EN is cleared, committed but undrained data is discarded, reads in flight
+  are dropped, and the reservations are cleared only after the quiesce completion.
+
+The models leave out several streams sharing the drain, protection information
+checkpoints (a guard failure is modeled as a failed beat at the end of its page),
+wrap of the 32-bit credit counters, and Abort's CID lookup.

@@ -1,0 +1,20 @@
+# Protocol models
+
+MODELS  := page_protocol staging_pipeline
+OUT     := ../../build/model
+CFLAGS  := -O2 -mcx16
+LIMIT_S := 300
+
+.PHONY: all $(MODELS)
+
+all: $(MODELS)
+
+# Generate, build and run each model; a run must end with no error found
+$(MODELS):
+	@mkdir -p $(OUT)
+	@echo "model: $@"
+	rumur --deadlock-detection stuck $@.m --output $(OUT)/$@.c
+	$(CC) $(CFLAGS) -o $(OUT)/$@ $(OUT)/$@.c -lpthread
+	timeout $(LIMIT_S) $(OUT)/$@ > $(OUT)/$@.log 2>&1; status=$$?; \
+	  grep -E "No error found|states," $(OUT)/$@.log | grep -v explored; \
+	  [ $$status -eq 0 ] && grep -q "No error found" $(OUT)/$@.log
