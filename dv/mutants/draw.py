@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for mutation and append their rows to the mutant table.
+
+Lines are drawn with shuf, half from control logic and half from datapath logic,
+spread over the units. Each line gets the first operator of the fixed list that
+applies to it. Existing rows are kept; a new draw only adds rows.
+"""
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+
+UNITS = ["regs", "qctx", "arb", "fetch", "ctag", "dptr", "h2d", "d2h", "pi", "cq", "be", "err"]
+
+# Test that should catch a fault in each unit
+TESTS = {
+    "ctag": "ctag_unit",
+    "dptr": "dptr_unit",
+    "h2d": "h2d_unit",
+    "pi": "pi_unit",
+}
+TOP_TEST = "top_io_basic"
+
+# Control logic: lines that steer state, handshakes, pointers and counters
+CONTROL = re.compile(r"(state|valid|ready|_en\b|enable|count|ptr|head|tail|busy|pend|full|empty|stop|grant|last|done|credit|rsv|drop)")
+
+# Fixed operator list, tried in this order
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + 1'b1", " - 1'b1"),
+    (" - 1'b1", " + 1'b1"),
+    (">=", ">"),
+    ("<=", "<"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+]
+
+# Assignments inside always blocks use <= as an operator; never mutate that one
+NONBLOCKING = re.compile(r"^\s*[\w\[\]\.:+\-` ]+<=")
+
+
+def candidates(unit):
+    files = sorted((ROOT / "rtl").glob(f"smb_{unit}.v")) + sorted((ROOT / "rtl").glob(f"smb_{unit}_*.v"))
+    rows = []
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or re.match(r"\s*(input|output|wire|reg|localparam|parameter|`|module|end|begin|\)|\(|case|default)", code):
+                continue
+            if mutate(code) is None:
+                continue
+            rows.append((path.relative_to(ROOT).as_posix(), number, text))
+    return rows
+
+
+def mutate(code):
+    """Return the mutated line, or None when no operator applies."""
+    for old, new in OPERATORS:
+        start = 0
+        if NONBLOCKING.match(code):
+            start = code.index("<=") + 2
+        position = code.find(old, start)
+        if position >= 0:
+            return code[:position] + new + code[position + len(old):]
+    return None
+
+
+def shuf(items, count):
+    if not items or count <= 0:
+        return []
+    text = "\n".join(str(i) for i in range(len(items)))
+    out = subprocess.run(["shuf", "-n", str(count)], input=text, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in out.stdout.split()]
+
+
+def main():
+    total = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    seen = {tuple(line.split("\t")[1:3]) for line in existing[1:] if line.strip()}
+    control, data = [], []
+    for unit in UNITS:
+        for row in candidates(unit):
+            if (row[0], str(row[1])) in seen:
+                continue
+            target = control if CONTROL.search(row[2]) else data
+            target.append((unit,) + row)
+    picked = shuf(control, total // 2) + shuf(data, total - total // 2)
+    lines = existing or ["id\tfile\tline\tkind\told\tnew\ttest"]
+    next_id = len(lines)
+    for unit, path, number, text in picked:
+        kind = "control" if CONTROL.search(text) else "data"
+        old_text = text.strip()
+        new_text = mutate(old_text)
+        test = TESTS.get(unit, TOP_TEST)
+        lines.append(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{old_text}\t{new_text}\t{test}")
+        next_id += 1
+    TABLE.write_text("\n".join(lines) + "\n")
+    print(f"drew {len(picked)} lines into {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
