@@ -15,4 +15,7 @@ rtl/smb_cq.v
 rtl/smb_be.v
 rtl/smb_err.v
 rtl/smb_hif.v
+rtl/smb_regs_bar.v
+rtl/smb_regs_msix.v
+rtl/smb_regs_apb.v
 rtl/smb_top.v

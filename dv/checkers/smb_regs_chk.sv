@@ -1,0 +1,319 @@
+// smb_regs assertions
+
+`include "smb_defs.vh"
+
+module smb_regs_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  `SMB_SID_W-1:0] s_axi_awid,
+    input wire [`SMB_SADDR_W-1:0] s_axi_awaddr,
+    input wire [  `SMB_LEN_W-1:0] s_axi_awlen,
+    input wire [             1:0] s_axi_awburst,
+    input wire                    s_axi_awvalid,
+    input wire                    s_axi_awready,
+    input wire [`SMB_SDATA_W-1:0] s_axi_wdata,
+    input wire [             3:0] s_axi_wstrb,
+    input wire                    s_axi_wlast,
+    input wire                    s_axi_wvalid,
+    input wire                    s_axi_wready,
+    input wire [  `SMB_SID_W-1:0] s_axi_bid,
+    input wire [             1:0] s_axi_bresp,
+    input wire                    s_axi_bvalid,
+    input wire                    s_axi_bready,
+    input wire [  `SMB_SID_W-1:0] s_axi_arid,
+    input wire [`SMB_SADDR_W-1:0] s_axi_araddr,
+    input wire [  `SMB_LEN_W-1:0] s_axi_arlen,
+    input wire [             1:0] s_axi_arburst,
+    input wire                    s_axi_arvalid,
+    input wire                    s_axi_arready,
+    input wire [  `SMB_SID_W-1:0] s_axi_rid,
+    input wire [`SMB_SDATA_W-1:0] s_axi_rdata,
+    input wire [             1:0] s_axi_rresp,
+    input wire                    s_axi_rlast,
+    input wire                    s_axi_rvalid,
+    input wire                    s_axi_rready,
+
+    input wire                    s_apb_psel,
+    input wire                    s_apb_penable,
+    input wire                    s_apb_pwrite,
+    input wire [`SMB_PADDR_W-1:0] s_apb_paddr,
+    input wire                    s_apb_pready,
+    input wire                    s_apb_pslverr,
+
+    input wire                  db_valid,
+    input wire [`SMB_QID_W-1:0] db_qid,
+
+    input wire                    qop_valid,
+    input wire                    qop_ready,
+    input wire [  `SMB_QOP_W-1:0] qop_code,
+    input wire [  `SMB_QID_W-1:0] qop_qid,
+    input wire [            63:0] qop_base,
+    input wire [`SMB_QSIZE_W-1:0] qop_size,
+    input wire [  `SMB_QID_W-1:0] qop_cqid,
+    input wire                    qop_done_valid,
+
+    input wire                  mbx_valid,
+    input wire [               4:0] mbx_fill,
+
+    input wire                     fwm_valid,
+    input wire                     fwm_ready,
+    input wire [   `SMB_TAG_W-1:0] fwm_tag,
+    input wire                     fwm_dir,
+    input wire [ `SMB_BYTES_W-1:0] fwm_offset,
+    input wire [ `SMB_BYTES_W-1:0] fwm_len,
+    input wire                     mvd_valid,
+    input wire                     mvd_room,
+
+    input wire                     fwc_valid,
+    input wire                     fwc_ready,
+    input wire [   `SMB_TAG_W-1:0] fwc_tag,
+    input wire [`SMB_STATUS_W-1:0] fwc_status,
+    input wire [             31:0] fwc_dw0,
+
+    input wire                  abr_valid,
+    input wire                  abr_ready,
+    input wire [`SMB_QID_W-1:0] abr_sqid,
+    input wire [`SMB_CID_W-1:0] abr_cid,
+
+    input wire elog_valid,
+    input wire elog_ready
+);
+
+  // Nothing is accepted during reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk)
+    !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_apb_pready && !elog_ready);
+
+  // Master side holds its requests
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
+    $stable(s_axi_awlen) && $stable(s_axi_awburst) && $stable(s_axi_awid));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
+    $stable(s_axi_wstrb) && $stable(s_axi_wlast));
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
+    $stable(s_axi_arlen) && $stable(s_axi_arburst) && $stable(s_axi_arid));
+
+  // Slave responses stay until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) && $stable(s_axi_bresp));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
+    $stable(s_axi_rresp) && $stable(s_axi_rlast) && $stable(s_axi_rid));
+
+  // Count beats and responses per burst
+  logic [`SMB_LEN_W:0] w_beats;
+  logic [`SMB_LEN_W:0] w_expect;
+  logic                w_open;
+  logic [1:0]          b_owed;
+  logic [  `SMB_SID_W-1:0] w_id;
+  logic [  `SMB_SID_W-1:0] b_ids[$];
+  logic [`SMB_LEN_W:0] r_beats;
+  logic [`SMB_LEN_W:0] r_expect;
+  logic                r_open;
+  logic [  `SMB_SID_W-1:0] r_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_beats <= '0;
+      w_open  <= 1'b0;
+      b_owed  <= '0;
+      b_ids.delete();
+      r_beats <= '0;
+      r_open  <= 1'b0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready) begin
+        w_open   <= 1'b1;
+        w_beats  <= '0;
+        w_expect <= s_axi_awlen + 1'b1;
+        w_id     <= s_axi_awid;
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        w_beats <= w_beats + 1'b1;
+        if (s_axi_wlast) begin
+          w_open <= 1'b0;
+        end
+      end
+      b_owed <= b_owed + (s_axi_wvalid && s_axi_wready && s_axi_wlast) -
+                (s_axi_bvalid && s_axi_bready);
+      if (s_axi_bvalid && s_axi_bready && b_ids.size() != 0) begin
+        void'(b_ids.pop_front());
+      end
+      if (s_axi_wvalid && s_axi_wready && s_axi_wlast) begin
+        b_ids.push_back(w_id);
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        r_open   <= 1'b1;
+        r_beats  <= '0;
+        r_expect <= s_axi_arlen + 1'b1;
+        r_id     <= s_axi_arid;
+      end
+      if (s_axi_rvalid && s_axi_rready) begin
+        r_beats <= r_beats + 1'b1;
+        if (s_axi_rlast) begin
+          r_open <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_w_needs_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready |-> w_open);
+  a_wlast_at_awlen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_wvalid && s_axi_wready |-> s_axi_wlast == (w_beats + 1'b1 == w_expect));
+  a_one_b_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> b_owed != 2'd0);
+  a_bid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid && b_ids.size() != 0 |-> s_axi_bid == b_ids[0]);
+  a_b_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) b_owed <= 2'd2);
+  a_one_write_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awready |-> !w_open);
+  a_r_needs_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_open);
+  a_rlast_at_arlen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid |-> s_axi_rlast == (r_beats + 1'b1 == r_expect));
+  a_rid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rid == r_id);
+
+  // APB reads never wait and errors are never signaled
+  a_apb_read_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
+  a_apb_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pslverr);
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
+    $stable(s_apb_pwrite));
+
+  // Doorbells stay within the queue range
+  a_db_qid :
+  assert property (@(posedge clk) disable iff (!rst_n) db_valid |-> db_qid < `SMB_NQ);
+
+  // Requests to other units hold until accepted
+  a_qop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
+    $stable(qop_base) && $stable(qop_size) && $stable(qop_cqid));
+  a_fwm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwm_valid && !fwm_ready |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
+    $stable(fwm_offset) && $stable(fwm_len));
+  a_fwc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
+    $stable(fwc_dw0));
+  a_abr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
+
+  // One queue operation at a time, each answered once
+  logic qop_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qop_owed <= 1'b0;
+    end else if (qop_valid && qop_ready) begin
+      qop_owed <= !qop_done_valid;
+    end else if (qop_done_valid) begin
+      qop_owed <= 1'b0;
+    end
+  end
+
+  a_qop_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qop_done_valid |-> qop_owed || (qop_valid && qop_ready));
+  a_qop_single :
+  assert property (@(posedge clk) disable iff (!rst_n) qop_valid |-> !qop_owed);
+
+  // Queues without backpressure never overflow
+  a_mbx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> mbx_fill < `SMB_MBX_DEPTH);
+  a_mvd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mvd_valid |-> mvd_room);
+
+  // Error log pops only a present entry
+  a_elog_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) elog_ready |-> elog_valid);
+
+endmodule
+
+bind smb_regs smb_regs_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axi_awid    (s_axi_awid),
+    .s_axi_awaddr  (s_axi_awaddr),
+    .s_axi_awlen   (s_axi_awlen),
+    .s_axi_awburst (s_axi_awburst),
+    .s_axi_awvalid (s_axi_awvalid),
+    .s_axi_awready (s_axi_awready),
+    .s_axi_wdata   (s_axi_wdata),
+    .s_axi_wstrb   (s_axi_wstrb),
+    .s_axi_wlast   (s_axi_wlast),
+    .s_axi_wvalid  (s_axi_wvalid),
+    .s_axi_wready  (s_axi_wready),
+    .s_axi_bid     (s_axi_bid),
+    .s_axi_bresp   (s_axi_bresp),
+    .s_axi_bvalid  (s_axi_bvalid),
+    .s_axi_bready  (s_axi_bready),
+    .s_axi_arid    (s_axi_arid),
+    .s_axi_araddr  (s_axi_araddr),
+    .s_axi_arlen   (s_axi_arlen),
+    .s_axi_arburst (s_axi_arburst),
+    .s_axi_arvalid (s_axi_arvalid),
+    .s_axi_arready (s_axi_arready),
+    .s_axi_rid     (s_axi_rid),
+    .s_axi_rdata   (s_axi_rdata),
+    .s_axi_rresp   (s_axi_rresp),
+    .s_axi_rlast   (s_axi_rlast),
+    .s_axi_rvalid  (s_axi_rvalid),
+    .s_axi_rready  (s_axi_rready),
+    .s_apb_psel    (s_apb_psel),
+    .s_apb_penable (s_apb_penable),
+    .s_apb_pwrite  (s_apb_pwrite),
+    .s_apb_paddr   (s_apb_paddr),
+    .s_apb_pready  (s_apb_pready),
+    .s_apb_pslverr (s_apb_pslverr),
+    .db_valid      (db_valid),
+    .db_qid        (db_qid),
+    .qop_valid     (qop_valid),
+    .qop_ready     (qop_ready),
+    .qop_code      (qop_code),
+    .qop_qid       (qop_qid),
+    .qop_base      (qop_base),
+    .qop_size      (qop_size),
+    .qop_cqid      (qop_cqid),
+    .qop_done_valid(qop_done_valid),
+    .mbx_valid     (mbx_valid),
+    .mbx_fill      (u_apb.mbx_count_reg + u_apb.mbx_push_reg),
+    .fwm_valid     (fwm_valid),
+    .fwm_ready     (fwm_ready),
+    .fwm_tag       (fwm_tag),
+    .fwm_dir       (fwm_dir),
+    .fwm_offset    (fwm_offset),
+    .fwm_len       (fwm_len),
+    .mvd_valid     (mvd_valid),
+    .mvd_room      (u_apb.mvd_room),
+    .fwc_valid     (fwc_valid),
+    .fwc_ready     (fwc_ready),
+    .fwc_tag       (fwc_tag),
+    .fwc_status    (fwc_status),
+    .fwc_dw0       (fwc_dw0),
+    .abr_valid     (abr_valid),
+    .abr_ready     (abr_ready),
+    .abr_sqid      (abr_sqid),
+    .abr_cid       (abr_cid),
+    .elog_valid    (elog_valid),
+    .elog_ready    (elog_ready)
+);
