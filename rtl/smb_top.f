@@ -18,4 +18,5 @@ rtl/smb_hif.v
 rtl/smb_regs_bar.v
 rtl/smb_regs_msix.v
 rtl/smb_regs_apb.v
+rtl/smb_dptr_walk.v
 rtl/smb_top.v

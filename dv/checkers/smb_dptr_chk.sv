@@ -1,0 +1,125 @@
+// Data pointer walker checks
+
+`include "smb_defs.vh"
+
+module smb_dptr_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    input wire                     h2d_walk_valid,
+    input wire                     h2d_walk_ready,
+    input wire [`SMB_STREAM_W-1:0] h2d_walk_stream,
+    input wire [    `SMB_XF_W-1:0] h2d_walk_xfer,
+    input wire [ `SMB_NSTREAM-1:0] h2d_pg_room,
+    input wire                     h2d_pg_valid,
+    input wire                     h2d_pg_ready,
+    input wire [`SMB_STREAM_W-1:0] h2d_pg_stream,
+    input wire [    `SMB_PG_W-1:0] h2d_pg_data,
+
+    input wire                  d2h_walk_valid,
+    input wire                  d2h_walk_ready,
+    input wire [`SMB_CTX_W-1:0] d2h_walk_ctx,
+    input wire [ `SMB_XF_W-1:0] d2h_walk_xfer,
+    input wire [ `SMB_NCTX-1:0] d2h_pg_room,
+    input wire                  d2h_pg_valid,
+    input wire                  d2h_pg_ready,
+    input wire [`SMB_CTX_W-1:0] d2h_pg_ctx,
+    input wire [ `SMB_PG_W-1:0] d2h_pg_data,
+
+    input wire                    ar_valid,
+    input wire                    ar_ready,
+    input wire [  `SMB_MID_W-1:0] ar_id,
+    input wire [`SMB_HADDR_W-1:0] ar_addr,
+    input wire [  `SMB_LEN_W-1:0] ar_len,
+    input wire                    r_valid,
+    input wire [ `SMB_DATA_W-1:0] r_data,
+    input wire                    r_last,
+    input wire [             1:0] r_resp,
+    input wire                    r_poison,
+
+    input wire                 ev_valid,
+    input wire [`SMB_EV_W-1:0] ev_data,
+    input wire                 idle,
+
+    input wire track_out_valid
+);
+
+  // Page requests held until taken
+  a_h2d_pg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_pg_valid && !h2d_pg_ready && !qsc_clear) |=> (h2d_pg_valid && $stable(
+      h2d_pg_stream
+  ) && $stable(
+      h2d_pg_data
+  )));
+  a_d2h_pg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_pg_valid && !d2h_pg_ready && !qsc_clear) |=> (d2h_pg_valid && $stable(
+      d2h_pg_ctx
+  ) && $stable(
+      d2h_pg_data
+  )));
+
+  // Pages never cross a host page, and only a last page may be empty
+  a_h2d_pg_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_pg_valid && !h2d_pg_data[`SMB_PG_ERR]) |->
+      (((h2d_pg_data[`SMB_PG_LEN] != 13'd0) || h2d_pg_data[`SMB_PG_LAST]) &&
+      ({1'b0, h2d_pg_data[11:0]} + h2d_pg_data[`SMB_PG_LEN] <= 13'd4096)));
+  a_d2h_pg_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_pg_valid && !d2h_pg_data[`SMB_PG_ERR]) |->
+      (((d2h_pg_data[`SMB_PG_LEN] != 13'd0) || d2h_pg_data[`SMB_PG_LAST]) &&
+      ({1'b0, d2h_pg_data[11:0]} + d2h_pg_data[`SMB_PG_LEN] <= 13'd4096)));
+
+  // Error pages end the walk
+  a_h2d_err_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_pg_valid && h2d_pg_data[`SMB_PG_ERR]) |-> h2d_pg_data[`SMB_PG_LAST]);
+  a_d2h_err_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_pg_valid && d2h_pg_data[`SMB_PG_ERR]) |-> d2h_pg_data[`SMB_PG_LAST]);
+
+  // Walk requests are held until taken
+  a_h2d_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_walk_valid && !h2d_walk_ready) |=> (h2d_walk_valid && $stable(
+      h2d_walk_stream
+  )));
+  a_d2h_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_walk_valid && !d2h_walk_ready) |=> (d2h_walk_valid && $stable(
+      d2h_walk_ctx
+  )));
+
+  // List reads are single aligned beats on the list ID
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_valid && !ar_ready && !qsc_clear) |=> (ar_valid && $stable(
+      ar_addr
+  )));
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> ((ar_id == `SMB_ID_LIST) && (ar_len == {`SMB_LEN_W{1'b0}}) && (ar_addr[5:0] == 6'd0)));
+  a_ar_not_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (qsc_stop && !ar_valid) |=> !ar_valid);
+
+  // Every returned beat is expected
+  a_r_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> track_out_valid);
+
+  // Quiet while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !(h2d_walk_ready || d2h_walk_ready));
+  a_reset_no_pages :
+  assert property (@(posedge clk) !rst_n |=> !(h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid));
+
+  // Clear only when idle
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> (qsc_stop && idle));
+
+endmodule
+
+bind smb_dptr smb_dptr_chk u_chk (.*);

@@ -1,0 +1,596 @@
+// Data pointer walker group
+
+`include "smb_defs.vh"
+
+module smb_dptr_walk #(
+    parameter N     = 8,
+    parameter IDX_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    // Walk requests
+    input  wire                 walk_valid,
+    output wire                 walk_ready,
+    input  wire [    IDX_W-1:0] walk_idx,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The data and PI fields of the transfer record are for the data units
+    input  wire [`SMB_XF_W-1:0] walk_xfer,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Page requests
+    input  wire [        N-1:0] pg_room,
+    output wire                 pg_valid,
+    input  wire                 pg_ready,
+    output wire [    IDX_W-1:0] pg_idx,
+    output wire [`SMB_PG_W-1:0] pg_data,
+
+    // List line fetch
+    output wire                    fr_valid,
+    input  wire                    fr_ready,
+    output wire [`SMB_HADDR_W-1:0] fr_addr,
+    output wire [         IDX_W:0] fr_line,
+
+    // List line return
+    input wire                   rw_valid,
+    input wire [        IDX_W:0] rw_line,
+    input wire [`SMB_DATA_W-1:0] rw_data,
+    input wire                   rw_error,
+
+    // Status
+    output wire                 ev_valid,
+    output wire [`SMB_EV_W-1:0] ev_data,
+    output wire                 pending
+);
+
+  localparam integer LINES = 2 * N;
+  localparam integer POS_W = 20;
+  localparam integer LADDR_W = `SMB_HADDR_W - 6;
+  localparam integer ENTRY_W = 64;
+
+  // Walk modes
+  localparam [1:0] MODE_SINGLE = 2'd0;
+  localparam [1:0] MODE_DIRECT = 2'd1;
+  localparam [1:0] MODE_LIST = 2'd2;
+  localparam [1:0] MODE_ERR = 2'd3;
+
+  // List line states
+  localparam [1:0] LINE_EMPTY = 2'd0;
+  localparam [1:0] LINE_PENDING = 2'd1;
+  localparam [1:0] LINE_VALID = 2'd2;
+  localparam [1:0] LINE_RETRY = 2'd3;
+
+  // Page sources
+  localparam [1:0] SRC_PRP1 = 2'd0;
+  localparam [1:0] SRC_PRP2 = 2'd1;
+  localparam [1:0] SRC_LIST = 2'd2;
+
+  integer                     w;
+  integer                     l;
+
+  // Walker state
+  reg     [            N-1:0] active_reg;
+  reg     [            N-1:0] init_reg;
+  reg     [            N-1:0] head_reg;
+  reg     [            N-1:0] tail_reg;
+  reg     [            N-1:0] wait_chain_reg;
+  reg     [            N-1:0] force_chain_reg;
+  reg     [            N-1:0] fetch_err_reg;
+  reg     [              1:0] mode_reg         [    0:N-1];
+  reg     [              1:0] psdt_reg         [    0:N-1];
+  reg     [`SMB_STATUS_W-1:0] status_reg       [    0:N-1];
+  reg     [             63:0] prp1_reg         [    0:N-1];
+  reg     [             63:0] prp2_reg         [    0:N-1];
+  reg     [        POS_W-1:0] pos_reg          [    0:N-1];
+  reg     [        POS_W-1:0] end_reg          [    0:N-1];
+  reg     [   `SMB_TAG_W-1:0] tag_reg          [    0:N-1];
+  reg     [   `SMB_QID_W-1:0] qid_reg          [    0:N-1];
+  reg     [      LADDR_W-1:0] fetch_addr_reg   [    0:N-1];
+  reg     [              2:0] fetch_first_reg  [    0:N-1];
+  reg     [              7:0] fetch_left_reg   [    0:N-1];
+  reg     [              8:0] chain_skip_reg   [    0:N-1];
+
+  // List line state
+  reg     [              1:0] line_state_reg   [0:LINES-1];
+  reg     [              2:0] line_next_reg    [0:LINES-1];
+  reg     [              2:0] line_last_reg    [0:LINES-1];
+  reg     [        LINES-1:0] line_chain_reg;
+  reg     [        LINES-1:0] line_zero_reg;
+  reg     [        LINES-1:0] line_retried_reg;
+  reg     [      LADDR_W-1:0] line_addr_reg    [0:LINES-1];
+
+  // Find busy walkers and pages in flight
+  reg     [            N-1:0] inflight;
+  reg     [            N-1:0] line_pending;
+  reg     [            N-1:0] busy;
+
+  reg                         s1_valid_reg;
+  reg     [        IDX_W-1:0] s1_idx_reg;
+  reg                         out_valid_reg;
+  reg     [        IDX_W-1:0] out_idx_reg;
+  reg     [    `SMB_PG_W-1:0] out_data_reg;
+
+  always @(*) begin
+    for (w = 0; w < N; w = w + 1) begin
+      inflight[w] = (s1_valid_reg && (s1_idx_reg == w[IDX_W-1:0])) ||
+          (out_valid_reg && (out_idx_reg == w[IDX_W-1:0]));
+      line_pending[w] = (line_state_reg[2*w] == LINE_PENDING) ||
+          (line_state_reg[2*w+1] == LINE_PENDING);
+      busy[w] = active_reg[w] || init_reg[w] || line_pending[w] || inflight[w];
+    end
+  end
+
+  assign walk_ready = rst_n && !busy[walk_idx];
+  assign pending = |line_pending;
+
+  wire walk_fire = walk_valid && walk_ready;
+
+  // Place the walk in command byte space
+  wire [63:0] walk_prp1 = walk_xfer[`SMB_XF_PRP1];
+  wire [POS_W-1:0] walk_start_pos = {{(POS_W - 12) {1'b0}}, walk_prp1[11:0]} +
+      {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_OFFSET]};
+  wire [POS_W-1:0] walk_end_pos = walk_start_pos +
+      {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_BYTES]};
+
+  // Set up the list fetch one cycle after the walk is taken
+  reg setup_valid_reg;
+  reg [IDX_W-1:0] setup_idx_reg;
+
+  wire [POS_W-1:0] setup_end = end_reg[setup_idx_reg];
+  wire [63:0] setup_prp2 = prp2_reg[setup_idx_reg];
+  wire [7:0] setup_entries = setup_end[POS_W-1:12] - {7'd0, (setup_end[11:0] == 12'h000)};
+  wire [7:0] setup_start_page = pos_reg[setup_idx_reg][POS_W-1:12];
+  wire [7:0] setup_first_entry = (setup_start_page == 8'd0) ? 8'd0 : setup_start_page - 1'b1;
+  wire [9:0] setup_page_slots = 10'd512 - {1'b0, setup_prp2[11:3]};
+  wire setup_chained = {2'b00, setup_entries} > setup_page_slots;
+  wire setup_skip = setup_chained && ({2'b00, setup_first_entry} >= setup_page_slots - 1'b1);
+  wire [8:0] setup_slot = setup_prp2[11:3] + {1'b0, setup_first_entry};
+  wire [8:0] setup_chain_skip = {1'b0, setup_first_entry} - (setup_page_slots[8:0] - 1'b1);
+
+  reg [1:0] setup_mode;
+  reg [`SMB_STATUS_W-1:0] setup_status;
+
+  // Choose how the walk finds its pages
+  always @(*) begin
+    setup_status = `SMB_ST_SUCCESS;
+    if (psdt_reg[setup_idx_reg] != 2'b00) begin
+      // SGL descriptors are not walked yet, so the walk ends in one error page
+      setup_mode   = MODE_ERR;
+      setup_status = `SMB_ST_INVALID_FIELD;
+    end else if ((setup_entries == 8'd0) || (setup_end == pos_reg[setup_idx_reg])) begin
+      setup_mode = MODE_SINGLE;
+    end else if (setup_entries == 8'd1) begin
+      setup_mode = MODE_DIRECT;
+    end else if (setup_prp2[2:0] != 3'b000) begin
+      setup_mode   = MODE_ERR;
+      setup_status = `SMB_ST_PRP_OFFSET;
+    end else begin
+      setup_mode = MODE_LIST;
+    end
+  end
+
+  // Restart the pickers on a clear as on reset
+  wire pick_rst_n = rst_n && !qsc_clear;
+
+  // Pick the next list line to fetch
+  reg [N-1:0] fetch_req;
+  reg [N-1:0] retry_req;
+
+  always @(*) begin
+    for (w = 0; w < N; w = w + 1) begin
+      retry_req[w] = active_reg[w] && !init_reg[w] &&
+          ((line_state_reg[2*w] == LINE_RETRY) || (line_state_reg[2*w+1] == LINE_RETRY));
+      fetch_req[w] = !qsc_stop && active_reg[w] && !init_reg[w] && (retry_req[w] ||
+          ((mode_reg[w] == MODE_LIST) && (fetch_left_reg[w] != 8'd0) && !wait_chain_reg[w] &&
+          !fetch_err_reg[w] && (line_state_reg[{w[IDX_W-1:0], tail_reg[w]}] == LINE_EMPTY)));
+    end
+  end
+
+  wire             fetch_any;
+  wire [    N-1:0] fetch_grant;
+  wire [IDX_W-1:0] fetch_idx;
+  wire             fetch_fire = fetch_any && fr_ready;
+
+  smb_rr_pick #(
+      .N    (N),
+      .IDX_W(IDX_W)
+  ) u_fetch_pick (
+      .clk        (clk),
+      .rst_n      (pick_rst_n),
+      .req        (fetch_req),
+      .advance    (fetch_fire),
+      .grant_valid(fetch_any),
+      .grant      (fetch_grant),
+      .grant_idx  (fetch_idx)
+  );
+
+  // Shape the line being fetched
+  wire fetch_retry = retry_req[fetch_idx];
+  wire fetch_retry_slot = (line_state_reg[{fetch_idx, 1'b0}] == LINE_RETRY) ? 1'b0 : 1'b1;
+  wire [IDX_W:0]   fetch_line = fetch_retry ? {fetch_idx, fetch_retry_slot} : {fetch_idx, tail_reg[fetch_idx]};
+  wire [LADDR_W-1:0] fetch_new_addr = fetch_addr_reg[fetch_idx];
+  wire [2:0] fetch_first = fetch_first_reg[fetch_idx];
+  wire [7:0] fetch_left = fetch_left_reg[fetch_idx];
+  wire [3:0] fetch_room = 4'd8 - {1'b0, fetch_first};
+  wire fetch_page_end = (fetch_new_addr[5:0] == 6'h3F);
+  wire fetch_force = force_chain_reg[fetch_idx];
+  wire fetch_chain = fetch_page_end && (fetch_force || (fetch_left > {4'd0, fetch_room}));
+  reg [3:0] fetch_count;
+
+  always @(*) begin
+    if (fetch_chain) begin
+      fetch_count = fetch_force ? 4'd0 : fetch_room - 1'b1;
+    end else if (fetch_left < {4'd0, fetch_room}) begin
+      fetch_count = fetch_left[3:0];
+    end else begin
+      fetch_count = fetch_room;
+    end
+  end
+
+  wire [2:0] fetch_last = fetch_first + fetch_count[2:0] - 1'b1;
+
+  assign fr_valid = fetch_any;
+  assign fr_line  = fetch_line;
+  assign fr_addr  = {fetch_retry ? line_addr_reg[fetch_line] : fetch_new_addr, 6'b000000};
+
+  // Take a returned line
+  wire [  IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
+  wire               rw_taken = rw_valid && (line_state_reg[rw_line] == LINE_PENDING);
+  wire               rw_good = rw_taken && !rw_error;
+  wire               rw_active = active_reg[rw_idx];
+  wire               rw_retry = rw_taken && rw_error && rw_active && !line_retried_reg[rw_line];
+  wire               rw_fail = rw_taken && rw_error && !rw_retry;
+  wire [ENTRY_W-1:0] rw_chain_entry = rw_data[`SMB_DATA_W-1-:ENTRY_W];
+  wire               rw_chain = rw_good && line_chain_reg[rw_line];
+  wire               rw_chain_bad = rw_chain && (rw_chain_entry[11:0] != 12'h000);
+  wire [        8:0] rw_skip = chain_skip_reg[rw_idx];
+
+  // Pick the next page to send
+  reg  [      N-1:0] page_req;
+
+  always @(*) begin
+    for (w = 0; w < N; w = w + 1) begin
+      page_req[w] = active_reg[w] && !init_reg[w] && !inflight[w] && pg_room[w];
+      if ((mode_reg[w] == MODE_LIST) && (pos_reg[w][POS_W-1:12] != 8'd0)) begin
+        page_req[w] = page_req[w] &&
+            ((line_state_reg[{w[IDX_W-1:0], head_reg[w]}] == LINE_VALID) ||
+            ((line_state_reg[{w[IDX_W-1:0], head_reg[w]}] == LINE_EMPTY) && fetch_err_reg[w]));
+      end
+    end
+  end
+
+  wire             s1_advance;
+  wire             s0_ready = !s1_valid_reg || s1_advance;
+  wire             page_any;
+  wire [    N-1:0] page_grant;
+  wire [IDX_W-1:0] page_idx;
+  wire             page_fire = page_any && s0_ready;
+
+  smb_rr_pick #(
+      .N    (N),
+      .IDX_W(IDX_W)
+  ) u_page_pick (
+      .clk        (clk),
+      .rst_n      (pick_rst_n),
+      .req        (page_req),
+      .advance    (page_fire),
+      .grant_valid(page_any),
+      .grant      (page_grant),
+      .grant_idx  (page_idx)
+  );
+
+  // Cut the page at the host page or the transfer end
+  wire [POS_W-1:0] page_pos = pos_reg[page_idx];
+  wire [POS_W-1:0] page_end = end_reg[page_idx];
+  wire [1:0] page_mode = mode_reg[page_idx];
+  wire page_first = (page_pos[POS_W-1:12] == 8'd0) || (page_mode == MODE_SINGLE);
+  wire [POS_W-1:0] page_boundary = {page_pos[POS_W-1:12] + 1'b1, 12'h000};
+  wire page_final = (page_end <= page_boundary);
+  wire [POS_W-1:0] page_pos_next = page_final ? page_end : page_boundary;
+  wire [12:0] page_len = page_pos_next[12:0] - page_pos[12:0];
+  wire page_use_list = (page_mode == MODE_LIST) && !page_first;
+  wire [IDX_W:0] page_line = {page_idx, head_reg[page_idx]};
+  wire             page_err = (page_mode == MODE_ERR) ||
+      (page_use_list && (line_state_reg[page_line] != LINE_VALID));
+  wire             page_line_done = page_use_list && !page_err &&
+      (line_next_reg[page_line] == line_last_reg[page_line]);
+  wire [1:0] page_src = page_first ? SRC_PRP1 : (page_use_list ? SRC_LIST : SRC_PRP2);
+
+  // Hold the picked page for one stage
+  reg [`SMB_BYTES_W-1:0] s1_pos_reg;
+  reg [11:0] s1_prp1_offset_reg;
+  reg [12:0] s1_len_reg;
+  reg s1_last_reg;
+  reg s1_err_reg;
+  reg [`SMB_STATUS_W-1:0] s1_status_reg;
+  reg [1:0] s1_src_reg;
+  reg [63:0] s1_base_reg;
+  reg [2:0] s1_slot_reg;
+
+  // Read the list line alongside
+  wire [`SMB_DATA_W-1:0] line_data;
+
+  smb_ram_1r1w #(
+      .DEPTH (LINES),
+      .WIDTH (`SMB_DATA_W),
+      .ADDR_W(IDX_W + 1)
+  ) u_lines (
+      .clk    (clk),
+      .wr_en  (rw_good),
+      .wr_addr(rw_line),
+      .wr_data(rw_data),
+      .rd_en  (page_fire && page_use_list),
+      .rd_addr(page_line),
+      .rd_data(line_data)
+  );
+
+  // Resolve the page address
+  wire [ENTRY_W-1:0] s1_entry = (s1_src_reg == SRC_LIST) ? line_data[{s1_slot_reg, 6'b000000}+:ENTRY_W] : s1_base_reg;
+  wire s1_offset_err = !s1_err_reg && (s1_src_reg != SRC_PRP1) && (s1_entry[11:0] != 12'h000);
+  wire out_load = s1_valid_reg && (!out_valid_reg || pg_ready);
+  wire [`SMB_PG_W-1:0] s1_page;
+  wire [`SMB_BYTES_W-1:0] s1_offset = s1_pos_reg -
+      {{(`SMB_BYTES_W - 12) {1'b0}}, s1_prp1_offset_reg};
+
+  assign s1_advance = out_load;
+
+  assign s1_page[`SMB_PG_ADDR] = (s1_err_reg || s1_offset_err) ? 64'd0 : {s1_entry[63:12], s1_pos_reg[11:0]};
+  assign s1_page[`SMB_PG_LEN] = (s1_err_reg || s1_offset_err) ? 13'd0 : s1_len_reg;
+  assign s1_page[`SMB_PG_OFFSET] = s1_offset;
+  assign s1_page[`SMB_PG_LAST] = s1_last_reg || s1_offset_err;
+  assign s1_page[`SMB_PG_ERR] = s1_err_reg || s1_offset_err;
+  assign s1_page[`SMB_PG_STATUS] = s1_offset_err ? `SMB_ST_PRP_OFFSET : s1_status_reg;
+
+  // Advance the page pipeline
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      s1_valid_reg  <= 1'b0;
+      s1_idx_reg    <= {IDX_W{1'b0}};
+      out_valid_reg <= 1'b0;
+      out_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      if (s0_ready) begin
+        s1_valid_reg <= page_fire;
+      end
+      if (page_fire) begin
+        s1_idx_reg <= page_idx;
+      end
+      if (out_load) begin
+        out_valid_reg <= 1'b1;
+        out_idx_reg   <= s1_idx_reg;
+      end else if (pg_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (page_fire) begin
+      s1_pos_reg         <= page_pos[`SMB_BYTES_W-1:0];
+      s1_prp1_offset_reg <= prp1_reg[page_idx][11:0];
+      s1_len_reg         <= page_len;
+      s1_last_reg        <= page_final || page_err;
+      s1_err_reg         <= page_err;
+      s1_status_reg      <= status_reg[page_idx];
+      s1_src_reg         <= page_src;
+      s1_base_reg        <= page_first ? prp1_reg[page_idx] : prp2_reg[page_idx];
+      s1_slot_reg        <= line_next_reg[page_line];
+    end
+    if (out_load) begin
+      out_data_reg <= s1_page;
+    end
+  end
+
+  assign pg_valid = out_valid_reg;
+  assign pg_idx   = out_idx_reg;
+  assign pg_data  = out_data_reg;
+
+  // Update walker control state
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      active_reg      <= {N{1'b0}};
+      init_reg        <= {N{1'b0}};
+      head_reg        <= {N{1'b0}};
+      tail_reg        <= {N{1'b0}};
+      wait_chain_reg  <= {N{1'b0}};
+      force_chain_reg <= {N{1'b0}};
+      fetch_err_reg   <= {N{1'b0}};
+      setup_valid_reg <= 1'b0;
+      setup_idx_reg   <= {IDX_W{1'b0}};
+      for (w = 0; w < N; w = w + 1) begin
+        mode_reg[w]   <= MODE_SINGLE;
+        status_reg[w] <= `SMB_ST_SUCCESS;
+      end
+    end else begin
+      setup_valid_reg <= walk_fire;
+      if (walk_fire) begin
+        setup_idx_reg <= walk_idx;
+      end
+
+      for (w = 0; w < N; w = w + 1) begin
+        // Take a new walk
+        if (walk_fire && (walk_idx == w[IDX_W-1:0])) begin
+          active_reg[w]      <= 1'b1;
+          init_reg[w]        <= 1'b1;
+          head_reg[w]        <= 1'b0;
+          tail_reg[w]        <= 1'b0;
+          wait_chain_reg[w]  <= 1'b0;
+          force_chain_reg[w] <= 1'b0;
+          fetch_err_reg[w]   <= 1'b0;
+          status_reg[w]      <= `SMB_ST_SUCCESS;
+        end
+
+        // Finish the setup
+        if (setup_valid_reg && (setup_idx_reg == w[IDX_W-1:0])) begin
+          init_reg[w]        <= 1'b0;
+          mode_reg[w]        <= setup_mode;
+          status_reg[w]      <= setup_status;
+          force_chain_reg[w] <= setup_skip;
+        end
+
+        // Issue a new line
+        if (fetch_fire && !fetch_retry && fetch_grant[w]) begin
+          tail_reg[w] <= ~tail_reg[w];
+          if (fetch_chain) begin
+            wait_chain_reg[w] <= 1'b1;
+          end
+        end
+
+        // Follow the chain pointer
+        if (rw_chain && (rw_idx == w[IDX_W-1:0])) begin
+          wait_chain_reg[w]  <= 1'b0;
+          force_chain_reg[w] <= 1'b0;
+        end
+
+        // Skip a line that holds only the chain pointer
+        if (rw_good && line_zero_reg[rw_line] && (rw_idx == w[IDX_W-1:0])) begin
+          head_reg[w] <= ~head_reg[w];
+        end
+
+        // Note the first list error
+        if ((rw_fail || rw_chain_bad) && (rw_idx == w[IDX_W-1:0]) && !fetch_err_reg[w]) begin
+          fetch_err_reg[w] <= 1'b1;
+          status_reg[w]    <= rw_fail ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_PRP_OFFSET;
+        end
+
+        // Send a page
+        if (page_fire && page_grant[w]) begin
+          if (page_final || page_err) begin
+            active_reg[w] <= 1'b0;
+          end
+          if (page_line_done) begin
+            head_reg[w] <= ~head_reg[w];
+          end
+        end
+
+        // Stop at a bad list entry
+        if (s1_valid_reg && s1_offset_err && (s1_idx_reg == w[IDX_W-1:0])) begin
+          active_reg[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Load walker fields, not reset
+  always @(posedge clk) begin
+    for (w = 0; w < N; w = w + 1) begin
+      if (walk_fire && (walk_idx == w[IDX_W-1:0])) begin
+        psdt_reg[w] <= walk_xfer[`SMB_XF_PSDT];
+        prp1_reg[w] <= walk_prp1;
+        prp2_reg[w] <= walk_xfer[`SMB_XF_PRP2];
+        tag_reg[w]  <= walk_xfer[`SMB_XF_TAG];
+        qid_reg[w]  <= walk_xfer[`SMB_XF_QID];
+        pos_reg[w]  <= walk_start_pos;
+        end_reg[w]  <= walk_end_pos;
+      end
+
+      if (setup_valid_reg && (setup_idx_reg == w[IDX_W-1:0])) begin
+        fetch_left_reg[w] <= setup_entries - setup_first_entry;
+        chain_skip_reg[w] <= setup_skip ? setup_chain_skip : 9'd0;
+        if (setup_skip) begin
+          fetch_addr_reg[w]  <= {setup_prp2[63:12], 6'h3F};
+          fetch_first_reg[w] <= 3'd7;
+        end else begin
+          fetch_addr_reg[w]  <= {setup_prp2[63:12], setup_slot[8:3]};
+          fetch_first_reg[w] <= setup_slot[2:0];
+        end
+      end
+
+      if (fetch_fire && !fetch_retry && fetch_grant[w]) begin
+        fetch_left_reg[w] <= fetch_left - {4'd0, fetch_count};
+        if (!fetch_chain) begin
+          fetch_addr_reg[w]  <= fetch_new_addr + 1'b1;
+          fetch_first_reg[w] <= 3'd0;
+        end
+      end
+
+      if (rw_chain && (rw_idx == w[IDX_W-1:0])) begin
+        fetch_addr_reg[w]  <= {rw_chain_entry[63:12], rw_skip[8:3]};
+        fetch_first_reg[w] <= rw_skip[2:0];
+      end
+
+      if (page_fire && page_grant[w]) begin
+        pos_reg[w] <= page_pos_next;
+      end
+    end
+  end
+
+  // Track list line states
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      line_retried_reg <= {LINES{1'b0}};
+      for (l = 0; l < LINES; l = l + 1) begin
+        line_state_reg[l] <= LINE_EMPTY;
+      end
+    end else begin
+      for (l = 0; l < LINES; l = l + 1) begin
+        if (walk_fire && (walk_idx == l[IDX_W:1])) begin
+          line_state_reg[l] <= LINE_EMPTY;
+        end
+        if (fetch_fire && (fetch_line == l[IDX_W:0])) begin
+          line_state_reg[l] <= LINE_PENDING;
+          if (!fetch_retry) begin
+            line_retried_reg[l] <= 1'b0;
+          end
+        end
+        if (rw_taken && (rw_line == l[IDX_W:0])) begin
+          if (rw_retry) begin
+            line_state_reg[l]   <= LINE_RETRY;
+            line_retried_reg[l] <= 1'b1;
+          end else if (rw_fail || line_zero_reg[l]) begin
+            line_state_reg[l] <= LINE_EMPTY;
+          end else begin
+            line_state_reg[l] <= LINE_VALID;
+          end
+        end
+        if (page_fire && page_line_done && (page_line == l[IDX_W:0])) begin
+          line_state_reg[l] <= LINE_EMPTY;
+        end
+      end
+    end
+  end
+
+  // Load list line fields, not reset
+  always @(posedge clk) begin
+    for (l = 0; l < LINES; l = l + 1) begin
+      if (fetch_fire && !fetch_retry && (fetch_line == l[IDX_W:0])) begin
+        line_addr_reg[l]  <= fetch_new_addr;
+        line_next_reg[l]  <= fetch_first;
+        line_last_reg[l]  <= fetch_last;
+        line_chain_reg[l] <= fetch_chain;
+        line_zero_reg[l]  <= (fetch_count == 4'd0);
+      end
+      if (page_fire && page_use_list && !page_err && (page_line == l[IDX_W:0])) begin
+        line_next_reg[l] <= line_next_reg[l] + 1'b1;
+      end
+    end
+  end
+
+  // Report list retries and failures
+  reg                 ev_valid_reg;
+  reg [`SMB_EV_W-1:0] ev_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      ev_valid_reg <= 1'b0;
+    end else begin
+      ev_valid_reg <= rw_retry || (rw_fail && rw_active);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rw_taken) begin
+      ev_data_reg               <= {`SMB_EV_W{1'b0}};
+      ev_data_reg[`SMB_EV_CODE] <= rw_retry ? `SMB_EVC_LIST_RETRY : `SMB_EVC_LIST_FAIL;
+      ev_data_reg[`SMB_EV_QID]  <= qid_reg[rw_idx];
+      ev_data_reg[`SMB_EV_TAG]  <= tag_reg[rw_idx];
+      ev_data_reg[`SMB_EV_INFO] <= {line_addr_reg[rw_line][25:0], 6'b000000};
+    end
+  end
+
+  assign ev_valid = ev_valid_reg;
+  assign ev_data  = ev_data_reg;
+
+endmodule
