@@ -43,4 +43,395 @@ module smb_err (
     output wire [`SMB_TAG_W-1:0] abt_tag
 );
 
+  localparam [3:0] ST_OFF = 4'd0;
+  localparam [3:0] ST_LOAD = 4'd1;
+  localparam [3:0] ST_RDY_SET = 4'd2;
+  localparam [3:0] ST_READY = 4'd3;
+  localparam [3:0] ST_DRAIN = 4'd4;
+  localparam [3:0] ST_DESC = 4'd5;
+  localparam [3:0] ST_WAIT_CPL = 4'd6;
+  localparam [3:0] ST_CLEAR = 4'd7;
+  localparam [3:0] ST_FINISH = 4'd8;
+  localparam [3:0] ST_STOPPED = 4'd9;
+
+  // Log requesters: the nine sources, the timeout sweep and the lost-entry record
+  localparam NREQ = `SMB_NSRC + 2;
+  localparam REQ_W = 4;
+  localparam REQ_TIMEOUT = `SMB_NSRC;
+  localparam REQ_LOST = `SMB_NSRC + 1;
+  localparam LOG_DEPTH = 32;
+  localparam LOG_PTR_W = 5;
+
+  // Code of the record that reports entries lost before reaching the log
+  localparam [7:0] EVC_LOG_LOST = 8'h7F;
+
+  reg     [           3:0] state_reg;
+  reg                      rdy_reg;
+  reg                      cfs_reg;
+  reg     [           1:0] shst_reg;
+  reg                      shutdown_reg;
+  reg                      admin_load_reg;
+  reg                      qsc_stop_reg;
+  reg                      qsc_desc_valid_reg;
+  wire                     all_idle;
+
+  reg     [ `SMB_NSRC-1:0] hold_valid_reg;
+  reg     [ `SMB_EV_W-1:0] hold_data_reg      [0:`SMB_NSRC-1];
+  reg                      tev_valid_reg;
+  reg     [ `SMB_EV_W-1:0] tev_data_reg;
+  reg     [          31:0] lost_reg;
+  reg     [          31:0] lost_next;
+  reg     [           3:0] lost_count;
+  wire    [      NREQ-1:0] log_req;
+  wire                     log_grant_valid;
+  wire    [      NREQ-1:0] log_grant;
+  wire    [     REQ_W-1:0] log_grant_idx;
+  wire                     log_in_ready;
+  wire                     log_push;
+  reg     [ `SMB_EV_W-1:0] log_in_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fill level is not needed, the FIFO's own ready covers it
+  wire    [   LOG_PTR_W:0] log_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [ `SMB_NSRC-1:0] fatal;
+  integer                  s;
+
+  reg     [          31:0] now_reg;
+  reg     [ `SMB_NTAG-1:0] tag_valid_reg;
+  reg     [ `SMB_NTAG-1:0] tag_aborted_reg;
+  reg     [          15:0] interval_reg;
+  reg     [`SMB_TAG_W-1:0] sweep_tag_reg;
+  wire                     sweep_go;
+  wire    [          31:0] issue_time;
+  reg                      read_valid_reg;
+  reg     [`SMB_TAG_W-1:0] read_tag_reg;
+  reg                      read_stale_reg;
+  reg                      check_valid_reg;
+  reg     [`SMB_TAG_W-1:0] check_tag_reg;
+  reg                      check_live_reg;
+  reg     [          31:0] elapsed_reg;
+  wire                     check_touched;
+  wire                     timed_out;
+  reg                      abt_valid_reg;
+  reg     [`SMB_TAG_W-1:0] abt_tag_reg;
+
+  // Controller enable sequence
+  assign all_idle = &unit_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg          <= ST_OFF;
+      rdy_reg            <= 1'b0;
+      shst_reg           <= `SMB_SHST_NORMAL;
+      shutdown_reg       <= 1'b0;
+      admin_load_reg     <= 1'b0;
+      qsc_stop_reg       <= 1'b0;
+      qsc_desc_valid_reg <= 1'b0;
+    end else begin
+      admin_load_reg <= 1'b0;
+      case (state_reg)
+        ST_OFF, ST_STOPPED: begin
+          if (!cc_en) begin
+            rdy_reg <= 1'b0;
+          end else if (!rdy_reg) begin
+            qsc_stop_reg <= 1'b0;
+            shst_reg     <= `SMB_SHST_NORMAL;
+            state_reg    <= ST_LOAD;
+          end
+        end
+        ST_LOAD: begin
+          admin_load_reg <= 1'b1;
+          state_reg      <= ST_RDY_SET;
+        end
+        ST_RDY_SET: begin
+          rdy_reg   <= 1'b1;
+          state_reg <= ST_READY;
+        end
+        ST_READY: begin
+          if (!cc_en) begin
+            qsc_stop_reg <= 1'b1;
+            shutdown_reg <= 1'b0;
+            state_reg    <= ST_DRAIN;
+          end else if (cc_shn != 2'b00) begin
+            qsc_stop_reg <= 1'b1;
+            shutdown_reg <= 1'b1;
+            shst_reg     <= `SMB_SHST_BUSY;
+            state_reg    <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (all_idle) begin
+            qsc_desc_valid_reg <= 1'b1;
+            state_reg          <= ST_DESC;
+          end
+        end
+        ST_DESC: begin
+          if (qsc_desc_ready) begin
+            qsc_desc_valid_reg <= 1'b0;
+            state_reg          <= ST_WAIT_CPL;
+          end
+        end
+        ST_WAIT_CPL: begin
+          if (qsc_cpl_valid) begin
+            state_reg <= ST_CLEAR;
+          end
+        end
+        ST_CLEAR: begin
+          if (all_idle) begin
+            state_reg <= ST_FINISH;
+          end
+        end
+        ST_FINISH: begin
+          if (shutdown_reg) begin
+            shst_reg <= `SMB_SHST_DONE;
+          end
+          if (!shutdown_reg || !cc_en) begin
+            rdy_reg <= 1'b0;
+          end
+          state_reg <= ST_STOPPED;
+        end
+        default: begin
+          state_reg <= ST_OFF;
+        end
+      endcase
+    end
+  end
+
+  assign csts_rdy = rdy_reg;
+  assign csts_shst = shst_reg;
+  assign admin_load = admin_load_reg;
+  assign qsc_stop = qsc_stop_reg;
+  assign qsc_desc_valid = qsc_desc_valid_reg;
+  assign qsc_clear = (state_reg == ST_CLEAR) && all_idle;
+
+  // Set CFS on a fatal event
+  always @(*) begin
+    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
+      fatal[s] = ev_valid[s] && (
+          (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_SQE_FATAL)
+          || (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_CQE_WRITE_ERR)
+          || (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_PARITY));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfs_reg <= 1'b0;
+    end else if (|fatal) begin
+      cfs_reg <= 1'b1;
+    end
+  end
+
+  assign csts_cfs = cfs_reg;
+
+  // Stage one event per source
+  // A source whose staged entry has not reached the log loses its new event, and the loss is
+  // counted into a record of its own that enters the log once there is room.
+  assign log_req  = {lost_reg != 32'd0, tev_valid_reg, hold_valid_reg};
+  assign log_push = log_grant_valid && log_in_ready;
+
+  smb_rr_pick #(
+      .N    (NREQ),
+      .IDX_W(REQ_W)
+  ) u_log_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (log_req),
+      .advance    (log_in_ready),
+      .grant_valid(log_grant_valid),
+      .grant      (log_grant),
+      .grant_idx  (log_grant_idx)
+  );
+
+  always @(*) begin
+    if (log_grant_idx == REQ_LOST[REQ_W-1:0]) begin
+      log_in_data = {`SMB_EV_W{1'b0}};
+      log_in_data[`SMB_EV_CODE] = EVC_LOG_LOST;
+      log_in_data[`SMB_EV_INFO] = lost_reg;
+    end else if (log_grant_idx == REQ_TIMEOUT[REQ_W-1:0]) begin
+      log_in_data = tev_data_reg;
+    end else begin
+      log_in_data = {`SMB_EV_W{1'b0}};
+      for (s = 0; s < `SMB_NSRC; s = s + 1) begin
+        log_in_data = log_in_data | (hold_data_reg[s] & {`SMB_EV_W{log_grant[s]}});
+      end
+    end
+  end
+
+  always @(*) begin
+    lost_count = 4'd0;
+    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
+      if (ev_valid[s] && hold_valid_reg[s] && !(log_push && log_grant[s])) begin
+        lost_count = lost_count + 4'd1;
+      end
+    end
+    lost_next = ((log_push && log_grant[REQ_LOST]) ? 32'd0 : lost_reg) + {28'd0, lost_count};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= {`SMB_NSRC{1'b0}};
+      lost_reg       <= 32'd0;
+    end else begin
+      lost_reg <= lost_next;
+      for (s = 0; s < `SMB_NSRC; s = s + 1) begin
+        if (ev_valid[s] && (!hold_valid_reg[s] || (log_push && log_grant[s]))) begin
+          hold_valid_reg[s] <= 1'b1;
+        end else if (log_push && log_grant[s]) begin
+          hold_valid_reg[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
+      if (ev_valid[s] && (!hold_valid_reg[s] || (log_push && log_grant[s]))) begin
+        hold_data_reg[s] <= ev_data[s*`SMB_EV_W+:`SMB_EV_W];
+      end
+    end
+  end
+
+  // Error-log FIFO
+  smb_fifo #(
+      .WIDTH(`SMB_EV_W),
+      .DEPTH(LOG_DEPTH),
+      .PTR_W(LOG_PTR_W)
+  ) u_log (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (log_grant_valid),
+      .in_ready (log_in_ready),
+      .in_data  (log_in_data),
+      .out_valid(elog_valid),
+      .out_ready(elog_ready),
+      .out_data (elog_data),
+      .count    (log_count)
+  );
+
+  // Free-running time base
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= 32'd0;
+    end else begin
+      now_reg <= now_reg + 32'd1;
+    end
+  end
+
+  // Issue times per tag
+  smb_ram_1r1w #(
+      .DEPTH (`SMB_NTAG),
+      .WIDTH (32),
+      .ADDR_W(`SMB_TAG_W)
+  ) u_issue_time (
+      .clk    (clk),
+      .wr_en  (cmd_issue_valid),
+      .wr_addr(cmd_issue_tag),
+      .wr_data(now_reg),
+      .rd_en  (sweep_go),
+      .rd_addr(sweep_tag_reg),
+      .rd_data(issue_time)
+  );
+
+  // Track live and aborted tags
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      tag_valid_reg   <= {`SMB_NTAG{1'b0}};
+      tag_aborted_reg <= {`SMB_NTAG{1'b0}};
+    end else begin
+      if (tag_free_valid) begin
+        tag_valid_reg[tag_free_tag] <= 1'b0;
+      end
+      if (cmd_issue_valid) begin
+        tag_valid_reg[cmd_issue_tag]   <= 1'b1;
+        tag_aborted_reg[cmd_issue_tag] <= 1'b0;
+      end
+      if (timed_out) begin
+        tag_aborted_reg[check_tag_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // Pace the sweep
+  // One tag is read per interval, and the next read waits until the abort request and the
+  // log entry of the previous timeout have left, so no timeout is ever dropped.
+  assign sweep_go = (interval_reg == 16'd0) && !qsc_stop_reg && !read_valid_reg
+      && !check_valid_reg && !abt_valid_reg && !tev_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      interval_reg  <= 16'd0;
+      sweep_tag_reg <= {`SMB_TAG_W{1'b0}};
+    end else if (sweep_go) begin
+      interval_reg  <= (sweep_interval == 16'd0) ? 16'd0 : sweep_interval - 16'd1;
+      sweep_tag_reg <= sweep_tag_reg + 1'b1;
+    end else if (interval_reg != 16'd0) begin
+      interval_reg <= interval_reg - 16'd1;
+    end
+  end
+
+  // Read stage
+  // An issue to the tag being read returns the old time, and an issue or free in the
+  // following cycle is not yet in the valid bits, so either one skips the tag this round.
+  assign check_touched = (cmd_issue_valid && (cmd_issue_tag == read_tag_reg))
+      || (tag_free_valid && (tag_free_tag == read_tag_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg  <= 1'b0;
+      check_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg  <= sweep_go;
+      check_valid_reg <= read_valid_reg && !read_stale_reg && !check_touched;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sweep_go) begin
+      read_tag_reg <= sweep_tag_reg;
+      read_stale_reg <= (cmd_issue_valid && (cmd_issue_tag == sweep_tag_reg))
+          || (tag_free_valid && (tag_free_tag == sweep_tag_reg));
+    end
+    check_tag_reg  <= read_tag_reg;
+    check_live_reg <= tag_valid_reg[read_tag_reg] && !tag_aborted_reg[read_tag_reg];
+    elapsed_reg    <= now_reg - issue_time;
+  end
+
+  // Compare stage
+  assign timed_out = check_valid_reg && check_live_reg && (cmd_timeout != 32'd0)
+      && (elapsed_reg >= cmd_timeout) && !qsc_stop_reg
+      && !(tag_free_valid && (tag_free_tag == check_tag_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abt_valid_reg <= 1'b0;
+      tev_valid_reg <= 1'b0;
+    end else begin
+      if (timed_out) begin
+        abt_valid_reg <= 1'b1;
+      end else if (abt_ready) begin
+        abt_valid_reg <= 1'b0;
+      end
+      if (timed_out) begin
+        tev_valid_reg <= 1'b1;
+      end else if (log_push && log_grant[REQ_TIMEOUT]) begin
+        tev_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (timed_out) begin
+      abt_tag_reg                <= check_tag_reg;
+      tev_data_reg               <= {`SMB_EV_W{1'b0}};
+      tev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_BE_TIMEOUT;
+      tev_data_reg[`SMB_EV_TAG]  <= check_tag_reg;
+      tev_data_reg[`SMB_EV_INFO] <= elapsed_reg;
+    end
+  end
+
+  assign abt_valid = abt_valid_reg;
+  assign abt_tag   = abt_tag_reg;
+
 endmodule

@@ -1,0 +1,153 @@
+// smb_be assertions
+
+`include "smb_defs.vh"
+
+// The checker mirrors every port of its unit and reads only some of them
+/* verilator lint_off UNUSEDSIGNAL */
+
+module smb_be_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    input wire                     cmd_valid,
+    input wire                     cmd_ready,
+    input wire [  `SMB_DESC_W-1:0] cmd_desc,
+    input wire                     dd_valid,
+    input wire                     dd_ready,
+    input wire [   `SMB_TAG_W-1:0] dd_tag,
+    input wire [   `SMB_BLK_W-1:0] dd_blocks,
+    input wire [`SMB_STATUS_W-1:0] dd_status,
+    input wire                     sqdel_valid,
+    input wire                     sqdel_ready,
+    input wire [   `SMB_QID_W-1:0] sqdel_qid,
+    input wire                     abt_valid,
+    input wire                     abt_ready,
+    input wire [   `SMB_TAG_W-1:0] abt_tag,
+    input wire                     qsc_desc_valid,
+    input wire                     qsc_desc_ready,
+    input wire                     qsc_cpl_valid,
+
+    input wire                   m_desc_valid,
+    input wire                   m_desc_ready,
+    input wire [`SMB_DESC_W-1:0] m_desc_data,
+    input wire                   s_cpl_valid,
+    input wire                   s_cpl_ready,
+    input wire [ `SMB_CPL_W-1:0] s_cpl_data,
+
+    input wire [`SMB_CREDIT_W-1:0] be_credit_limit,
+    input wire                     crd_rsv_valid,
+    input wire                     crd_rsv_ready,
+    input wire [   `SMB_BLK_W-1:0] crd_rsv_blocks,
+    input wire                     crd_use_valid,
+    input wire                     crd_free_valid,
+    input wire [   `SMB_BLK_W-1:0] crd_free_blocks,
+
+    input wire                     bec_valid,
+    input wire [   `SMB_TAG_W-1:0] bec_tag,
+    input wire [`SMB_STATUS_W-1:0] bec_status,
+
+    input wire                 ev_valid,
+    input wire [`SMB_EV_W-1:0] ev_data,
+    input wire                 idle
+);
+
+  logic [31:0] consumed_model;
+  logic [31:0] reserved_model;
+  logic [31:0] reserved_next;
+  logic [31:0] headroom_model;
+  logic        desc_new;
+
+  // Independent credit model
+  always_comb begin
+    reserved_next = reserved_model;
+    if (crd_rsv_valid && crd_rsv_ready) reserved_next = reserved_next + 32'(crd_rsv_blocks);
+    if (crd_use_valid) reserved_next = reserved_next - 32'd1;
+    if (crd_free_valid) reserved_next = reserved_next - 32'(crd_free_blocks);
+    if (qsc_clear) reserved_next = 32'd0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      consumed_model <= 32'd0;
+      reserved_model <= 32'd0;
+    end else begin
+      consumed_model <= consumed_model + 32'(crd_use_valid);
+      reserved_model <= reserved_next;
+    end
+  end
+
+  assign headroom_model = be_credit_limit - consumed_model - reserved_model;
+
+  // Credit rules
+  a_reserved_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) !reserved_model[31]);
+
+  a_rsv_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_rsv_valid && crd_rsv_ready |-> !headroom_model[31]
+      && (headroom_model >= 32'(crd_rsv_blocks)));
+
+  a_quiesce_carries_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid && (m_desc_data[`SMB_DESC_TYPE] == `SMB_DT_QUIESCE)
+      |-> m_desc_data[`SMB_DESC_CONSUMED] == consumed_model);
+
+  // Descriptor handshake
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
+      m_desc_data
+  ));
+
+  a_desc_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_desc_valid |-> (m_desc_data[`SMB_DESC_TYPE] >= `SMB_DT_CMD)
+      && (m_desc_data[`SMB_DESC_TYPE] <= `SMB_DT_QUIESCE));
+
+  logic desc_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) desc_held <= 1'b0;
+    else desc_held <= m_desc_valid && !m_desc_ready;
+  end
+
+  assign desc_new = m_desc_valid && !desc_held;
+
+  a_only_quiesce_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_new && $past(
+      qsc_stop
+  ) |-> m_desc_data[`SMB_DESC_TYPE] == `SMB_DT_QUIESCE);
+
+  a_one_source_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !qsc_stop |-> $onehot0(
+      {
+        qsc_desc_valid && qsc_desc_ready,
+        sqdel_valid && sqdel_ready,
+        abt_valid && abt_ready,
+        dd_valid && dd_ready,
+        cmd_valid && cmd_ready
+      }
+  ));
+
+  // Completion routing
+  a_no_bec_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) bec_valid |-> !$past(qsc_stop));
+
+  a_qsc_cpl_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_cpl_valid |-> $past(qsc_stop));
+
+  a_cpl_always_ready :
+  assert property (@(posedge clk) s_cpl_ready == rst_n);
+
+  // Nothing accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !cmd_ready && !dd_ready && !sqdel_ready && !abt_ready && !qsc_desc_ready
+      && !s_cpl_ready && !crd_rsv_ready);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind smb_be smb_be_chk u_be_chk (.*);

@@ -1,0 +1,198 @@
+// smb_cq assertions
+
+`include "smb_defs.vh"
+
+// The checker mirrors every port of its unit and reads only some of them
+/* verilator lint_off UNUSEDSIGNAL */
+
+module smb_cq_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    // Settings
+    input wire                 cfg_msix_enable,
+    input wire                 cfg_msix_func_mask,
+    input wire [          7:0] coal_threshold,
+    input wire [          7:0] coal_time,
+    input wire [`SMB_NVEC-1:0] coal_disable,
+
+    // Completions from smb_ctag
+    input wire                     cpl_valid,
+    input wire                     cpl_ready,
+    input wire [   `SMB_TAG_W-1:0] cpl_tag,
+    input wire [   `SMB_QID_W-1:0] cpl_sqid,
+    input wire [   `SMB_QID_W-1:0] cpl_cqid,
+    input wire [   `SMB_CID_W-1:0] cpl_cid,
+    input wire [`SMB_STATUS_W-1:0] cpl_status,
+    input wire [             31:0] cpl_dw0,
+    input wire                     tag_free_valid,
+    input wire [   `SMB_TAG_W-1:0] tag_free_tag,
+
+    // Queue context
+    input wire                    cqctx_rd_en,
+    input wire [  `SMB_QID_W-1:0] cqctx_rd_qid,
+    input wire [`SMB_HADDR_W-1:0] cqctx_base,
+    input wire [`SMB_QSIZE_W-1:0] cqctx_size,
+    input wire [ `SMB_QPTR_W-1:0] cqctx_head,
+    input wire [  `SMB_VEC_W-1:0] cqctx_vector,
+    input wire                    cqctx_ien,
+    input wire                    cq_create_valid,
+    input wire [  `SMB_QID_W-1:0] cq_create_qid,
+    input wire                    cq_post_valid,
+    input wire [  `SMB_QID_W-1:0] cq_post_qid,
+    input wire                    sqhd_rd_en,
+    input wire [  `SMB_QID_W-1:0] sqhd_rd_qid,
+    input wire [ `SMB_QPTR_W-1:0] sqhd_rd_value,
+
+    // MSI-X table
+    input wire                  msix_rd_en,
+    input wire [`SMB_VEC_W-1:0] msix_rd_vec,
+    input wire [          63:0] msix_rd_addr,
+    input wire [          31:0] msix_rd_data,
+    input wire [ `SMB_NVEC-1:0] msix_mask,
+    input wire [ `SMB_NVEC-1:0] msix_pba,
+    input wire                  pba_set_valid,
+    input wire [`SMB_VEC_W-1:0] pba_set_vec,
+    input wire                  pba_clr_valid,
+    input wire [`SMB_VEC_W-1:0] pba_clr_vec,
+
+    // Host writes
+    input wire                    aw_valid,
+    input wire                    aw_ready,
+    input wire [  `SMB_MID_W-1:0] aw_id,
+    input wire [`SMB_HADDR_W-1:0] aw_addr,
+    input wire [  `SMB_LEN_W-1:0] aw_len,
+    input wire                    w_valid,
+    input wire                    w_ready,
+    input wire [ `SMB_DATA_W-1:0] w_data,
+    input wire [ `SMB_STRB_W-1:0] w_strb,
+    input wire                    w_last,
+    input wire                    b_valid,
+    input wire [             1:0] b_resp,
+
+    // Status
+    input wire                 ev_valid,
+    input wire [`SMB_EV_W-1:0] ev_data,
+    input wire                 idle
+);
+
+  logic        [ `SMB_NTAG-1:0] tag_open;
+  logic        [           5:0] writes_out;
+  logic        [   `SMB_NQ-1:0] ien_of;
+  logic        [`SMB_VEC_W-1:0] vec_of        [  `SMB_NQ];
+  int unsigned                  owed          [`SMB_NVEC];
+  logic                         post_irq;
+  logic        [`SMB_VEC_W-1:0] post_vec;
+  logic                         ctx_rd_past;
+  logic        [`SMB_QID_W-1:0] ctx_qid_past;
+  logic                         aw_held;
+  logic        [ `SMB_NVEC-1:0] mask_past;
+  logic                         sendable_past;
+  logic                         w_held;
+
+  // Track open completions and outstanding writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_open    <= '0;
+      writes_out  <= '0;
+      owed        <= '{default: 0};
+      ctx_rd_past <= 1'b0;
+      aw_held     <= 1'b0;
+      w_held      <= 1'b0;
+    end else begin
+      if (tag_free_valid) tag_open[tag_free_tag] <= 1'b0;
+      if (cpl_valid && cpl_ready) tag_open[cpl_tag] <= 1'b1;
+      writes_out   <= writes_out + 6'(aw_valid && aw_ready) - 6'(b_valid);
+      ctx_rd_past  <= cqctx_rd_en;
+      ctx_qid_past <= cqctx_rd_qid;
+      if (ctx_rd_past) begin
+        ien_of[ctx_qid_past] <= cqctx_ien;
+        vec_of[ctx_qid_past] <= cqctx_vector;
+      end
+      for (int v = 0; v < `SMB_NVEC; v++) begin
+        owed[v] <= owed[v] + ((post_irq && (32'(post_vec) == v)) ? 1 : 0)
+            - ((msix_rd_en && (32'(msix_rd_vec) == v) && (owed[v] != 0)) ? 1 : 0);
+      end
+      if (qsc_clear) owed <= '{default: 0};
+      aw_held <= aw_valid && !aw_ready;
+      mask_past <= msix_mask;
+      sendable_past <= cfg_msix_enable && !cfg_msix_func_mask;
+      w_held <= w_valid && !w_ready;
+    end
+  end
+
+  // An entry posted in this cycle already counts for a message read in this cycle
+  assign post_irq = cq_post_valid && ien_of[cq_post_qid];
+  assign post_vec = vec_of[cq_post_qid];
+
+  // Exactly one retirement per completion
+  a_tag_not_open_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_ready |-> !tag_open[cpl_tag]);
+
+  a_free_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> tag_open[tag_free_tag]);
+
+  a_post_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_post_valid |-> tag_free_valid);
+
+  // AXI write rules
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_held && !qsc_stop |-> aw_valid && $stable(
+      aw_addr
+  ) && $stable(
+      aw_id
+  ) && $stable(
+      aw_len
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) w_held |-> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ));
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid |-> (aw_id == `SMB_ID_CQ) && (aw_len == '0) && (aw_addr[5:0] == 6'd0));
+
+  a_w_single :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_last && (w_strb != '0));
+
+  a_no_aw_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !qsc_stop);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> writes_out != '0);
+
+  // Interrupt order and masking
+  a_msix_after_cqe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_rd_en |-> (owed[msix_rd_vec] != 0) || (post_irq && (post_vec == msix_rd_vec))
+      || msix_pba[msix_rd_vec]);
+
+  a_msix_only_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_rd_en |-> sendable_past && !mask_past[msix_rd_vec]);
+
+  a_pba_set_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
+
+  // Idle means nothing outstanding
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !aw_valid && !w_valid && (writes_out == '0));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !cpl_ready);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind smb_cq smb_cq_chk u_cq_chk (.*);
