@@ -246,6 +246,7 @@
 `define SMB_EVC_CID_UNINDEXED     8'h41
 `define SMB_EVC_PARITY            8'h50
 `define SMB_EVC_ADMIT_ERROR       8'h60
+`define SMB_EVC_ELOG_LOST         8'h7F
 
 // Queue operations from firmware
 `define SMB_QOP_W           3

@@ -62,9 +62,6 @@ module smb_err (
   localparam LOG_DEPTH = 32;
   localparam LOG_PTR_W = 5;
 
-  // Code of the record that reports entries lost before reaching the log
-  localparam [7:0] EVC_LOG_LOST = 8'h7F;
-
   reg     [           3:0] state_reg;
   reg                      rdy_reg;
   reg                      cfs_reg;
@@ -246,7 +243,7 @@ module smb_err (
   always @(*) begin
     if (log_grant_idx == REQ_LOST[REQ_W-1:0]) begin
       log_in_data = {`SMB_EV_W{1'b0}};
-      log_in_data[`SMB_EV_CODE] = EVC_LOG_LOST;
+      log_in_data[`SMB_EV_CODE] = `SMB_EVC_ELOG_LOST;
       log_in_data[`SMB_EV_INFO] = lost_reg;
     end else if (log_grant_idx == REQ_TIMEOUT[REQ_W-1:0]) begin
       log_in_data = tev_data_reg;
