@@ -269,7 +269,7 @@ still being handed over). ``s_apb_pslverr`` is always low. An unmapped read retu
      - Same bits. ``fw_irq`` is high while any enabled cause is set.
    * - 0x000C
      - CTRL_STATUS
-     - CC.EN [0], CSTS.RDY [1], CSTS.CFS [2], CSTS.SHST [5:4]
+     - CC.EN [0], CSTS.RDY [1], CSTS.CFS [2], CSTS.SHST [5:4], CC.SHN [9:8]
    * - 0x0100
      - MBX_STATUS
      - Number of admin commands waiting [4:0]
@@ -358,7 +358,7 @@ still being handed over). ``s_apb_pslverr`` is always low. An unmapped read retu
      - Valid [31], found [0]. Reading clears valid.
    * - 0x0900
      - ELOG_STATUS
-     - Entry waiting [0], overflow count [31:16]
+     - Entry waiting [0]
    * - 0x0904, 0x0908
      - ELOG_DATA
      - Oldest error-log entry, low and high words
@@ -377,7 +377,10 @@ Firmware reads the SQE, pops it, and then acts on it.
 Data of an admin command is moved by firmware through its tag's DRAM slot. Firmware
 writes MOVE_TAG, MOVE_OFFSET, MOVE_LEN and MOVE_CMD. The block walks the command's
 PRP1 and PRP2 from the given offset and moves the bytes between the host and the
-slot at the same offset. A move neither reserves nor consumes back-end credit. Its
+slot at the same offset. A move must end at the end of the command's data buffer,
+because the block decides from the move's end whether PRP2 is a page or a list
+pointer. A buffer that spans more than two pages is therefore moved whole. A move
+neither reserves nor consumes back-end credit. Its
 result appears in MOVE_DONE only after every write response of the move is back, so
 a completion that firmware writes after the move-done can never pass the data.
 
@@ -509,7 +512,7 @@ Descriptors
      - PI type
      - command
    * - 30
-     - Urgent
+     - Urgent: the SQ is in the urgent class and weighted round robin is selected
      - command
    * - 95:32
      - SLBA
@@ -608,15 +611,24 @@ room and a full CQ stops only the SQs bound to it. The CQ is full when its tail 
 one equals the host's head. The phase tag of a new CQ starts at 1 and inverts each
 time the tail wraps.
 
-After each CQE, a CQ with interrupts enabled sends one MSI-X message on its vector.
-Interrupt coalescing is not built yet (see the README's known issues).
+After a CQE on a CQ with interrupts enabled, its vector sends an MSI-X message, one
+per CQE, unless the vector coalesces. A vector coalesces when it is not vector 0, its
+COAL_DISABLE bit is 0 and the aggregation time in COAL is not 0. A coalescing vector
+sends its message when the CQEs since its last message exceed the aggregation
+threshold (0-based, so 0 means every CQE), or when the aggregation time has passed
+since the first CQE after its last message. Time is counted in units of 100 us
+(40,000 cycles) on a free-running tick, so the delay lies between the set time minus
+one unit and the set time. A full CQ does not hold this message back. A message
+covers every CQE whose write was issued before it, so on a coalescing vector or
+while a vector is masked, several CQEs give one message.
 
 Error log and status codes
 --------------------------
 
-Every error event writes an 8-byte entry to the error-log FIFO: code [7:0], queue ID
-[15:8], tag [25:16] and information [63:32]. When the FIFO is full, entries are
-dropped and counted in ELOG_STATUS.
+Every error event writes an 8-byte entry to the 32-entry error-log FIFO: code [7:0],
+queue ID [15:8], tag [25:16] and information [63:32]. Events that cannot enter the
+FIFO are counted, and the count is written to the log as an entry with code 7Fh and
+the number lost in its information field.
 
 .. list-table:: Error cases
    :header-rows: 1
