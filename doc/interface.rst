@@ -434,7 +434,12 @@ Data pointers
 
 PRP1 may have any dword-aligned offset. PRP2 is the second page pointer when the
 transfer ends within the page after PRP1's page, and otherwise a list pointer. The
-last entry of a full list page points to the next list page. Host pages are 4 KiB.
+last entry of a list page is a pointer to the next list page exactly when more
+entries are needed after it. Host pages are 4 KiB. Every page entry other than PRP1,
+and every chain pointer, must have bits 11:0 clear, and a PRP2 list pointer must have
+bits 2:0 clear. Otherwise the command fails with PRP Offset Invalid, at the first page
+that needs the bad pointer, so pages before it may already have moved. List entries
+are read 64 bytes at a time with ID 24, ahead of need.
 A list read that returns an error or poison is retried once, and a second failure
 fails the command with Data Transfer Error.
 
@@ -547,6 +552,10 @@ these rules:
   completes when both have arrived.
 * After a quiesce descriptor it answers with a completion whose quiesce flag is set.
   No completion of an earlier tag follows it.
+
+While a quiesce runs, the block drops the command, data-done and abort descriptors
+that are still waiting to be sent, and drops every completion other than the quiesce
+completion. The quiesce descriptor tells the back end that all tags are dead.
 
 Buffer-DRAM slots
 ~~~~~~~~~~~~~~~~~
