@@ -103,4 +103,671 @@ module smb_qctx (
     output wire [`SMB_EV_W-1:0] ev_data
 );
 
+  localparam NQ = `SMB_NQ;
+  localparam NIOQ = `SMB_NIOQ;
+  localparam QW = `SMB_QID_W;
+  localparam PW = `SMB_QPTR_W;
+  localparam SW = `SMB_QSIZE_W;
+  localparam CW = `SMB_FCNT_W;
+  localparam VW = `SMB_VEC_W;
+  localparam EW = `SMB_EV_W;
+  localparam BASE_W = 52;
+  localparam CQ_RAM_W = BASE_W + SW + VW + 1 + 1;
+  localparam SIZE_RAM_W = SW + 1;
+  localparam [QW-1:0] LAST_QID = NQ - 1;
+  localparam [`SMB_TAGCNT_W-1:0] MBX_DEPTH = `SMB_MBX_DEPTH;
+
+  // Event sources
+  localparam EV_DB = 0;
+  localparam EV_PICK = 1;
+  localparam EV_SQHD = 2;
+  localparam EV_CQCTX = 3;
+  localparam NEV = 4;
+
+  integer q;
+
+  // Pack an error-log record
+  function [EW-1:0] event_record;
+    input [7:0] code;
+    input [QW-1:0] qid;
+    input [31:0] info;
+    begin
+      event_record = {EW{1'b0}};
+      event_record[`SMB_EV_CODE] = code;
+      event_record[`SMB_EV_QID] = qid;
+      event_record[`SMB_EV_INFO] = info;
+    end
+  endfunction
+
+  // Map an I/O queue id to its RAM row
+  function [6:0] io_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Ids above 128 are refused before their row is used
+    input [QW-1:0] qid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      io_index = qid[6:0] - 7'd1;
+    end
+  endfunction
+
+  // Queue bases are 4 KiB aligned and the drop count is kept by smb_ctag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   unused_inputs = ^{asq_base[11:0], acq_base[11:0], fetch_drop_qid};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-queue state held in flops. The eligibility vector, the pick pipeline,
+  // the doorbell checks and the CQ wake-up read these for any queue in every
+  // cycle, which a RAM port cannot serve.
+  reg  [         PW-1:0] sq_tail_reg                                                       [0:NQ-1];
+  reg  [         PW-1:0] sq_fetch_head_reg                                                 [0:NQ-1];
+  reg  [         PW-1:0] sq_cqe_head_reg                                                   [0:NQ-1];
+  reg  [         QW-1:0] sq_cqid_reg                                                       [0:NQ-1];
+  reg  [         PW-1:0] cq_head_reg                                                       [0:NQ-1];
+  reg  [         SW-1:0] cq_posted_reg                                                     [0:NQ-1];
+  reg  [         SW-1:0] cq_free_reg                                                       [0:NQ-1];
+  reg  [         NQ-1:0] sq_created_reg;
+  reg  [         NQ-1:0] sq_deleting_reg;
+  reg  [         NQ-1:0] sq_masked_reg;
+  reg  [         NQ-1:0] sq_blocked_reg;
+  reg  [         NQ-1:0] sq_urgent_reg;
+  reg  [         NQ-1:0] sq_high_reg;
+  reg  [         NQ-1:0] sq_medium_reg;
+  reg  [         NQ-1:0] cq_created_reg;
+  reg  [       NIOQ-1:0] sq_written_reg;
+  reg  [       NIOQ-1:0] cq_written_reg;
+
+  // Admin pair
+  reg  [     BASE_W-1:0] admin_sq_base_reg;
+  reg  [         SW-1:0] admin_sq_size_reg;
+  reg  [     BASE_W-1:0] admin_cq_base_reg;
+  reg  [         SW-1:0] admin_cq_size_reg;
+  reg                    urgent_active_reg;
+  reg                    halt_reg;
+
+  //--------------------------------------------------------------------------
+  // Queue operations
+  //--------------------------------------------------------------------------
+
+  wire                   op_create_sq;
+  wire                   op_create_cq;
+  wire                   op_delete_sq;
+  wire                   op_delete_cq;
+  wire                   op_free_sq;
+  wire [         QW-1:0] op_qid;
+  wire [     BASE_W-1:0] op_base;
+  wire [         SW-1:0] op_size;
+  wire [         QW-1:0] op_cqid;
+  wire [`SMB_PRIO_W-1:0] op_prio;
+  wire [         VW-1:0] op_vector;
+  wire                   op_ien;
+  reg  [      NQ*QW-1:0] sq_cqid_flat;
+
+  always @(*) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      sq_cqid_flat[q*QW+:QW] = sq_cqid_reg[q];
+    end
+  end
+
+  smb_qctx_qop u_qop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .admin_load     (admin_load),
+      .qop_valid      (qop_valid),
+      .qop_ready      (qop_ready),
+      .qop_code       (qop_code),
+      .qop_qid        (qop_qid),
+      .qop_base       (qop_base),
+      .qop_size       (qop_size),
+      .qop_cqid       (qop_cqid),
+      .qop_prio       (qop_prio),
+      .qop_vector     (qop_vector),
+      .qop_ien        (qop_ien),
+      .qop_done_valid (qop_done_valid),
+      .qop_done_status(qop_done_status),
+      .sqdel_valid    (sqdel_valid),
+      .sqdel_ready    (sqdel_ready),
+      .sqdel_qid      (sqdel_qid),
+      .sq_inflight_nz (sq_inflight_nz),
+      .sq_masked      (sq_masked_reg),
+      .sq_created     (sq_created_reg),
+      .cq_created     (cq_created_reg),
+      .sq_cqid_flat   (sq_cqid_flat),
+      .op_create_sq   (op_create_sq),
+      .op_create_cq   (op_create_cq),
+      .op_delete_sq   (op_delete_sq),
+      .op_delete_cq   (op_delete_cq),
+      .op_free_sq     (op_free_sq),
+      .op_qid         (op_qid),
+      .op_base        (op_base),
+      .op_size        (op_size),
+      .op_cqid        (op_cqid),
+      .op_prio        (op_prio),
+      .op_vector      (op_vector),
+      .op_ien         (op_ien),
+      .cq_create_valid(cq_create_valid),
+      .cq_create_qid  (cq_create_qid)
+  );
+
+  //--------------------------------------------------------------------------
+  // Pick pipeline
+  //--------------------------------------------------------------------------
+
+  wire          pick_in_range = (pick_qid <= LAST_QID);
+  wire [QW-1:0] pick_row = pick_in_range ? pick_qid : {QW{1'b0}};
+  wire [QW-1:0] check_qid;
+  wire [QW-1:0] check_cqid;
+  wire          wb_valid;
+  wire          wb_go;
+  wire          wb_block;
+  wire [PW-1:0] wb_head;
+  wire          pick_parity;
+
+  smb_qctx_pick u_pick (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .qsc_stop          (qsc_stop),
+      .qsc_clear         (qsc_clear),
+      .pick_valid        (pick_valid),
+      .pick_qid          (pick_qid),
+      .pick_urgent       (pick_urgent),
+      .pick_max          (pick_max),
+      .pick_head         (sq_fetch_head_reg[pick_row]),
+      .pick_tail         (sq_tail_reg[pick_row]),
+      .pick_cqid         (sq_cqid_reg[pick_row]),
+      .pick_written      ((pick_row != {QW{1'b0}}) && sq_written_reg[io_index(pick_row)]),
+      .admin_sq_base     (admin_sq_base_reg),
+      .admin_sq_size     (admin_sq_size_reg),
+      .ctx_wr_en         (op_create_sq),
+      .ctx_wr_index      (io_index(op_qid)),
+      .ctx_wr_base       (op_base),
+      .ctx_wr_size       (op_size),
+      .check_qid         (check_qid),
+      .check_cqid        (check_cqid),
+      .check_open        (sq_created_reg[check_qid] && !sq_deleting_reg[check_qid] && !halt_reg),
+      .check_cq_free     (cq_free_reg[check_cqid]),
+      .tag_avail         (tag_avail),
+      .admin_inflight    (admin_inflight),
+      .urgent_active     (urgent_active_reg),
+      .tags_ok_normal    (tags_ok_normal),
+      .tags_ok_urgent    (tags_ok_urgent),
+      .wb_valid          (wb_valid),
+      .wb_go             (wb_go),
+      .wb_block          (wb_block),
+      .wb_head           (wb_head),
+      .parity_error      (pick_parity),
+      .pick_cancel_valid (pick_cancel_valid),
+      .pick_cancel_urgent(pick_cancel_urgent),
+      .fr_valid          (fr_valid),
+      .fr_qid            (fr_qid),
+      .fr_addr           (fr_addr),
+      .fr_count          (fr_count),
+      .fr_index          (fr_index),
+      .fr_cqid           (fr_cqid),
+      .fr_urgent         (fr_urgent)
+  );
+
+  // Every fetch request reserves its tags and CQ entries
+  assign tag_rsv_valid = fr_valid;
+  assign tag_rsv_qid   = fr_qid;
+  assign tag_rsv_count = fr_count;
+
+  //--------------------------------------------------------------------------
+  // Doorbells
+  //--------------------------------------------------------------------------
+
+  reg                   db1_valid_reg;
+  reg                   db1_cq_reg;
+  reg  [        QW-1:0] db1_qid_reg;
+  reg  [          15:0] db1_value_reg;
+  reg                   db2_valid_reg;
+  reg                   db2_cq_reg;
+  reg  [        QW-1:0] db2_qid_reg;
+  reg  [        PW-1:0] db2_value_reg;
+  reg                   db2_qid_ok_reg;
+  reg                   db2_created_reg;
+  reg                   db2_in_range_reg;
+  reg                   db2_parity_reg;
+  reg  [        QW-1:0] db2_event_qid_reg;
+  reg  [        SW-1:0] db2_step_reg;
+  reg  [        SW-1:0] db2_step_bypass_reg;
+  reg                   db2_bypass_reg;
+  reg                   db_last_accept_reg;
+  wire [SIZE_RAM_W-1:0] size_ram_rd_data;
+
+  // Queue sizes for the checks, SQs in the lower half and CQs in the upper half
+  smb_ram_1r1w #(
+      .DEPTH (2 * NIOQ),
+      .WIDTH (SIZE_RAM_W),
+      .ADDR_W(8)
+  ) u_size_ram (
+      .clk    (clk),
+      .wr_en  (op_create_sq || op_create_cq),
+      .wr_addr({op_create_cq, io_index(op_qid)}),
+      .wr_data({^op_size, op_size}),
+      .rd_en  (db_valid),
+      .rd_addr({db_cq, io_index(db_qid)}),
+      .rd_data(size_ram_rd_data)
+  );
+
+  // Register the write and read its queue size
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      db1_valid_reg <= 1'b0;
+    end else begin
+      db1_valid_reg <= db_valid;
+    end
+    if (db_valid) begin
+      db1_cq_reg    <= db_cq;
+      db1_qid_reg   <= db_qid;
+      db1_value_reg <= db_value;
+    end
+  end
+
+  wire db1_qid_ok = (db1_qid_reg <= LAST_QID);
+  wire db1_admin = (db1_qid_reg == {QW{1'b0}});
+  wire [QW-1:0] db1_row = db1_qid_ok ? db1_qid_reg : {QW{1'b0}};
+  wire db1_written = db1_cq_reg ? cq_written_reg[io_index(
+      db1_row
+  )] : sq_written_reg[io_index(
+      db1_row
+  )];
+  wire [SW-1:0] db1_size = db1_admin ? (db1_cq_reg ? admin_cq_size_reg : admin_sq_size_reg) :
+      size_ram_rd_data[SW-1:0];
+  wire db1_parity = db1_qid_ok && !db1_admin && db1_written && (^size_ram_rd_data);
+  wire db1_created = db1_qid_ok && (db1_cq_reg ? cq_created_reg[db1_row] : sq_created_reg[db1_row]);
+  wire db1_in_range = (db1_value_reg[15:SW] == 2'b00) && (db1_value_reg[SW-1:0] <= db1_size);
+  wire [PW-1:0] db1_head = cq_head_reg[db1_row];
+  wire [SW-1:0] db1_entries = db1_size + 1'b1;
+  wire [SW-1:0] db1_value = db1_value_reg[PW-1:0];
+
+  // Compute the head advance against the flop and against the doorbell ahead.
+  // The second form is used when the doorbell ahead, on the same CQ, is
+  // accepted in the cycle that this one spends here. Both results lie below
+  // 2^14, so the sums are taken modulo 2^14.
+  wire [SW-1:0] db1_step_direct = db1_value - db1_head;
+  wire [SW-1:0] db1_step_wrap = db1_value + db1_entries - db1_head;
+  wire [SW-1:0] db1_step_bypass_direct = db1_value - db2_value_reg;
+  wire [SW-1:0] db1_step_bypass_wrap = db1_value + db1_entries - db2_value_reg;
+  wire db1_bypass = db2_valid_reg && db2_cq_reg && (db2_qid_reg == db1_qid_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      db2_valid_reg <= 1'b0;
+    end else begin
+      db2_valid_reg <= db1_valid_reg;
+    end
+    if (db1_valid_reg) begin
+      db2_cq_reg <= db1_cq_reg;
+      db2_qid_reg <= db1_row;
+      db2_event_qid_reg <= db1_qid_reg;
+      db2_value_reg <= db1_value;
+      db2_qid_ok_reg <= db1_qid_ok;
+      db2_created_reg <= db1_created;
+      db2_in_range_reg <= db1_in_range;
+      db2_parity_reg <= db1_parity;
+      db2_bypass_reg <= db1_bypass;
+      db2_step_reg <= (db1_value >= db1_head) ? db1_step_direct : db1_step_wrap;
+      db2_step_bypass_reg <= (db1_value >= db2_value_reg) ? db1_step_bypass_direct :
+          db1_step_bypass_wrap;
+    end
+  end
+
+  // Check and apply
+  wire [SW-1:0] db2_step = (db2_bypass_reg && db_last_accept_reg) ? db2_step_bypass_reg :
+      db2_step_reg;
+  wire db2_found = db2_qid_ok_reg && db2_created_reg;
+  wire db2_value_ok = db2_in_range_reg && (!db2_cq_reg || (db2_step <= cq_posted_reg[db2_qid_reg]));
+  wire db2_accept = db2_valid_reg && db2_found && !db2_parity_reg && db2_value_ok;
+  wire db_sq_apply = db2_accept && !db2_cq_reg;
+  wire db_cq_apply = db2_accept && db2_cq_reg;
+  wire db_cq_wake = db_cq_apply && (db2_step != {SW{1'b0}});
+  wire db_event = db2_valid_reg && !db2_accept;
+  wire [7:0] db_event_code = !db2_found ? `SMB_EVC_DB_INVALID_REG :
+      db2_parity_reg ? `SMB_EVC_PARITY : `SMB_EVC_DB_INVALID_VALUE;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      db_last_accept_reg <= 1'b0;
+    end else begin
+      db_last_accept_reg <= db_cq_apply;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // SQ head reported in CQEs
+  //--------------------------------------------------------------------------
+
+  reg                   hd1_valid_reg;
+  reg  [        QW-1:0] hd1_qid_reg;
+  reg  [        PW-1:0] hd1_index_reg;
+  reg  [        PW-1:0] sqhd_rd_value_reg;
+  wire [SIZE_RAM_W-1:0] sqhd_ram_rd_data;
+
+  smb_ram_1r1w #(
+      .DEPTH (NIOQ),
+      .WIDTH (SIZE_RAM_W),
+      .ADDR_W(7)
+  ) u_sqhd_ram (
+      .clk    (clk),
+      .wr_en  (op_create_sq),
+      .wr_addr(io_index(op_qid)),
+      .wr_data({^op_size, op_size}),
+      .rd_en  (sqhd_valid),
+      .rd_addr(io_index(sqhd_qid)),
+      .rd_data(sqhd_ram_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      hd1_valid_reg <= 1'b0;
+    end else begin
+      hd1_valid_reg <= sqhd_valid && (sqhd_qid <= LAST_QID);
+    end
+    if (sqhd_valid) begin
+      hd1_qid_reg   <= sqhd_qid;
+      hd1_index_reg <= sqhd_index;
+    end
+  end
+
+  wire hd1_admin = (hd1_qid_reg == {QW{1'b0}});
+  wire [SW-1:0] hd1_size = hd1_admin ? admin_sq_size_reg : sqhd_ram_rd_data[SW-1:0];
+  wire hd1_parity = hd1_valid_reg && !hd1_admin && sq_written_reg[io_index(
+      hd1_qid_reg
+  )] && (^sqhd_ram_rd_data);
+  wire hd1_apply = hd1_valid_reg && !hd1_parity;
+  wire [PW-1:0] hd1_next = (hd1_index_reg == hd1_size) ? {PW{1'b0}} : hd1_index_reg + 1'b1;
+
+  // Read the head for a CQE
+  always @(posedge clk) begin
+    if (sqhd_rd_en) begin
+      sqhd_rd_value_reg <= (sqhd_rd_qid <= LAST_QID) ? sq_cqe_head_reg[sqhd_rd_qid] : {PW{1'b0}};
+    end
+  end
+
+  assign sqhd_rd_value = sqhd_rd_value_reg;
+
+  //--------------------------------------------------------------------------
+  // CQ context read port
+  //--------------------------------------------------------------------------
+
+  reg                 rd1_valid_reg;
+  reg                 rd1_admin_reg;
+  reg                 rd1_written_reg;
+  reg  [      QW-1:0] rd1_qid_reg;
+  reg  [      PW-1:0] rd1_head_reg;
+  wire [CQ_RAM_W-1:0] cq_ram_rd_data;
+
+  smb_ram_1r1w #(
+      .DEPTH (NIOQ),
+      .WIDTH (CQ_RAM_W),
+      .ADDR_W(7)
+  ) u_cq_ram (
+      .clk    (clk),
+      .wr_en  (op_create_cq),
+      .wr_addr(io_index(op_qid)),
+      .wr_data({^{op_base, op_size, op_vector, op_ien}, op_base, op_size, op_vector, op_ien}),
+      .rd_en  (cqctx_rd_en),
+      .rd_addr(io_index(cqctx_rd_qid)),
+      .rd_data(cq_ram_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd1_valid_reg <= 1'b0;
+    end else begin
+      rd1_valid_reg <= cqctx_rd_en;
+    end
+    if (cqctx_rd_en) begin
+      rd1_qid_reg <= cqctx_rd_qid;
+      rd1_admin_reg <= (cqctx_rd_qid == {QW{1'b0}});
+      rd1_written_reg <= (cqctx_rd_qid != {QW{1'b0}}) && (cqctx_rd_qid <= LAST_QID) &&
+          cq_written_reg[io_index(
+          cqctx_rd_qid
+      )];
+      rd1_head_reg <= (cqctx_rd_qid <= LAST_QID) ? cq_head_reg[cqctx_rd_qid] : {PW{1'b0}};
+    end
+  end
+
+  // Return zeros for a CQ that was never written
+  wire rd1_parity = rd1_valid_reg && rd1_written_reg && (^cq_ram_rd_data);
+  wire [CQ_RAM_W-2:0] rd1_word = rd1_written_reg ? cq_ram_rd_data[CQ_RAM_W-2:0] :
+      {(CQ_RAM_W - 1) {1'b0}};
+
+  assign cqctx_base = rd1_admin_reg ? {admin_cq_base_reg, 12'd0} :
+      {rd1_word[CQ_RAM_W-2-:BASE_W], 12'd0};
+  assign cqctx_size = rd1_admin_reg ? admin_cq_size_reg : rd1_word[VW+1+:SW];
+  assign cqctx_head = rd1_head_reg;
+  assign cqctx_vector = rd1_admin_reg ? {VW{1'b0}} : rd1_word[1+:VW];
+  assign cqctx_ien = rd1_admin_reg ? 1'b1 : rd1_word[0];
+
+  //--------------------------------------------------------------------------
+  // Per-queue state
+  //--------------------------------------------------------------------------
+
+  // CQs that gain room in this cycle wake the SQs blocked on them
+  reg [NQ-1:0] sq_wake;
+  always @(*) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      sq_wake[q] = (fetch_drop_valid && (sq_cqid_reg[q] == fetch_drop_cqid)) ||
+          (db_cq_wake && (sq_cqid_reg[q] == db2_qid_reg));
+    end
+  end
+
+  // SQ pointers and flags
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      sq_created_reg  <= {NQ{1'b0}};
+      sq_deleting_reg <= {NQ{1'b0}};
+      sq_masked_reg   <= {NQ{1'b0}};
+      sq_blocked_reg  <= {NQ{1'b0}};
+      sq_urgent_reg   <= {NQ{1'b0}};
+      sq_high_reg     <= {NQ{1'b0}};
+      sq_medium_reg   <= {NQ{1'b0}};
+      sq_written_reg  <= {NIOQ{1'b0}};
+      for (q = 0; q < NQ; q = q + 1) begin
+        sq_tail_reg[q]       <= {PW{1'b0}};
+        sq_fetch_head_reg[q] <= {PW{1'b0}};
+        sq_cqe_head_reg[q]   <= {PW{1'b0}};
+        sq_cqid_reg[q]       <= {QW{1'b0}};
+      end
+    end else begin
+      sq_blocked_reg <= sq_blocked_reg & ~sq_wake;
+
+      // Tail doorbell
+      if (db_sq_apply) begin
+        sq_tail_reg[db2_qid_reg] <= db2_value_reg;
+      end
+
+      // Head over entries delivered clean
+      if (hd1_apply) begin
+        sq_cqe_head_reg[hd1_qid_reg] <= hd1_next;
+      end
+
+      // Write back the fetch head and release the mask. A wake-up in the same
+      // cycle wins over a new block.
+      if (wb_valid) begin
+        sq_masked_reg[check_qid] <= 1'b0;
+        if (wb_go) begin
+          sq_fetch_head_reg[check_qid] <= wb_head;
+        end
+        if (wb_block && !sq_wake[check_qid]) begin
+          sq_blocked_reg[check_qid] <= 1'b1;
+        end
+      end
+
+      // Mask a new pick until its write-back
+      if (pick_valid && pick_in_range) begin
+        sq_masked_reg[pick_qid] <= 1'b1;
+      end
+
+      // Admin SQ
+      if (admin_load) begin
+        sq_created_reg[0]    <= 1'b1;
+        sq_deleting_reg[0]   <= 1'b0;
+        sq_blocked_reg[0]    <= 1'b0;
+        sq_tail_reg[0]       <= {PW{1'b0}};
+        sq_fetch_head_reg[0] <= {PW{1'b0}};
+        sq_cqe_head_reg[0]   <= {PW{1'b0}};
+        sq_cqid_reg[0]       <= {QW{1'b0}};
+      end
+
+      // Create, delete and free I/O SQs
+      if (op_create_sq) begin
+        sq_created_reg[op_qid]           <= 1'b1;
+        sq_deleting_reg[op_qid]          <= 1'b0;
+        sq_blocked_reg[op_qid]           <= 1'b0;
+        sq_written_reg[io_index(op_qid)] <= 1'b1;
+        sq_urgent_reg[op_qid]            <= (op_prio == `SMB_PRIO_URGENT);
+        sq_high_reg[op_qid]              <= (op_prio == `SMB_PRIO_HIGH);
+        sq_medium_reg[op_qid]            <= (op_prio == `SMB_PRIO_MEDIUM);
+        sq_tail_reg[op_qid]              <= {PW{1'b0}};
+        sq_fetch_head_reg[op_qid]        <= {PW{1'b0}};
+        sq_cqe_head_reg[op_qid]          <= {PW{1'b0}};
+        sq_cqid_reg[op_qid]              <= op_cqid;
+      end
+      if (op_delete_sq) begin
+        sq_deleting_reg[op_qid] <= 1'b1;
+      end
+      if (op_free_sq) begin
+        sq_created_reg[op_qid]  <= 1'b0;
+        sq_deleting_reg[op_qid] <= 1'b0;
+        sq_blocked_reg[op_qid]  <= 1'b0;
+        sq_urgent_reg[op_qid]   <= 1'b0;
+        sq_high_reg[op_qid]     <= 1'b0;
+        sq_medium_reg[op_qid]   <= 1'b0;
+      end
+    end
+  end
+
+  // CQ counters
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      cq_created_reg <= {NQ{1'b0}};
+      cq_written_reg <= {NIOQ{1'b0}};
+      for (q = 0; q < NQ; q = q + 1) begin
+        cq_head_reg[q]   <= {PW{1'b0}};
+        cq_posted_reg[q] <= {SW{1'b0}};
+        cq_free_reg[q]   <= {SW{1'b0}};
+      end
+    end else begin
+      for (q = 0; q < NQ; q = q + 1) begin
+        cq_free_reg[q] <= cq_free_reg[q] +
+            ((fetch_drop_valid && (fetch_drop_cqid == q[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
+            {SW{1'b0}}) +
+            ((db_cq_apply && (db2_qid_reg == q[QW-1:0])) ? db2_step : {SW{1'b0}}) -
+            ((fr_valid && (fr_cqid == q[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
+        cq_posted_reg[q] <= cq_posted_reg[q] +
+            ((cq_post_valid && (cq_post_qid == q[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
+            {SW{1'b0}}) -
+            ((db_cq_apply && (db2_qid_reg == q[QW-1:0])) ? db2_step : {SW{1'b0}});
+      end
+
+      // Host head doorbell
+      if (db_cq_apply) begin
+        cq_head_reg[db2_qid_reg] <= db2_value_reg;
+      end
+
+      // Admin CQ
+      if (admin_load) begin
+        cq_created_reg[0] <= 1'b1;
+        cq_head_reg[0]    <= {PW{1'b0}};
+        cq_posted_reg[0]  <= {SW{1'b0}};
+        cq_free_reg[0]    <= {2'b00, aqa_acqs};
+      end
+
+      // Create and delete I/O CQs
+      if (op_create_cq) begin
+        cq_created_reg[op_qid]           <= 1'b1;
+        cq_written_reg[io_index(op_qid)] <= 1'b1;
+        cq_head_reg[op_qid]              <= {PW{1'b0}};
+        cq_posted_reg[op_qid]            <= {SW{1'b0}};
+        cq_free_reg[op_qid]              <= op_size;
+      end
+      if (op_delete_cq) begin
+        cq_created_reg[op_qid] <= 1'b0;
+      end
+    end
+  end
+
+  // Admin pair and urgent class
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      admin_sq_base_reg <= {BASE_W{1'b0}};
+      admin_sq_size_reg <= {SW{1'b0}};
+      admin_cq_base_reg <= {BASE_W{1'b0}};
+      admin_cq_size_reg <= {SW{1'b0}};
+      urgent_active_reg <= 1'b0;
+    end else begin
+      if (admin_load) begin
+        admin_sq_base_reg <= asq_base[63:12];
+        admin_sq_size_reg <= {2'b00, aqa_asqs};
+        admin_cq_base_reg <= acq_base[63:12];
+        admin_cq_size_reg <= {2'b00, aqa_acqs};
+      end
+      urgent_active_reg <= (cc_ams == `SMB_AMS_WRR) && |(sq_created_reg & sq_urgent_reg);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Eligibility
+  //--------------------------------------------------------------------------
+
+  // Compare tail and fetch head in every cycle. A doorbell and a write-back of
+  // the same SQ in one cycle then both land before the next compare.
+  reg [NQ-1:0] sq_has_work;
+  always @(*) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      sq_has_work[q] = (sq_tail_reg[q] != sq_fetch_head_reg[q]);
+    end
+  end
+
+  wire admin_room_ok = (admin_inflight < MBX_DEPTH);
+  wire [NQ-1:0] sq_ready = sq_created_reg & ~sq_deleting_reg & sq_has_work & ~sq_masked_reg &
+      ~sq_blocked_reg & {NQ{!halt_reg}};
+
+  assign sq_eligible   = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok};
+  assign sq_urgent     = sq_urgent_reg;
+  assign sq_high       = sq_high_reg;
+  assign sq_medium     = sq_medium_reg;
+  assign sq_deleting   = sq_deleting_reg;
+  assign urgent_active = urgent_active_reg;
+
+  //--------------------------------------------------------------------------
+  // Error log
+  //--------------------------------------------------------------------------
+
+  wire [   NEV-1:0] ev_src_valid;
+  wire [NEV*EW-1:0] ev_src_data;
+
+  assign ev_src_valid[EV_DB] = db_event;
+  assign ev_src_data[EV_DB*EW+:EW] = event_record(
+      db_event_code, db2_event_qid_reg, {18'd0, db2_value_reg}
+  );
+  assign ev_src_valid[EV_PICK] = pick_parity;
+  assign ev_src_data[EV_PICK*EW+:EW] = event_record(`SMB_EVC_PARITY, check_qid, EV_PICK);
+  assign ev_src_valid[EV_SQHD] = hd1_parity;
+  assign ev_src_data[EV_SQHD*EW+:EW] = event_record(`SMB_EVC_PARITY, hd1_qid_reg, EV_SQHD);
+  assign ev_src_valid[EV_CQCTX] = rd1_parity;
+  assign ev_src_data[EV_CQCTX*EW+:EW] = event_record(`SMB_EVC_PARITY, rd1_qid_reg, EV_CQCTX);
+
+  // Stop fetching after a context parity error until the queues are cleared
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      halt_reg <= 1'b0;
+    end else if (|ev_src_valid[EV_CQCTX:EV_PICK] || (db_event && db2_found && db2_parity_reg)) begin
+      halt_reg <= 1'b1;
+    end
+  end
+
+  smb_qctx_event #(
+      .NSRC(NEV)
+  ) u_event (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .src_valid(ev_src_valid),
+      .src_data (ev_src_data),
+      .ev_valid (ev_valid),
+      .ev_data  (ev_data)
+  );
+
 endmodule

@@ -19,4 +19,8 @@ rtl/smb_regs_bar.v
 rtl/smb_regs_msix.v
 rtl/smb_regs_apb.v
 rtl/smb_dptr_walk.v
+rtl/smb_qctx_qop.v
+rtl/smb_qctx_pick.v
+rtl/smb_qctx_event.v
+rtl/smb_arb_group.v
 rtl/smb_top.v

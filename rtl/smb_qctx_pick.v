@@ -1,0 +1,284 @@
+// Pick pipeline
+
+`include "smb_defs.vh"
+
+module smb_qctx_pick (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    // Pick from the arbiter, with the pointers of its SQ
+    input wire                   pick_valid,
+    input wire [ `SMB_QID_W-1:0] pick_qid,
+    input wire                   pick_urgent,
+    input wire [`SMB_FCNT_W-1:0] pick_max,
+    input wire [`SMB_QPTR_W-1:0] pick_head,
+    input wire [`SMB_QPTR_W-1:0] pick_tail,
+    input wire [ `SMB_QID_W-1:0] pick_cqid,
+    input wire                   pick_written,
+
+    // SQ context
+    input wire [            51:0] admin_sq_base,
+    input wire [`SMB_QSIZE_W-1:0] admin_sq_size,
+    input wire                    ctx_wr_en,
+    input wire [             6:0] ctx_wr_index,
+    input wire [            51:0] ctx_wr_base,
+    input wire [`SMB_QSIZE_W-1:0] ctx_wr_size,
+
+    // State at write-back
+    output wire [  `SMB_QID_W-1:0] check_qid,
+    output wire [  `SMB_QID_W-1:0] check_cqid,
+    input  wire                    check_open,
+    input  wire [`SMB_QSIZE_W-1:0] check_cq_free,
+
+    // Tags
+    input  wire [`SMB_TAGCNT_W-1:0] tag_avail,
+    input  wire [`SMB_TAGCNT_W-1:0] admin_inflight,
+    input  wire                     urgent_active,
+    output wire                     tags_ok_normal,
+    output wire                     tags_ok_urgent,
+
+    // Write-back
+    output wire                   wb_valid,
+    output wire                   wb_go,
+    output wire                   wb_block,
+    output wire [`SMB_QPTR_W-1:0] wb_head,
+    output wire                   parity_error,
+
+    // Results
+    output wire                    pick_cancel_valid,
+    output wire                    pick_cancel_urgent,
+    output wire                    fr_valid,
+    output wire [  `SMB_QID_W-1:0] fr_qid,
+    output wire [`SMB_HADDR_W-1:0] fr_addr,
+    output wire [ `SMB_FCNT_W-1:0] fr_count,
+    output wire [ `SMB_QPTR_W-1:0] fr_index,
+    output wire [  `SMB_QID_W-1:0] fr_cqid,
+    output wire                    fr_urgent
+);
+
+  localparam NQ = `SMB_NQ;
+  localparam QW = `SMB_QID_W;
+  localparam PW = `SMB_QPTR_W;
+  localparam SW = `SMB_QSIZE_W;
+  localparam CW = `SMB_FCNT_W;
+  localparam TW = `SMB_TAGCNT_W;
+  localparam BASE_W = 52;
+  localparam RAM_W = BASE_W + SW + 1;
+  localparam [QW-1:0] LAST_QID = NQ - 1;
+  localparam [TW-1:0] URGENT_HOLD = 8;
+  localparam [TW-1:0] MBX_DEPTH = `SMB_MBX_DEPTH;
+  localparam [CW-1:0] MAX_COUNT = 8;
+
+  // Limit a count to the largest fetch
+  function [CW-1:0] cap8;
+    input [15:0] value;
+    begin
+      cap8 = (value > 16'd8) ? MAX_COUNT : value[CW-1:0];
+    end
+  endfunction
+
+  function [CW-1:0] min_count;
+    input [CW-1:0] a;
+    input [CW-1:0] b;
+    begin
+      min_count = (a < b) ? a : b;
+    end
+  endfunction
+
+  reg              p1_valid_reg;
+  reg  [   QW-1:0] p1_qid_reg;
+  reg              p1_urgent_reg;
+  reg  [   CW-1:0] p1_max_reg;
+  reg  [   PW-1:0] p1_head_reg;
+  reg  [   PW-1:0] p1_tail_reg;
+  reg  [   QW-1:0] p1_cqid_reg;
+  reg              p1_written_reg;
+  reg              p2_valid_reg;
+  reg  [   QW-1:0] p2_qid_reg;
+  reg              p2_urgent_reg;
+  reg  [   PW-1:0] p2_head_reg;
+  reg  [   QW-1:0] p2_cqid_reg;
+  reg  [   CW-1:0] p2_sq_count_reg;
+  reg              p2_end_near_reg;
+  reg  [   CW-1:0] p2_end_count_reg;
+  reg  [     63:0] p2_addr_reg;
+  reg              p2_parity_reg;
+  reg              fr_valid_reg;
+  reg  [   QW-1:0] fr_qid_reg;
+  reg  [     63:0] fr_addr_reg;
+  reg  [   CW-1:0] fr_count_reg;
+  reg  [   PW-1:0] fr_index_reg;
+  reg  [   QW-1:0] fr_cqid_reg;
+  reg              fr_urgent_reg;
+  reg              cancel_valid_reg;
+  reg              cancel_urgent_reg;
+  reg              tags_ok_urgent_reg;
+  reg              tags_ok_normal_reg;
+  wire [RAM_W-1:0] ram_rd_data;
+
+  wire             pick_take = pick_valid && (pick_qid <= LAST_QID);
+  wire [      6:0] pick_index = pick_qid[6:0] - 7'd1;
+
+  // Base and size of the I/O SQs
+  smb_ram_1r1w #(
+      .DEPTH (`SMB_NIOQ),
+      .WIDTH (RAM_W),
+      .ADDR_W(7)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ctx_wr_en),
+      .wr_addr(ctx_wr_index),
+      .wr_data({^{ctx_wr_base, ctx_wr_size}, ctx_wr_base, ctx_wr_size}),
+      .rd_en  (pick_take),
+      .rd_addr(pick_index),
+      .rd_data(ram_rd_data)
+  );
+
+  // Stage 1: pointers from flops, context from RAM
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= pick_take;
+    end
+    if (pick_take) begin
+      p1_qid_reg     <= pick_qid;
+      p1_urgent_reg  <= pick_urgent;
+      p1_max_reg     <= pick_max;
+      p1_head_reg    <= pick_head;
+      p1_tail_reg    <= pick_tail;
+      p1_cqid_reg    <= pick_cqid;
+      p1_written_reg <= pick_written;
+    end
+  end
+
+  // Stage 2: entries to the tail, the queue end and the 4 KiB boundary
+  wire p1_admin = (p1_qid_reg == {QW{1'b0}});
+  wire [BASE_W-1:0] p1_base = p1_admin ? admin_sq_base : ram_rd_data[SW+:BASE_W];
+  wire [SW-1:0] p1_size = p1_admin ? admin_sq_size : ram_rd_data[SW-1:0];
+  wire p1_parity = !p1_admin && p1_written_reg && (^ram_rd_data);
+  wire [SW:0] p1_entries = {1'b0, p1_size} + 1'b1;
+  wire [SW:0] p1_to_end = p1_entries - {1'b0, p1_head_reg};
+  wire [SW:0] p1_to_tail_direct = {1'b0, p1_tail_reg} - {1'b0, p1_head_reg};
+  wire [SW:0] p1_to_tail = (p1_tail_reg >= p1_head_reg) ? p1_to_tail_direct : p1_to_end;
+  wire [6:0] p1_to_page = 7'd64 - {1'b0, p1_head_reg[5:0]};
+  wire [CW-1:0] p1_sq_count = min_count(
+      min_count(p1_max_reg, cap8({1'b0, p1_to_tail})), cap8({9'd0, p1_to_page})
+  );
+  wire [BASE_W-1:0] p1_page = p1_base + {{(BASE_W - 8) {1'b0}}, p1_head_reg[PW-1:6]};
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg <= p1_valid_reg;
+    end
+    if (p1_valid_reg) begin
+      p2_qid_reg       <= p1_qid_reg;
+      p2_urgent_reg    <= p1_urgent_reg;
+      p2_head_reg      <= p1_head_reg;
+      p2_cqid_reg      <= p1_cqid_reg;
+      p2_sq_count_reg  <= p1_sq_count;
+      p2_end_near_reg  <= (p1_to_end <= 15'd8);
+      p2_end_count_reg <= p1_to_end[CW-1:0];
+      p2_addr_reg      <= {p1_page, p1_head_reg[5:0], 6'd0};
+      p2_parity_reg    <= p1_parity;
+    end
+  end
+
+  // Stage 3: limit by CQ room and tags, reserve, write the head back.
+  // The reservation of the previous pick reaches the CQ counter and smb_ctag
+  // only at the end of this cycle, so it is taken off here.
+  wire rsv_same_cq = fr_valid_reg && (fr_cqid_reg == p2_cqid_reg);
+  wire [SW:0] cq_free = {1'b0, check_cq_free} -
+      {{(SW + 1 - CW) {1'b0}}, (rsv_same_cq ? fr_count_reg : {CW{1'b0}})};
+  wire [CW-1:0] cq_count = cq_free[SW] ? {CW{1'b0}} : cap8({1'b0, cq_free});
+
+  // Take the tags of the previous pick and, for normal picks, the urgent hold-back
+  wire [TW:0] pending_tags = {{(TW + 1 - CW) {1'b0}}, (fr_valid_reg ? fr_count_reg : {CW{1'b0}})};
+  wire [TW:0] tags_free = {1'b0, tag_avail} - pending_tags;
+  wire [TW:0] hold_tags = {1'b0, (urgent_active ? URGENT_HOLD : {TW{1'b0}})};
+  wire [TW:0] tags_free_normal = tags_free - hold_tags;
+  wire [CW-1:0] tags_count_urgent = tags_free[TW] ? {CW{1'b0}} : cap8(
+      {{(16 - TW) {1'b0}}, tags_free[TW-1:0]}
+  );
+  wire [CW-1:0] tags_count_normal = tags_free_normal[TW] ? {CW{1'b0}} : cap8(
+      {{(16 - TW) {1'b0}}, tags_free_normal[TW-1:0]}
+  );
+
+  // Keep the admin commands within the mailbox
+  wire [TW:0] admin_pending = (fr_valid_reg && (fr_qid_reg == {QW{1'b0}})) ? pending_tags :
+      {(TW + 1) {1'b0}};
+  wire [TW:0] admin_room = {1'b0, MBX_DEPTH} - {1'b0, admin_inflight} - admin_pending;
+  wire [CW-1:0] admin_count = admin_room[TW] ? {CW{1'b0}} : cap8(
+      {{(16 - TW) {1'b0}}, admin_room[TW-1:0]}
+  );
+
+  wire p2_admin = (p2_qid_reg == {QW{1'b0}});
+  wire [CW-1:0] tag_count = p2_urgent_reg ? tags_count_urgent : tags_count_normal;
+  wire [CW-1:0] count = min_count(
+      min_count(p2_sq_count_reg, cq_count), min_count(tag_count, p2_admin ? admin_count : MAX_COUNT)
+  );
+  wire stopped = qsc_stop || !check_open || p2_parity_reg;
+  wire go = p2_valid_reg && !stopped && (count != {CW{1'b0}});
+  wire cancel = p2_valid_reg && !go;
+
+  // The fetch ends exactly at the queue end when the count meets it
+  wire wrap = p2_end_near_reg && (count == p2_end_count_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      fr_valid_reg      <= 1'b0;
+      cancel_valid_reg  <= 1'b0;
+      cancel_urgent_reg <= 1'b0;
+    end else begin
+      fr_valid_reg      <= go;
+      cancel_valid_reg  <= cancel;
+      cancel_urgent_reg <= p2_urgent_reg;
+    end
+    if (go) begin
+      fr_qid_reg    <= p2_qid_reg;
+      fr_addr_reg   <= p2_addr_reg;
+      fr_count_reg  <= count;
+      fr_index_reg  <= p2_head_reg;
+      fr_cqid_reg   <= p2_cqid_reg;
+      fr_urgent_reg <= p2_urgent_reg;
+    end
+  end
+
+  assign check_qid          = p2_qid_reg;
+  assign check_cqid         = p2_cqid_reg;
+  assign wb_valid           = p2_valid_reg;
+  assign wb_go              = go;
+  assign wb_block           = cancel && !stopped && (cq_count == {CW{1'b0}});
+  assign wb_head            = wrap ? {PW{1'b0}} : p2_head_reg + {{(PW - CW) {1'b0}}, count};
+  assign parity_error       = p2_valid_reg && p2_parity_reg;
+  assign pick_cancel_valid  = cancel_valid_reg;
+  assign pick_cancel_urgent = cancel_urgent_reg;
+  assign fr_valid           = fr_valid_reg;
+  assign fr_qid             = fr_qid_reg;
+  assign fr_addr            = fr_addr_reg;
+  assign fr_count           = fr_count_reg;
+  assign fr_index           = fr_index_reg;
+  assign fr_cqid            = fr_cqid_reg;
+  assign fr_urgent          = fr_urgent_reg;
+
+  // Tell the arbiter whether tags are left, one cycle late. Picks still in
+  // the pipeline are not counted, because a pick that finds no tags is
+  // cancelled and returns its token.
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      tags_ok_urgent_reg <= 1'b0;
+      tags_ok_normal_reg <= 1'b0;
+    end else begin
+      tags_ok_urgent_reg <= (tags_count_urgent != {CW{1'b0}});
+      tags_ok_normal_reg <= (tags_count_normal != {CW{1'b0}});
+    end
+  end
+
+  assign tags_ok_urgent = tags_ok_urgent_reg;
+  assign tags_ok_normal = tags_ok_normal_reg;
+
+endmodule
