@@ -72,4 +72,830 @@ module smb_d2h (
     output wire                 idle
 );
 
+  localparam NCTX = `SMB_NCTX;
+  localparam BEAT_W = 12;
+  localparam RING_W = 7;
+  localparam BCNT_W = 7;
+  localparam BURST_W = `SMB_CTX_W + RING_W + 7 + 6 + 1 + 4 + 6 + 6 + BEAT_W;
+  localparam EV_HOST = 0;
+  localparam EV_DRAM = 1;
+  localparam EV_PI = 2;
+  localparam AXI_SIZE_64 = 3'd6;
+  localparam AXI_BURST_INCR = 2'b01;
+
+  integer i;
+
+  // ---------------------------------------------------------------------
+  // Context state
+  // ---------------------------------------------------------------------
+
+  reg [NCTX-1:0] busy_reg;
+  reg [NCTX-1:0] move_reg;
+  reg [NCTX-1:0] pi_reg;
+  reg [NCTX-1:0] lba4k_reg;
+  reg [NCTX-1:0] stop_reg;
+  reg [NCTX-1:0] pages_done_reg;
+  reg [NCTX-1:0] meta_issued_reg;
+  reg [NCTX-1:0] deleting_reg;
+  reg [`SMB_TAG_W-1:0] tag_reg[0:NCTX-1];
+  reg [`SMB_QID_W-1:0] qid_reg[0:NCTX-1];
+  reg [1:0] pitype_reg[0:NCTX-1];
+  reg [2:0] prchk_reg[0:NCTX-1];
+  reg [31:0] reftag_reg[0:NCTX-1];
+  reg [15:0] apptag_reg[0:NCTX-1];
+  reg [15:0] appmask_reg[0:NCTX-1];
+  reg [`SMB_STATUS_W-1:0] status_reg[0:NCTX-1];
+  reg [BEAT_W-1:0] end_beat_reg[0:NCTX-1];
+  reg [BEAT_W-1:0] req_beat_reg[0:NCTX-1];
+  reg [BEAT_W-1:0] rx_beat_reg[0:NCTX-1];
+  reg [BEAT_W-1:0] arr_beat_reg[0:NCTX-1];
+  reg [BEAT_W-1:0] rel_beat_reg[0:NCTX-1];
+  reg [`SMB_DADDR_W-1:0] next_addr_reg[0:NCTX-1];
+  reg [`SMB_DADDR_W-1:0] meta_addr_reg[0:NCTX-1];
+  reg [4:0] meta_last_reg[0:NCTX-1];
+  reg [5:0] meta_rx_reg[0:NCTX-1];
+  reg [BCNT_W-1:0] bcnt_reg[0:NCTX-1];
+  reg [BCNT_W-1:0] unsent_reg[0:NCTX-1];
+  reg [2:0] ev_pend_reg[0:NCTX-1];
+  reg [2:0] ev_logged_reg[0:NCTX-1];
+
+  // Pad the deletion flags to the index range
+  wire [255:0] deleting_wide = {{(256 - `SMB_NQ) {1'b0}}, sq_deleting};
+
+  // ---------------------------------------------------------------------
+  // Intake and context choice
+  // ---------------------------------------------------------------------
+
+  reg walk_valid_reg;
+  reg [`SMB_CTX_W-1:0] walk_ctx_reg;
+  reg [`SMB_XF_W-1:0] walk_xfer_reg;
+
+  wire in_urgent = d2hq_xfer[`SMB_XF_URGENT];
+  wire [NCTX-1:0] free_ctx = ~busy_reg;
+
+  // Keep the last context for urgent work while an urgent queue exists
+  wire [NCTX-1:0] normal_ok = urgent_active ? {1'b0, free_ctx[2:0]} : free_ctx;
+  reg [`SMB_CTX_W-1:0] pick_ctx;
+  reg pick_ok;
+  always @(*) begin
+    pick_ok  = 1'b0;
+    pick_ctx = 2'd0;
+    if (in_urgent && free_ctx[`SMB_CTX_URGENT]) begin
+      pick_ok  = 1'b1;
+      pick_ctx = `SMB_CTX_URGENT;
+    end else begin
+      for (i = NCTX - 1; i >= 0; i = i - 1) begin
+        if (in_urgent ? free_ctx[i] : normal_ok[i]) begin
+          pick_ok  = 1'b1;
+          pick_ctx = i[`SMB_CTX_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign d2hq_ready = rst_n && !qsc_stop && !qsc_clear && !walk_valid_reg && pick_ok;
+  wire accept = d2hq_valid && d2hq_ready;
+
+  wire [`SMB_BYTES_W-1:0] in_bytes = d2hq_xfer[`SMB_XF_BYTES];
+  wire [`SMB_BYTES_W-1:0] in_offset = d2hq_xfer[`SMB_XF_OFFSET];
+  wire [`SMB_BYTES_W:0] in_end_byte = {1'b0, in_offset} + {1'b0, in_bytes} + 19'd63;
+  wire [BEAT_W-1:0] in_start_beat = in_offset[`SMB_BYTES_W-1:6];
+  wire [BEAT_W-1:0] in_end_beat = in_end_byte[6+BEAT_W-1:6];
+  wire [`SMB_TAG_W-1:0] in_tag = d2hq_xfer[`SMB_XF_TAG];
+  wire in_lba4k = d2hq_xfer[`SMB_XF_LBA4K];
+  wire in_pi = d2hq_xfer[`SMB_XF_PRACT] && (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) &&
+      !d2hq_xfer[`SMB_XF_MOVE];
+
+  // One tuple per sector, eight tuples per metadata beat
+  wire [8:0] in_sectors_m1 = in_lba4k ? {3'b000, in_bytes[17:12]} - 9'd1 : in_bytes[17:9] - 9'd1;
+  wire [4:0] in_meta_last = in_sectors_m1[7:3];
+
+  // Send the record to the walker
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      walk_valid_reg <= 1'b0;
+    end else if (accept) begin
+      walk_valid_reg <= 1'b1;
+    end else if (walk_valid && walk_ready) begin
+      walk_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      walk_ctx_reg  <= pick_ctx;
+      walk_xfer_reg <= d2hq_xfer;
+    end
+  end
+
+  assign walk_valid = rst_n && walk_valid_reg && !qsc_stop;
+  assign walk_ctx   = walk_ctx_reg;
+  assign walk_xfer  = walk_xfer_reg;
+
+  // ---------------------------------------------------------------------
+  // Page requests
+  // ---------------------------------------------------------------------
+
+  wire [NCTX-1:0] pf_in_ready;
+  wire [NCTX-1:0] pf_out_valid;
+  wire [NCTX-1:0] pf_pop;
+  wire [57:0] head_line[0:NCTX-1];
+  wire [5:0] head_host_last[0:NCTX-1];
+  wire [BEAT_W-1:0] head_first_beat[0:NCTX-1];
+  wire [BEAT_W-1:0] head_last_beat[0:NCTX-1];
+  wire [6:0] head_read_last[0:NCTX-1];
+  wire [BEAT_W-1:0] head_release[0:NCTX-1];
+  wire [5:0] head_first_lane[0:NCTX-1];
+  wire [5:0] head_end_lane[0:NCTX-1];
+  wire [NCTX-1:0] head_pull;
+  wire [3:0] head_rotate[0:NCTX-1];
+  wire [NCTX-1:0] head_last;
+  wire [NCTX-1:0] head_err;
+  wire [`SMB_STATUS_W-1:0] head_status[0:NCTX-1];
+
+  assign pg_ready = rst_n && pf_in_ready[pg_ctx];
+
+  genvar g;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_page
+      smb_d2h_page u_page (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .clear          (qsc_clear),
+          .in_valid       (pg_valid && (pg_ctx == g)),
+          .in_ready       (pf_in_ready[g]),
+          .in_page        (pg_data),
+          .room           (pg_room[g]),
+          .pop            (pf_pop[g]),
+          .head_valid     (pf_out_valid[g]),
+          .head_line      (head_line[g]),
+          .head_host_last (head_host_last[g]),
+          .head_first_beat(head_first_beat[g]),
+          .head_last_beat (head_last_beat[g]),
+          .head_read_last (head_read_last[g]),
+          .head_release   (head_release[g]),
+          .head_first_lane(head_first_lane[g]),
+          .head_end_lane  (head_end_lane[g]),
+          .head_pull      (head_pull[g]),
+          .head_rotate    (head_rotate[g]),
+          .head_last      (head_last[g]),
+          .head_err       (head_err[g]),
+          .head_status    (head_status[g])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Buffer DRAM reads
+  // ---------------------------------------------------------------------
+
+  reg                     dar_valid_reg;
+  reg  [  `SMB_DID_W-1:0] dar_id_reg;
+  reg  [`SMB_DADDR_W-1:0] dar_addr_reg;
+  reg  [  `SMB_LEN_W-1:0] dar_len_reg;
+
+  wire [        NCTX-1:0] meta_done;
+  wire [        NCTX-1:0] meta_cand;
+  wire [        NCTX-1:0] data_cand;
+  wire [             6:0] data_len      [0:NCTX-1];
+
+  // Read the slot in command order, ahead of the pages, as far as the ring has room. The beat
+  // shared by two pages stays in the ring until the second page has read it.
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_dram_cand
+      wire [BEAT_W-1:0] remain = end_beat_reg[g] - req_beat_reg[g];
+      wire [BEAT_W-1:0] used = req_beat_reg[g] - rel_beat_reg[g];
+      wire [6:0] to_boundary = 7'd64 - {1'b0, next_addr_reg[g][11:6]};
+      assign data_len[g] = (remain < {5'd0, to_boundary}) ? remain[6:0] : to_boundary;
+      assign meta_done[g] = !pi_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1);
+      assign meta_cand[g] = busy_reg[g] && !stop_reg[g] && pi_reg[g] && !meta_issued_reg[g];
+      assign data_cand[g] = busy_reg[g] && !stop_reg[g] && meta_done[g] &&
+          (remain != {BEAT_W{1'b0}}) && ({5'd0, data_len[g]} <= (12'd128 - used));
+    end
+  endgenerate
+
+  wire dar_open = rst_n && !qsc_stop && !qsc_clear && !dar_valid_reg;
+  wire dar_pick_valid;
+  wire [NCTX-1:0] dar_pick;
+  wire [`SMB_CTX_W-1:0] dar_pick_idx;
+  wire dar_take = dar_open && dar_pick_valid;
+
+  smb_rr_pick #(
+      .N    (NCTX),
+      .IDX_W(`SMB_CTX_W)
+  ) u_dram_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (meta_cand | data_cand),
+      .advance    (dar_take),
+      .grant_valid(dar_pick_valid),
+      .grant      (dar_pick),
+      .grant_idx  (dar_pick_idx)
+  );
+
+  wire dar_meta = meta_cand[dar_pick_idx];
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      dar_valid_reg <= 1'b0;
+    end else if (dar_take) begin
+      dar_valid_reg <= 1'b1;
+    end else if (m_dram_arready) begin
+      dar_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dar_take) begin
+      if (dar_meta) begin
+        dar_id_reg   <= `SMB_DID_META_READ0 + {2'b00, dar_pick_idx};
+        dar_addr_reg <= meta_addr_reg[dar_pick_idx];
+        dar_len_reg  <= {3'b000, meta_last_reg[dar_pick_idx]};
+      end else begin
+        dar_id_reg   <= `SMB_DID_READ0 + {2'b00, dar_pick_idx};
+        dar_addr_reg <= next_addr_reg[dar_pick_idx];
+        dar_len_reg  <= {1'b0, data_len[dar_pick_idx]} - 8'd1;
+      end
+    end
+  end
+
+  assign m_dram_arvalid = rst_n && dar_valid_reg;
+  assign m_dram_arid = dar_id_reg;
+  assign m_dram_araddr = dar_addr_reg;
+  assign m_dram_arlen = dar_len_reg;
+  assign m_dram_arsize = AXI_SIZE_64;
+  assign m_dram_arburst = AXI_BURST_INCR;
+
+  // ---------------------------------------------------------------------
+  // DRAM read data and protection check
+  // ---------------------------------------------------------------------
+
+  assign m_dram_rready = rst_n;
+
+  wire r_take = m_dram_rvalid && m_dram_rready;
+  wire r_meta = m_dram_rid[2];
+  wire [`SMB_CTX_W-1:0] r_ctx = m_dram_rid[`SMB_CTX_W-1:0];
+  wire r_err = m_dram_rresp[1];
+  wire [BEAT_W-1:0] r_beat = rx_beat_reg[r_ctx];
+  wire [4:0] r_meta_beat = lba4k_reg[r_ctx] ? {2'b00, r_beat[11:9]} : r_beat[10:6];
+
+  wire [`SMB_DATA_W-1:0] meta_rd_data;
+  smb_ram_1r1w #(
+      .DEPTH (NCTX * 32),
+      .WIDTH (`SMB_DATA_W),
+      .ADDR_W(`SMB_CTX_W + 5)
+  ) u_meta_ram (
+      .clk    (clk),
+      .wr_en  (r_take && r_meta),
+      .wr_addr({r_ctx, meta_rx_reg[r_ctx][4:0]}),
+      .wr_data(m_dram_rdata),
+      .rd_en  (r_take && !r_meta),
+      .rd_addr({r_ctx, r_meta_beat}),
+      .rd_data(meta_rd_data)
+  );
+
+  // Look up the sector fields as the beat arrives
+  wire r_lba4k = lba4k_reg[r_ctx];
+  wire [BEAT_W-1:0] r_sector = r_lba4k ? {6'd0, r_beat[11:6]} : {3'd0, r_beat[11:3]};
+  wire [31:0] r_reftag = (pitype_reg[r_ctx] == 2'd3) ? reftag_reg[r_ctx] :
+      reftag_reg[r_ctx] + {20'd0, r_sector};
+
+  wire pc_valid;
+  wire [`SMB_CTX_W-1:0] pc_ctx;
+  wire [BEAT_W-1:0] pc_beat;
+  wire [`SMB_DATA_W-1:0] pc_data;
+  wire pc_guard_bad;
+  wire pc_app_bad;
+  wire pc_ref_bad;
+
+  smb_d2h_check u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (qsc_clear),
+      .in_valid     (r_take && !r_meta),
+      .in_ctx       (r_ctx),
+      .in_beat      (r_beat),
+      .in_data      (m_dram_rdata),
+      .in_pi        (pi_reg[r_ctx]),
+      .in_first     (r_lba4k ? (r_beat[5:0] == 6'd0) : (r_beat[2:0] == 3'd0)),
+      .in_last      (r_lba4k ? (r_beat[5:0] == 6'd63) : (r_beat[2:0] == 3'd7)),
+      .in_lane      (r_sector[2:0]),
+      .in_reftag    (r_reftag),
+      .in_apptag    (apptag_reg[r_ctx]),
+      .in_appmask   (appmask_reg[r_ctx]),
+      .in_pitype    (pitype_reg[r_ctx]),
+      .in_prchk     (prchk_reg[r_ctx]),
+      .meta_data    (meta_rd_data),
+      .out_valid    (pc_valid),
+      .out_ctx      (pc_ctx),
+      .out_beat     (pc_beat),
+      .out_data     (pc_data),
+      .out_guard_bad(pc_guard_bad),
+      .out_app_bad  (pc_app_bad),
+      .out_ref_bad  (pc_ref_bad)
+  );
+
+  wire [`SMB_STATUS_W-1:0] pc_pi_status = pc_guard_bad ? `SMB_ST_GUARD_ERROR :
+      (pc_app_bad ? `SMB_ST_APPTAG_ERROR : `SMB_ST_REFTAG_ERROR);
+
+  // Beats in the check pipeline
+  reg pb_valid_reg;
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      pb_valid_reg <= 1'b0;
+    end else begin
+      pb_valid_reg <= r_take && !r_meta;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Ring buffer, 128 beats per context
+  // ---------------------------------------------------------------------
+
+  wire ring_rd_en;
+  wire [8:0] ring_rd_addr;
+  wire [`SMB_DATA_W-1:0] ring_rd_data;
+
+  smb_ram_1r1w #(
+      .DEPTH (NCTX * 128),
+      .WIDTH (`SMB_DATA_W),
+      .ADDR_W(`SMB_CTX_W + RING_W)
+  ) u_ring_ram (
+      .clk    (clk),
+      .wr_en  (pc_valid),
+      .wr_addr({pc_ctx, pc_beat[RING_W-1:0]}),
+      .wr_data(pc_data),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
+      .rd_data(ring_rd_data)
+  );
+
+  // ---------------------------------------------------------------------
+  // Host write bursts
+  // ---------------------------------------------------------------------
+
+  reg                     aw_valid_reg;
+  reg  [  `SMB_CTX_W-1:0] aw_ctx_reg;
+  reg  [`SMB_HADDR_W-1:0] aw_addr_reg;
+  reg  [  `SMB_LEN_W-1:0] aw_len_reg;
+
+  wire                    bq_in_ready;
+  wire                    bq_out_valid;
+  wire                    bq_out_ready;
+  wire [     BURST_W-1:0] bq_out_data;
+  wire [             2:0] bq_count;
+
+  wire [        NCTX-1:0] aw_cand;
+  wire [        NCTX-1:0] page_drop;
+
+  // Start a burst only once its whole page is in the ring. Its W beats then never stall the
+  // write channel that the other contexts and the completions share.
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_aw_cand
+      wire held = aw_valid_reg && (aw_ctx_reg == g);
+      assign aw_cand[g] = busy_reg[g] && pf_out_valid[g] && !head_err[g] && !stop_reg[g] &&
+          (arr_beat_reg[g] > head_last_beat[g]) && (bcnt_reg[g] != {BCNT_W{1'b1}});
+      assign page_drop[g] = pf_out_valid[g] && !held && (head_err[g] || stop_reg[g]);
+    end
+  endgenerate
+
+  wire aw_open = rst_n && !qsc_stop && !qsc_clear && !aw_valid_reg && bq_in_ready;
+  wire aw_pick_valid;
+  wire [NCTX-1:0] aw_pick;
+  wire [`SMB_CTX_W-1:0] aw_pick_idx;
+  wire aw_take = aw_open && aw_pick_valid;
+
+  smb_rr_pick #(
+      .N    (NCTX),
+      .IDX_W(`SMB_CTX_W)
+  ) u_aw_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (aw_cand),
+      .advance    (aw_take),
+      .grant_valid(aw_pick_valid),
+      .grant      (aw_pick),
+      .grant_idx  (aw_pick_idx)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      aw_valid_reg <= 1'b0;
+    end else if (aw_take) begin
+      aw_valid_reg <= 1'b1;
+    end else if (aw_valid && aw_ready) begin
+      aw_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_take) begin
+      aw_ctx_reg  <= aw_pick_idx;
+      aw_addr_reg <= {head_line[aw_pick_idx], 6'd0};
+      aw_len_reg  <= {2'b00, head_host_last[aw_pick_idx]};
+    end
+  end
+
+  // Withdraw an unsent address while quiescing, since its burst has not started
+  assign aw_valid = rst_n && aw_valid_reg && !qsc_stop;
+  assign aw_id = `SMB_ID_D2H0 + {3'b000, aw_ctx_reg};
+  assign aw_addr = aw_addr_reg;
+  assign aw_len = aw_len_reg;
+
+  wire aw_done = aw_valid && aw_ready;
+  wire [BURST_W-1:0] bq_in_data = {
+    aw_ctx_reg,
+    head_first_beat[aw_ctx_reg][RING_W-1:0],
+    head_read_last[aw_ctx_reg],
+    head_host_last[aw_ctx_reg],
+    head_pull[aw_ctx_reg],
+    head_rotate[aw_ctx_reg],
+    head_first_lane[aw_ctx_reg],
+    head_end_lane[aw_ctx_reg],
+    head_release[aw_ctx_reg]
+  };
+
+  smb_fifo #(
+      .WIDTH(BURST_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_burst_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (qsc_clear),
+      .in_valid (aw_done),
+      .in_ready (bq_in_ready),
+      .in_data  (bq_in_data),
+      .out_valid(bq_out_valid),
+      .out_ready(bq_out_ready),
+      .out_data (bq_out_data),
+      .count    (bq_count)
+  );
+
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_pop
+      assign pf_pop[g] = (aw_done && (aw_ctx_reg == g)) || page_drop[g];
+    end
+  endgenerate
+
+  wire [`SMB_CTX_W-1:0] bq_ctx;
+  wire [RING_W-1:0] bq_ring_start;
+  wire [6:0] bq_read_last;
+  wire [5:0] bq_host_last;
+  wire bq_pull;
+  wire [3:0] bq_rotate;
+  wire [5:0] bq_first_lane;
+  wire [5:0] bq_end_lane;
+  wire [BEAT_W-1:0] bq_release;
+  assign {bq_ctx, bq_ring_start, bq_read_last, bq_host_last, bq_pull, bq_rotate, bq_first_lane,
+          bq_end_lane, bq_release} = bq_out_data;
+
+  wire release_valid;
+  wire [`SMB_CTX_W-1:0] release_ctx;
+  wire [BEAT_W-1:0] release_beat;
+  wire wseq_busy;
+
+  smb_d2h_wseq u_wseq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (qsc_clear),
+      .burst_valid     (bq_out_valid),
+      .burst_ready     (bq_out_ready),
+      .burst_ctx       (bq_ctx),
+      .burst_ring_start(bq_ring_start),
+      .burst_read_last (bq_read_last),
+      .burst_host_last (bq_host_last),
+      .burst_pull      (bq_pull),
+      .burst_rotate    (bq_rotate),
+      .burst_first_lane(bq_first_lane),
+      .burst_end_lane  (bq_end_lane),
+      .burst_release   (bq_release),
+      .release_valid   (release_valid),
+      .release_ctx     (release_ctx),
+      .release_beat    (release_beat),
+      .ram_rd_en       (ring_rd_en),
+      .ram_rd_addr     (ring_rd_addr),
+      .ram_rd_data     (ring_rd_data),
+      .w_valid         (w_valid),
+      .w_ready         (w_ready),
+      .w_data          (w_data),
+      .w_strb          (w_strb),
+      .w_last          (w_last),
+      .busy            (wseq_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Write responses and completion
+  // ---------------------------------------------------------------------
+
+  wire [`SMB_CTX_W-1:0] b_ctx = b_id[`SMB_CTX_W-1:0];
+  wire b_err = b_resp[1];
+
+  wire [NCTX-1:0] pend_valid;
+  wire [NCTX-1:0] retire_offer;
+  wire [NCTX-1:0] retire;
+  wire [NCTX-1:0] b_current;
+  wire [NCTX*`SMB_TAG_W-1:0] retire_tag;
+  wire [NCTX*`SMB_QID_W-1:0] retire_qid;
+  wire [NCTX*`SMB_STATUS_W-1:0] retire_status;
+  wire [NCTX*BCNT_W-1:0] retire_count;
+  wire host_err_valid;
+  wire [`SMB_TAG_W-1:0] host_err_tag;
+  wire [`SMB_QID_W-1:0] host_err_qid;
+  wire resp_busy;
+
+  // Hand a command to the response tracker once the sequencer has read its last beat from the
+  // ring and its DRAM reads are back, so the context can take the next record while the write
+  // responses are still on their way
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_retire
+      assign b_current[g] = b_valid && (b_ctx == g) && !pend_valid[g];
+      assign retire_offer[g] = busy_reg[g] && pages_done_reg[g] && !b_current[g] &&
+          (unsent_reg[g] == {BCNT_W{1'b0}}) &&
+          !(aw_valid_reg && (aw_ctx_reg == g)) && !(walk_valid_reg && (walk_ctx_reg == g)) &&
+          !(dar_valid_reg && (dar_id_reg[`SMB_CTX_W-1:0] == g)) &&
+          (arr_beat_reg[g] == req_beat_reg[g]) &&
+          (!meta_issued_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1));
+      assign retire_tag[g*`SMB_TAG_W+:`SMB_TAG_W] = tag_reg[g];
+      assign retire_qid[g*`SMB_QID_W+:`SMB_QID_W] = qid_reg[g];
+      assign retire_status[g*`SMB_STATUS_W+:`SMB_STATUS_W] = status_reg[g];
+      assign retire_count[g*BCNT_W+:BCNT_W] = bcnt_reg[g];
+    end
+  endgenerate
+
+  smb_d2h_resp #(
+      .COUNT_W(BCNT_W)
+  ) u_resp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (qsc_clear),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .b_err         (b_err),
+      .offer         (retire_offer),
+      .accept        (retire),
+      .push_tag      (retire_tag),
+      .push_qid      (retire_qid),
+      .push_move     (move_reg),
+      .push_status   (retire_status),
+      .push_count    (retire_count),
+      .pend_valid    (pend_valid),
+      .done_valid    (done_valid),
+      .done_tag      (done_tag),
+      .done_status   (done_status),
+      .done_move     (done_move),
+      .host_err_valid(host_err_valid),
+      .host_err_tag  (host_err_tag),
+      .host_err_qid  (host_err_qid),
+      .busy          (resp_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Context updates
+  // ---------------------------------------------------------------------
+
+  wire [`SMB_STATUS_W-1:0] error_status[0:NCTX-1];
+  wire [NCTX-1:0] error_hit;
+  wire [2:0] error_events[0:NCTX-1];
+
+  // Collect errors in a fixed order
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_error
+      wire host_bad = b_current[g] && b_err;
+      wire dram_bad = r_take && (r_ctx == g) && r_err;
+      wire pi_bad = pc_valid && (pc_ctx == g) && (pc_guard_bad || pc_app_bad || pc_ref_bad);
+      wire page_bad = page_drop[g] && head_err[g] && !stop_reg[g];
+      wire delete_stop = busy_reg[g] && deleting_reg[g] && !move_reg[g] && !stop_reg[g];
+      assign error_hit[g] = host_bad || dram_bad || pi_bad || page_bad || delete_stop;
+      assign error_status[g] = (host_bad || dram_bad) ? `SMB_ST_DATA_XFER_ERROR :
+          (pi_bad ? pc_pi_status : (page_bad ? head_status[g] : `SMB_ST_ABORT_SQ_DELETE));
+      assign error_events[g] = {pi_bad, dram_bad, host_bad};
+    end
+  endgenerate
+
+  // Pick one log entry a cycle
+  wire [3*NCTX-1:0] ev_pend_all = {ev_pend_reg[3], ev_pend_reg[2], ev_pend_reg[1], ev_pend_reg[0]};
+  wire [3*NCTX-1:0] ev_first = ev_pend_all & (~ev_pend_all + 1'b1);
+  wire [3*NCTX-1:0] ev_take_onehot = host_err_valid ? {3 * NCTX{1'b0}} : ev_first;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      busy_reg <= {NCTX{1'b0}};
+      stop_reg <= {NCTX{1'b0}};
+      pages_done_reg <= {NCTX{1'b0}};
+      meta_issued_reg <= {NCTX{1'b0}};
+      deleting_reg <= {NCTX{1'b0}};
+      for (i = 0; i < NCTX; i = i + 1) begin
+        bcnt_reg[i]      <= {BCNT_W{1'b0}};
+        unsent_reg[i]    <= {BCNT_W{1'b0}};
+        ev_pend_reg[i]   <= 3'b000;
+        ev_logged_reg[i] <= 3'b000;
+        meta_rx_reg[i]   <= 6'd0;
+        req_beat_reg[i]  <= {BEAT_W{1'b0}};
+        rx_beat_reg[i]   <= {BEAT_W{1'b0}};
+        arr_beat_reg[i]  <= {BEAT_W{1'b0}};
+        rel_beat_reg[i]  <= {BEAT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NCTX; i = i + 1) begin
+        deleting_reg[i] <= busy_reg[i] && deleting_wide[qid_reg[i]];
+
+        // Load a new record
+        if (accept && (pick_ctx == i[`SMB_CTX_W-1:0])) begin
+          busy_reg[i] <= 1'b1;
+          stop_reg[i] <= 1'b0;
+          pages_done_reg[i] <= 1'b0;
+          meta_issued_reg[i] <= 1'b0;
+          meta_rx_reg[i] <= 6'd0;
+          ev_logged_reg[i] <= 3'b000;
+          tag_reg[i] <= in_tag;
+          qid_reg[i] <= d2hq_xfer[`SMB_XF_QID];
+          move_reg[i] <= d2hq_xfer[`SMB_XF_MOVE];
+          pi_reg[i] <= in_pi;
+          lba4k_reg[i] <= in_lba4k;
+          pitype_reg[i] <= d2hq_xfer[`SMB_XF_PITYPE];
+          prchk_reg[i] <= d2hq_xfer[`SMB_XF_PRCHK];
+          reftag_reg[i] <= d2hq_xfer[`SMB_XF_REFTAG];
+          apptag_reg[i] <= d2hq_xfer[`SMB_XF_APPTAG];
+          appmask_reg[i] <= d2hq_xfer[`SMB_XF_APPMASK];
+          status_reg[i] <= `SMB_ST_SUCCESS;
+          end_beat_reg[i] <= in_end_beat;
+          req_beat_reg[i] <= in_start_beat;
+          rx_beat_reg[i] <= in_start_beat;
+          arr_beat_reg[i] <= in_start_beat;
+          rel_beat_reg[i] <= in_start_beat;
+          next_addr_reg[i]   <= data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
+          meta_addr_reg[i] <= meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
+          meta_last_reg[i] <= in_meta_last;
+        end
+
+        if (retire[i]) begin
+          busy_reg[i] <= 1'b0;
+        end
+
+        // DRAM requests
+        if (dar_take && (dar_pick_idx == i[`SMB_CTX_W-1:0])) begin
+          if (dar_meta) begin
+            meta_issued_reg[i] <= 1'b1;
+          end else begin
+            req_beat_reg[i] <= req_beat_reg[i] + {5'd0, data_len[i]};
+            next_addr_reg[i] <= next_addr_reg[i] + {{(`SMB_DADDR_W - 13) {1'b0}}, data_len[i], 6'd0};
+          end
+        end
+
+        // DRAM data
+        if (r_take && (r_ctx == i[`SMB_CTX_W-1:0])) begin
+          if (r_meta) begin
+            meta_rx_reg[i] <= meta_rx_reg[i] + 6'd1;
+          end else begin
+            rx_beat_reg[i] <= rx_beat_reg[i] + 12'd1;
+          end
+        end
+        if (pc_valid && (pc_ctx == i[`SMB_CTX_W-1:0])) begin
+          arr_beat_reg[i] <= arr_beat_reg[i] + 12'd1;
+        end
+
+        // Ring entries freed by the sequencer
+        if (release_valid && (release_ctx == i[`SMB_CTX_W-1:0])) begin
+          rel_beat_reg[i] <= release_beat;
+        end
+
+        // Bursts accepted but not yet read out of the ring
+        case ({
+          aw_done && (aw_ctx_reg == i[`SMB_CTX_W-1:0]),
+          release_valid && (release_ctx == i[`SMB_CTX_W-1:0])
+        })
+          2'b10:   unsent_reg[i] <= unsent_reg[i] + 1'b1;
+          2'b01:   unsent_reg[i] <= unsent_reg[i] - 1'b1;
+          default: unsent_reg[i] <= unsent_reg[i];
+        endcase
+
+        // Bursts of the command in the context still waiting for a response
+        if (retire[i]) begin
+          bcnt_reg[i] <= {BCNT_W{1'b0}};
+        end else begin
+          case ({
+            aw_done && (aw_ctx_reg == i[`SMB_CTX_W-1:0]), b_current[i]
+          })
+            2'b10:   bcnt_reg[i] <= bcnt_reg[i] + 1'b1;
+            2'b01:   bcnt_reg[i] <= bcnt_reg[i] - 1'b1;
+            default: bcnt_reg[i] <= bcnt_reg[i];
+          endcase
+        end
+
+        // Last page taken or dropped
+        if (pf_pop[i] && (head_last[i] || head_err[i])) begin
+          pages_done_reg[i] <= 1'b1;
+        end
+
+        // The first error sets the status
+        if (error_hit[i] && busy_reg[i] && (status_reg[i] == `SMB_ST_SUCCESS)) begin
+          status_reg[i] <= error_status[i];
+        end
+
+        // A failed page or a deleted queue stops the transfer
+        if ((page_drop[i] && head_err[i]) || (busy_reg[i] && deleting_reg[i] && !move_reg[i])) begin
+          stop_reg[i] <= 1'b1;
+        end
+
+        // One log entry per error kind and command
+        if (busy_reg[i]) begin
+          ev_pend_reg[i]   <= (ev_pend_reg[i] | (error_events[i] & ~ev_logged_reg[i])) &
+              ~(ev_take_onehot[i*3+:3]);
+          ev_logged_reg[i] <= ev_logged_reg[i] | error_events[i];
+        end else begin
+          ev_pend_reg[i] <= ev_pend_reg[i] & ~(ev_take_onehot[i*3+:3]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Error log events
+  // ---------------------------------------------------------------------
+
+  reg ev_valid_reg;
+  reg [`SMB_EV_W-1:0] ev_data_reg;
+  reg [7:0] ev_code;
+  reg [`SMB_CTX_W-1:0] ev_ctx;
+
+  always @(*) begin
+    ev_code = `SMB_EVC_HOST_WRITE_ERR;
+    ev_ctx  = 2'd0;
+    for (i = 0; i < NCTX; i = i + 1) begin
+      if (ev_take_onehot[i*3+EV_HOST]) begin
+        ev_code = `SMB_EVC_HOST_WRITE_ERR;
+        ev_ctx  = i[`SMB_CTX_W-1:0];
+      end
+      if (ev_take_onehot[i*3+EV_DRAM]) begin
+        ev_code = `SMB_EVC_DRAM_READ_ERR;
+        ev_ctx  = i[`SMB_CTX_W-1:0];
+      end
+      if (ev_take_onehot[i*3+EV_PI]) begin
+        ev_code = `SMB_EVC_PI_READ_ERR;
+        ev_ctx  = i[`SMB_CTX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      ev_valid_reg <= 1'b0;
+    end else begin
+      ev_valid_reg <= host_err_valid || (|ev_pend_all);
+    end
+  end
+
+  // Log a write error of a retired command ahead of the others, since it cannot wait
+  always @(posedge clk) begin
+    if (host_err_valid) begin
+      ev_data_reg <= {
+        21'd0, `SMB_ST_DATA_XFER_ERROR, 6'd0, host_err_tag, host_err_qid, `SMB_EVC_HOST_WRITE_ERR
+      };
+    end else if (|ev_pend_all) begin
+      ev_data_reg <= {21'd0, status_reg[ev_ctx], 6'd0, tag_reg[ev_ctx], qid_reg[ev_ctx], ev_code};
+    end
+  end
+
+  assign ev_valid = rst_n && ev_valid_reg;
+  assign ev_data  = ev_data_reg;
+
+  // ---------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------
+
+  reg idle_reg;
+  reg reads_quiet;
+  reg writes_quiet;
+  always @(*) begin
+    reads_quiet  = !dar_valid_reg && !pb_valid_reg && !pc_valid;
+    writes_quiet = !bq_out_valid && !wseq_busy && !resp_busy;
+    for (i = 0; i < NCTX; i = i + 1) begin
+      if ((arr_beat_reg[i] != req_beat_reg[i]) ||
+          (meta_issued_reg[i] && (meta_rx_reg[i] != {1'b0, meta_last_reg[i]} + 6'd1))) begin
+        reads_quiet = 1'b0;
+      end
+      if (bcnt_reg[i] != {BCNT_W{1'b0}}) begin
+        writes_quiet = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= reads_quiet && writes_quiet;
+    end
+  end
+
+  assign idle = idle_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // One-hot grants, fixed ID bits and byte-level address bits are not needed here
+  wire unused_bits = &{1'b0, dar_pick, aw_pick, bq_count, pc_beat[BEAT_W-1:RING_W], b_resp[0],
+                       m_dram_rlast, m_dram_rresp[0], m_dram_rid[`SMB_DID_W-1:3], b_id[4:2],
+                       in_end_byte[18], in_end_byte[5:0], in_sectors_m1[8], in_sectors_m1[2:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

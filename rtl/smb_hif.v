@@ -109,4 +109,386 @@ module smb_hif (
     output wire idle
 );
 
+  localparam AR_W = `SMB_MID_W + `SMB_HADDR_W + `SMB_LEN_W;
+  localparam AW_W = `SMB_MID_W + `SMB_HADDR_W + `SMB_LEN_W;
+  localparam W_W = `SMB_DATA_W + `SMB_STRB_W + 1;
+  localparam BAL_W = 18;
+  localparam OUT_W = 8;
+  localparam CLIENT_FETCH = 0;
+  localparam CLIENT_LIST = 1;
+  localparam CLIENT_H2D = 2;
+  localparam WCLIENT_D2H = 1'b0;
+  localparam WCLIENT_CQ = 1'b1;
+  localparam AXI_SIZE_64 = 3'd6;
+  localparam AXI_BURST_INCR = 2'b01;
+
+  wire        [      1:0] ar_fifo_count;
+  wire        [      1:0] aw_fifo_count;
+  wire        [      3:0] order_count;
+  wire        [      1:0] w_fifo_count;
+
+  // ---------------------------------------------------------------------
+  // Read pacing
+  // ---------------------------------------------------------------------
+
+  reg signed  [BAL_W-1:0] balance_reg;
+  wire signed [BAL_W-1:0] depth = $signed({2'b00, pace_depth});
+  wire                    pace_off = (pace_depth == 16'd0);
+  wire signed [BAL_W-1:0] f_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, f_ar_len}) + 18'sd1;
+  wire signed [BAL_W-1:0] l_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, l_ar_len}) + 18'sd1;
+  wire signed [BAL_W-1:0] h_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, h_ar_len}) + 18'sd1;
+
+  // A read longer than the whole bucket goes once the bucket is full, to avoid a stall
+  wire                    bucket_full = (balance_reg >= depth);
+  wire                    f_paced = pace_off || bucket_full || (balance_reg >= f_beats);
+  wire                    l_paced = pace_off || bucket_full || (balance_reg >= l_beats);
+  wire                    h_paced = pace_off || bucket_full || (balance_reg >= h_beats);
+
+  // Refuse even an urgent read once the overdraft nears the end of the counter range
+  wire                    urgent_floor_ok = (balance_reg[BAL_W-1:BAL_W-2] != 2'b10);
+
+  // ---------------------------------------------------------------------
+  // AR arbitration
+  // ---------------------------------------------------------------------
+
+  wire                    ar_fifo_in_ready;
+  wire                    ar_fifo_out_valid;
+  wire        [ AR_W-1:0] ar_fifo_out_data;
+  wire                    ar_open = rst_n && cfg_bus_master_en && ar_fifo_in_ready;
+
+  wire                    urgent_grant = ar_open && f_ar_valid && f_ar_urgent && urgent_floor_ok;
+  wire        [      2:0] ar_req = {h_ar_valid, l_ar_valid, f_ar_valid && !f_ar_urgent};
+  wire        [      2:0] ar_paced = {h_paced, l_paced, f_paced};
+  wire                    rr_valid;
+  wire        [      2:0] rr_grant;
+  wire        [      1:0] rr_idx;
+
+  // The round-robin winner waits for its own tokens, so short reads cannot starve long ones
+  wire                    rr_take = ar_open && !urgent_grant && rr_valid && |(rr_grant & ar_paced);
+
+  smb_rr_pick #(
+      .N    (3),
+      .IDX_W(2)
+  ) u_ar_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ar_req),
+      .advance    (rr_take),
+      .grant_valid(rr_valid),
+      .grant      (rr_grant),
+      .grant_idx  (rr_idx)
+  );
+
+  wire [2:0] ar_take = urgent_grant ? 3'b001 : (rr_take ? rr_grant : 3'b000);
+  assign f_ar_ready = ar_take[CLIENT_FETCH];
+  assign l_ar_ready = ar_take[CLIENT_LIST];
+  assign h_ar_ready = ar_take[CLIENT_H2D];
+
+  reg [AR_W-1:0] ar_pick_data;
+  reg signed [BAL_W-1:0] ar_charge;
+  always @(*) begin
+    case (1'b1)
+      ar_take[CLIENT_LIST]: begin
+        ar_pick_data = {l_ar_id, l_ar_addr, l_ar_len};
+        ar_charge    = l_beats;
+      end
+      ar_take[CLIENT_H2D]: begin
+        ar_pick_data = {h_ar_id, h_ar_addr, h_ar_len};
+        ar_charge    = h_beats;
+      end
+      ar_take[CLIENT_FETCH]: begin
+        ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
+        ar_charge    = f_beats;
+      end
+      default: begin
+        ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
+        ar_charge    = {BAL_W{1'b0}};
+      end
+    endcase
+  end
+
+  // Refill by one a cycle, then charge the granted read
+  wire signed [BAL_W-1:0] balance_fill = bucket_full ? depth : balance_reg + 18'sd1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      balance_reg <= {2'b00, `SMB_PACE_DEPTH_RESET};
+    end else if (pace_off) begin
+      balance_reg <= {BAL_W{1'b0}};
+    end else begin
+      balance_reg <= balance_fill - ar_charge;
+    end
+  end
+
+  wire ar_out_ready;
+  smb_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (|ar_take),
+      .in_ready (ar_fifo_in_ready),
+      .in_data  (ar_pick_data),
+      .out_valid(ar_fifo_out_valid),
+      .out_ready(ar_out_ready),
+      .out_data (ar_fifo_out_data),
+      .count    (ar_fifo_count)
+  );
+
+  // Keep the host valids low through reset, and hold an address once shown even if bus mastering drops
+  reg ar_shown_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_shown_reg <= 1'b0;
+    end else begin
+      ar_shown_reg <= m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  assign m_axi_arvalid = rst_n && ar_fifo_out_valid && (cfg_bus_master_en || ar_shown_reg);
+  assign ar_out_ready = m_axi_arvalid && m_axi_arready;
+  assign {m_axi_arid, m_axi_araddr, m_axi_arlen} = ar_fifo_out_data;
+  assign m_axi_arsize = AXI_SIZE_64;
+  assign m_axi_arburst = AXI_BURST_INCR;
+
+  // ---------------------------------------------------------------------
+  // R routing
+  // ---------------------------------------------------------------------
+
+  reg                   r_valid_reg;
+  reg [ `SMB_MID_W-1:0] r_id_reg;
+  reg [`SMB_DATA_W-1:0] r_data_reg;
+  reg                   r_last_reg;
+  reg [            1:0] r_resp_reg;
+  reg                   r_poison_reg;
+
+  assign m_axi_rready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= m_axi_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      r_id_reg     <= m_axi_rid;
+      r_data_reg   <= m_axi_rdata;
+      r_last_reg   <= m_axi_rlast;
+      r_resp_reg   <= m_axi_rresp;
+      r_poison_reg <= m_axi_ruser;
+    end
+  end
+
+  assign r_id = r_id_reg;
+  assign r_data = r_data_reg;
+  assign r_last = r_last_reg;
+  assign r_resp = r_resp_reg;
+  assign r_poison = r_poison_reg;
+  assign f_r_valid = rst_n && r_valid_reg && (r_id_reg[4:3] == 2'b00);
+  assign h_r_valid = rst_n && r_valid_reg && (r_id_reg[4:3] == 2'b01);
+  assign l_r_valid = rst_n && r_valid_reg && (r_id_reg == `SMB_ID_LIST);
+
+  // ---------------------------------------------------------------------
+  // AW arbitration
+  // ---------------------------------------------------------------------
+
+  wire aw_fifo_in_ready;
+  wire aw_fifo_out_valid;
+  wire [AW_W-1:0] aw_fifo_out_data;
+  wire order_in_ready;
+
+  // Refuse new bursts while quiescing. A client withdraws an unsent address then, since
+  // its burst has not started.
+  wire aw_open = rst_n && cfg_bus_master_en && !qsc_stop && aw_fifo_in_ready && order_in_ready;
+  wire aw_rr_valid;
+  wire [1:0] aw_rr_grant;
+  wire aw_rr_idx;
+
+  smb_rr_pick #(
+      .N    (2),
+      .IDX_W(1)
+  ) u_aw_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        ({c_aw_valid, d_aw_valid}),
+      .advance    (aw_open),
+      .grant_valid(aw_rr_valid),
+      .grant      (aw_rr_grant),
+      .grant_idx  (aw_rr_idx)
+  );
+
+  wire aw_take = aw_open && aw_rr_valid;
+  assign d_aw_ready = aw_take && aw_rr_grant[0];
+  assign c_aw_ready = aw_take && aw_rr_grant[1];
+
+  wire [AW_W-1:0] aw_pick_data = aw_rr_grant[1] ? {c_aw_id, c_aw_addr, c_aw_len} :
+                                                  {d_aw_id, d_aw_addr, d_aw_len};
+
+  wire aw_out_ready;
+  smb_fifo #(
+      .WIDTH(AW_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (aw_fifo_in_ready),
+      .in_data  (aw_pick_data),
+      .out_valid(aw_fifo_out_valid),
+      .out_ready(aw_out_ready),
+      .out_data (aw_fifo_out_data),
+      .count    (aw_fifo_count)
+  );
+
+  reg aw_shown_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_shown_reg <= 1'b0;
+    end else begin
+      aw_shown_reg <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  assign m_axi_awvalid = rst_n && aw_fifo_out_valid && (cfg_bus_master_en || aw_shown_reg);
+  assign aw_out_ready = m_axi_awvalid && m_axi_awready;
+  assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_fifo_out_data;
+  assign m_axi_awsize = AXI_SIZE_64;
+  assign m_axi_awburst = AXI_BURST_INCR;
+
+  // ---------------------------------------------------------------------
+  // W in AW order
+  // ---------------------------------------------------------------------
+
+  wire order_out_valid;
+  wire order_client;
+  wire w_fifo_in_ready;
+  wire w_take;
+  wire w_pick_last;
+  wire w_fifo_out_valid;
+  wire [W_W-1:0] w_fifo_out_data;
+
+  smb_fifo #(
+      .WIDTH(1),
+      .DEPTH(8),
+      .PTR_W(3)
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (aw_take),
+      .in_ready (order_in_ready),
+      .in_data  (aw_rr_grant[1]),
+      .out_valid(order_out_valid),
+      .out_ready(w_take && w_pick_last),
+      .out_data (order_client),
+      .count    (order_count)
+  );
+
+  wire w_slot = rst_n && order_out_valid && w_fifo_in_ready;
+  assign d_w_ready = w_slot && (order_client == WCLIENT_D2H);
+  assign c_w_ready = w_slot && (order_client == WCLIENT_CQ);
+
+  assign w_take = (d_w_valid && d_w_ready) || (c_w_valid && c_w_ready);
+  assign w_pick_last = (order_client == WCLIENT_CQ) ? c_w_last : d_w_last;
+  wire [W_W-1:0] w_pick_data = (order_client == WCLIENT_CQ) ? {c_w_data, c_w_strb, c_w_last} :
+                                                              {d_w_data, d_w_strb, d_w_last};
+
+  smb_fifo #(
+      .WIDTH(W_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (w_take),
+      .in_ready (w_fifo_in_ready),
+      .in_data  (w_pick_data),
+      .out_valid(w_fifo_out_valid),
+      .out_ready(m_axi_wready),
+      .out_data (w_fifo_out_data),
+      .count    (w_fifo_count)
+  );
+
+  assign m_axi_wvalid = rst_n && w_fifo_out_valid;
+  assign {m_axi_wdata, m_axi_wstrb, m_axi_wlast} = w_fifo_out_data;
+
+  // ---------------------------------------------------------------------
+  // B routing
+  // ---------------------------------------------------------------------
+
+  reg                  b_valid_reg;
+  reg [`SMB_MID_W-1:0] b_id_reg;
+  reg [           1:0] b_resp_reg;
+
+  assign m_axi_bready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= m_axi_bvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_bvalid && m_axi_bready) begin
+      b_id_reg   <= m_axi_bid;
+      b_resp_reg <= m_axi_bresp;
+    end
+  end
+
+  assign b_id = b_id_reg;
+  assign b_resp = b_resp_reg;
+  assign d_b_valid = rst_n && b_valid_reg && (b_id_reg[4:2] == 3'b100);
+  assign c_b_valid = rst_n && b_valid_reg && (b_id_reg == `SMB_ID_CQ);
+
+  // ---------------------------------------------------------------------
+  // Outstanding reads and write bursts
+  // ---------------------------------------------------------------------
+
+  reg [OUT_W-1:0] reads_out_reg;
+  reg [OUT_W-1:0] writes_out_reg;
+  wire read_start = |ar_take;
+  wire read_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire write_start = aw_take;
+  wire write_end = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_out_reg  <= {OUT_W{1'b0}};
+      writes_out_reg <= {OUT_W{1'b0}};
+    end else begin
+      case ({
+        read_start, read_end
+      })
+        2'b10:   reads_out_reg <= reads_out_reg + 1'b1;
+        2'b01:   reads_out_reg <= reads_out_reg - 1'b1;
+        default: reads_out_reg <= reads_out_reg;
+      endcase
+      case ({
+        write_start, write_end
+      })
+        2'b10:   writes_out_reg <= writes_out_reg + 1'b1;
+        2'b01:   writes_out_reg <= writes_out_reg - 1'b1;
+        default: writes_out_reg <= writes_out_reg;
+      endcase
+    end
+  end
+
+  assign idle = (reads_out_reg == {OUT_W{1'b0}}) && (writes_out_reg == {OUT_W{1'b0}}) &&
+      !r_valid_reg && !b_valid_reg && !w_fifo_out_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The one-hot grants and the FIFO flags are used, so indexes and counts stay unread
+  wire unused_index = &{1'b0, rr_idx, aw_rr_idx, ar_fifo_count, aw_fifo_count, order_count, w_fifo_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

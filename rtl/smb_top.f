@@ -23,4 +23,8 @@ rtl/smb_qctx_qop.v
 rtl/smb_qctx_pick.v
 rtl/smb_qctx_event.v
 rtl/smb_arb_group.v
+rtl/smb_d2h_wseq.v
+rtl/smb_d2h_check.v
+rtl/smb_d2h_page.v
+rtl/smb_d2h_resp.v
 rtl/smb_top.v

@@ -1,0 +1,290 @@
+// smb_hif assertions
+
+`include "smb_defs.vh"
+
+module smb_hif_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+
+    // Settings
+    input wire        cfg_bus_master_en,
+    input wire [15:0] pace_depth,
+
+    // Read client: SQE fetch
+    input wire                    f_ar_valid,
+    input wire                    f_ar_ready,
+    input wire [  `SMB_MID_W-1:0] f_ar_id,
+    input wire [`SMB_HADDR_W-1:0] f_ar_addr,
+    input wire [  `SMB_LEN_W-1:0] f_ar_len,
+    input wire                    f_ar_urgent,
+    input wire                    f_r_valid,
+
+    // Read client: list reads
+    input wire                    l_ar_valid,
+    input wire                    l_ar_ready,
+    input wire [  `SMB_MID_W-1:0] l_ar_id,
+    input wire [`SMB_HADDR_W-1:0] l_ar_addr,
+    input wire [  `SMB_LEN_W-1:0] l_ar_len,
+    input wire                    l_r_valid,
+
+    // Read client: host-to-device streams
+    input wire                    h_ar_valid,
+    input wire                    h_ar_ready,
+    input wire [  `SMB_MID_W-1:0] h_ar_id,
+    input wire [`SMB_HADDR_W-1:0] h_ar_addr,
+    input wire [  `SMB_LEN_W-1:0] h_ar_len,
+    input wire                    h_r_valid,
+
+    // Read data shared by the read clients
+    input wire [ `SMB_MID_W-1:0] r_id,
+    input wire [`SMB_DATA_W-1:0] r_data,
+    input wire                   r_last,
+    input wire [            1:0] r_resp,
+    input wire                   r_poison,
+
+    // Write client: device-to-host data
+    input wire                    d_aw_valid,
+    input wire                    d_aw_ready,
+    input wire [  `SMB_MID_W-1:0] d_aw_id,
+    input wire [`SMB_HADDR_W-1:0] d_aw_addr,
+    input wire [  `SMB_LEN_W-1:0] d_aw_len,
+    input wire                    d_w_valid,
+    input wire                    d_w_ready,
+    input wire [ `SMB_DATA_W-1:0] d_w_data,
+    input wire [ `SMB_STRB_W-1:0] d_w_strb,
+    input wire                    d_w_last,
+    input wire                    d_b_valid,
+
+    // Write client: CQEs and MSI-X messages
+    input wire                    c_aw_valid,
+    input wire                    c_aw_ready,
+    input wire [  `SMB_MID_W-1:0] c_aw_id,
+    input wire [`SMB_HADDR_W-1:0] c_aw_addr,
+    input wire [  `SMB_LEN_W-1:0] c_aw_len,
+    input wire                    c_w_valid,
+    input wire                    c_w_ready,
+    input wire [ `SMB_DATA_W-1:0] c_w_data,
+    input wire [ `SMB_STRB_W-1:0] c_w_strb,
+    input wire                    c_w_last,
+    input wire                    c_b_valid,
+
+    // Write responses shared by the write clients
+    input wire [`SMB_MID_W-1:0] b_id,
+    input wire [           1:0] b_resp,
+
+    // Host port
+    input wire [  `SMB_MID_W-1:0] m_axi_awid,
+    input wire [`SMB_HADDR_W-1:0] m_axi_awaddr,
+    input wire [  `SMB_LEN_W-1:0] m_axi_awlen,
+    input wire [             2:0] m_axi_awsize,
+    input wire [             1:0] m_axi_awburst,
+    input wire                    m_axi_awvalid,
+    input wire                    m_axi_awready,
+    input wire [ `SMB_DATA_W-1:0] m_axi_wdata,
+    input wire [ `SMB_STRB_W-1:0] m_axi_wstrb,
+    input wire                    m_axi_wlast,
+    input wire                    m_axi_wvalid,
+    input wire                    m_axi_wready,
+    input wire [  `SMB_MID_W-1:0] m_axi_bid,
+    input wire [             1:0] m_axi_bresp,
+    input wire                    m_axi_bvalid,
+    input wire                    m_axi_bready,
+    input wire [  `SMB_MID_W-1:0] m_axi_arid,
+    input wire [`SMB_HADDR_W-1:0] m_axi_araddr,
+    input wire [  `SMB_LEN_W-1:0] m_axi_arlen,
+    input wire [             2:0] m_axi_arsize,
+    input wire [             1:0] m_axi_arburst,
+    input wire                    m_axi_arvalid,
+    input wire                    m_axi_arready,
+    input wire [  `SMB_MID_W-1:0] m_axi_rid,
+    input wire [ `SMB_DATA_W-1:0] m_axi_rdata,
+    input wire [             1:0] m_axi_rresp,
+    input wire                    m_axi_rlast,
+    input wire                    m_axi_ruser,
+    input wire                    m_axi_rvalid,
+    input wire                    m_axi_rready,
+
+    // Status
+    input wire idle
+);
+
+  // Valid held until ready, payload stable
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_fixed_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01));
+
+  // No address starts without bus mastering
+  a_bme_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !cfg_bus_master_en |-> $past(
+      m_axi_arvalid && !m_axi_arready
+  ));
+
+  a_bme_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !cfg_bus_master_en |-> $past(
+      m_axi_awvalid && !m_axi_awready
+  ));
+
+  a_bme_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cfg_bus_master_en |-> !f_ar_ready && !l_ar_ready && !h_ar_ready && !d_aw_ready && !c_aw_ready);
+
+  // No write burst is granted while quiescing
+  a_stop_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d_aw_ready && !c_aw_ready);
+
+  // One grant a cycle, and an urgent fetch goes first
+  a_one_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {f_ar_ready, l_ar_ready, h_ar_ready}
+  ));
+
+  a_one_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({d_aw_ready, c_aw_ready}));
+
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f_ar_valid && f_ar_urgent |-> !l_ar_ready && !h_ar_ready);
+
+  // Readies to the host
+  a_r_ready :
+  assert property (@(posedge clk) rst_n |-> m_axi_rready && m_axi_bready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_ready :
+      assert (!m_axi_rready && !m_axi_bready && !f_ar_ready && !l_ar_ready &&
+                              !h_ar_ready && !d_aw_ready && !c_aw_ready && !d_w_ready && !c_w_ready);
+    end
+  end
+
+  // Beats routed by ID one cycle later
+  a_r_route :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |=> (f_r_valid == ($past(
+      m_axi_rid
+  ) < 5'd8)) && (h_r_valid == ($past(
+      m_axi_rid
+  ) >= 5'd8 && $past(
+      m_axi_rid
+  ) < 5'd16)) && (l_r_valid == ($past(
+      m_axi_rid
+  ) == `SMB_ID_LIST)) && (r_id == $past(
+      m_axi_rid
+  )) && (r_data == $past(
+      m_axi_rdata
+  )) && (r_last == $past(
+      m_axi_rlast
+  )) && (r_resp == $past(
+      m_axi_rresp
+  )) && (r_poison == $past(
+      m_axi_ruser
+  )));
+
+  a_r_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
+
+  a_b_route :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |=> (d_b_valid == ($past(
+      m_axi_bid
+  ) >= 5'd16 && $past(
+      m_axi_bid
+  ) < 5'd20)) && (c_b_valid == ($past(
+      m_axi_bid
+  ) == `SMB_ID_CQ)) && (b_id == $past(
+      m_axi_bid
+  )) && (b_resp == $past(
+      m_axi_bresp
+  )));
+
+  a_b_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_bvalid |=> !d_b_valid && !c_b_valid);
+
+  // Pacing against a bucket model
+  int balance;
+  int charge;
+  int reads_out;
+  int writes_out;
+  int w_count;
+  int aw_len_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      balance = int'(`SMB_PACE_DEPTH_RESET);
+      reads_out = 0;
+      writes_out = 0;
+      w_count = 0;
+      aw_len_q.delete();
+    end else begin
+      if (idle) begin
+        a_idle_reads : assert (reads_out == 0);
+        a_idle_writes : assert (writes_out == 0);
+      end
+
+      charge = 0;
+      if (f_ar_valid && f_ar_ready) charge = int'(f_ar_len) + 1;
+      if (l_ar_valid && l_ar_ready) charge = int'(l_ar_len) + 1;
+      if (h_ar_valid && h_ar_ready) charge = int'(h_ar_len) + 1;
+      if (pace_depth != 0 && charge != 0 && !(f_ar_valid && f_ar_ready && f_ar_urgent)) begin
+        a_paced : assert (balance >= charge || balance >= int'(pace_depth));
+      end
+      if (pace_depth == 0) begin
+        balance = 0;
+      end else begin
+        balance = (balance >= int'(pace_depth)) ? int'(pace_depth) : balance + 1;
+        balance = balance - charge;
+      end
+
+      // Idle only with nothing outstanding
+      if (charge != 0) reads_out++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_out--;
+      if ((d_aw_valid && d_aw_ready) || (c_aw_valid && c_aw_ready)) begin
+        writes_out++;
+        aw_len_q.push_back((d_aw_valid && d_aw_ready) ? int'(d_aw_len) : int'(c_aw_len));
+      end
+      if (m_axi_bvalid && m_axi_bready) writes_out--;
+      a_no_read_underflow : assert (reads_out >= 0);
+      a_no_write_underflow : assert (writes_out >= 0);
+
+      // W beats per burst follow AWLEN
+      if (m_axi_wvalid && m_axi_wready) begin
+        a_w_has_aw : assert (aw_len_q.size() > 0);
+        if (aw_len_q.size() > 0) begin
+          a_w_last_position : assert (m_axi_wlast == (w_count == aw_len_q[0]));
+          if (w_count == aw_len_q[0]) begin
+            void'(aw_len_q.pop_front());
+            w_count = 0;
+          end else begin
+            w_count++;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind smb_hif smb_hif_chk u_hif_chk (.*);

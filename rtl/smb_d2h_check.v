@@ -1,0 +1,176 @@
+// Device-to-host protection check pipeline
+
+`include "smb_defs.vh"
+
+module smb_d2h_check (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // DRAM beat with its sector fields
+    input wire                   in_valid,
+    input wire [ `SMB_CTX_W-1:0] in_ctx,
+    input wire [           11:0] in_beat,
+    input wire [`SMB_DATA_W-1:0] in_data,
+    input wire                   in_pi,
+    input wire                   in_first,
+    input wire                   in_last,
+    input wire [            2:0] in_lane,
+    input wire [           31:0] in_reftag,
+    input wire [           15:0] in_apptag,
+    input wire [           15:0] in_appmask,
+    input wire [            1:0] in_pitype,
+    input wire [            2:0] in_prchk,
+
+    // Metadata beat, one cycle after the data beat
+    input wire [`SMB_DATA_W-1:0] meta_data,
+
+    // Checked beat, two cycles later
+    output wire                   out_valid,
+    output wire [ `SMB_CTX_W-1:0] out_ctx,
+    output wire [           11:0] out_beat,
+    output wire [`SMB_DATA_W-1:0] out_data,
+    output wire                   out_guard_bad,
+    output wire                   out_app_bad,
+    output wire                   out_ref_bad
+);
+
+  localparam NCTX = `SMB_NCTX;
+
+  // Tuple lookup stage
+  reg                   pb_valid_reg;
+  reg [ `SMB_CTX_W-1:0] pb_ctx_reg;
+  reg [           11:0] pb_beat_reg;
+  reg [`SMB_DATA_W-1:0] pb_data_reg;
+  reg                   pb_pi_reg;
+  reg                   pb_first_reg;
+  reg                   pb_last_reg;
+  reg [            2:0] pb_lane_reg;
+  reg [           31:0] pb_reftag_reg;
+  reg [           15:0] pb_apptag_reg;
+  reg [           15:0] pb_appmask_reg;
+  reg [            1:0] pb_pitype_reg;
+  reg [            2:0] pb_prchk_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pb_valid_reg <= 1'b0;
+    end else begin
+      pb_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      pb_ctx_reg     <= in_ctx;
+      pb_beat_reg    <= in_beat;
+      pb_data_reg    <= in_data;
+      pb_pi_reg      <= in_pi;
+      pb_first_reg   <= in_first;
+      pb_last_reg    <= in_last;
+      pb_lane_reg    <= in_lane;
+      pb_reftag_reg  <= in_reftag;
+      pb_apptag_reg  <= in_apptag;
+      pb_appmask_reg <= in_appmask;
+      pb_pitype_reg  <= in_pitype;
+      pb_prchk_reg   <= in_prchk;
+    end
+  end
+
+  wire [63:0] pb_tuple = meta_data[{pb_lane_reg, 6'd0}+:64];
+
+  // Check stage
+  reg pc_valid_reg;
+  reg [`SMB_CTX_W-1:0] pc_ctx_reg;
+  reg [11:0] pc_beat_reg;
+  reg [`SMB_DATA_W-1:0] pc_data_reg;
+  reg pc_pi_reg;
+  reg pc_check_reg;
+  reg [15:0] guard_reg[0:NCTX-1];
+  integer i;
+
+  wire [15:0] pi_out_guard;
+  wire pi_guard_err;
+  wire pi_app_err;
+  wire pi_ref_err;
+
+  // Take the guard of a beat still in the checker when the next one follows at once
+  wire [15:0] pb_guard = (pc_valid_reg && pc_pi_reg && (pc_ctx_reg == pb_ctx_reg)) ?
+      pi_out_guard : guard_reg[pb_ctx_reg];
+
+  wire pi_out_valid;
+  wire [`SMB_DATA_W-1:0] pi_out_data;
+  wire pi_out_last;
+  wire [63:0] pi_out_tuple;
+  wire [7:0] pi_out_user;
+
+  smb_pi #(
+      .USER_W(8)
+  ) u_pi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (pb_valid_reg && pb_pi_reg),
+      .in_data      (pb_data_reg),
+      .in_first     (pb_first_reg),
+      .in_last      (pb_last_reg),
+      .in_guard     (pb_guard),
+      .in_check     (pb_pi_reg && pb_last_reg),
+      .in_tuple     (pb_tuple),
+      .in_reftag    (pb_reftag_reg),
+      .in_apptag    (pb_apptag_reg),
+      .in_appmask   (pb_appmask_reg),
+      .in_pitype    (pb_pitype_reg),
+      .in_prchk     (pb_prchk_reg),
+      .in_user      (8'd0),
+      .out_valid    (pi_out_valid),
+      .out_data     (pi_out_data),
+      .out_last     (pi_out_last),
+      .out_guard    (pi_out_guard),
+      .out_tuple    (pi_out_tuple),
+      .out_guard_err(pi_guard_err),
+      .out_app_err  (pi_app_err),
+      .out_ref_err  (pi_ref_err),
+      .out_user     (pi_out_user)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pc_valid_reg <= 1'b0;
+    end else begin
+      pc_valid_reg <= pb_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pb_valid_reg) begin
+      pc_ctx_reg   <= pb_ctx_reg;
+      pc_beat_reg  <= pb_beat_reg;
+      pc_data_reg  <= pb_data_reg;
+      pc_pi_reg    <= pb_pi_reg;
+      pc_check_reg <= pb_pi_reg && pb_last_reg;
+    end
+  end
+
+  // Keep the running guard of each context
+  always @(posedge clk) begin
+    for (i = 0; i < NCTX; i = i + 1) begin
+      if (pc_valid_reg && pc_pi_reg && (pc_ctx_reg == i[`SMB_CTX_W-1:0])) begin
+        guard_reg[i] <= pi_out_guard;
+      end
+    end
+  end
+
+  assign out_valid = pc_valid_reg;
+  assign out_ctx = pc_ctx_reg;
+  assign out_beat = pc_beat_reg;
+  assign out_data = pc_data_reg;
+  assign out_guard_bad = pc_valid_reg && pc_check_reg && pi_guard_err;
+  assign out_app_bad = pc_valid_reg && pc_check_reg && pi_app_err;
+  assign out_ref_bad = pc_valid_reg && pc_check_reg && pi_ref_err;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the check results of the protection engine are used, since the data is already stripped
+  wire unused_pi = &{1'b0, pi_out_valid, pi_out_data, pi_out_last, pi_out_tuple, pi_out_user};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
