@@ -27,4 +27,9 @@ rtl/smb_d2h_wseq.v
 rtl/smb_d2h_check.v
 rtl/smb_d2h_page.v
 rtl/smb_d2h_resp.v
+rtl/smb_ctag_tagq.v
+rtl/smb_ctag_pool.v
+rtl/smb_ctag_xfer.v
+rtl/smb_ctag_join.v
+rtl/smb_ctag_cid.v
 rtl/smb_top.v

@@ -1,0 +1,220 @@
+// smb_ctag assertions
+
+`include "smb_defs.vh"
+
+module smb_ctag_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic qsc_stop,
+    input logic qsc_clear,
+    input logic [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
+    input logic [`SMB_NQ-1:0] sq_deleting,
+    input logic [`SMB_TAGCNT_W-1:0] tag_avail,
+    input logic tag_rsv_valid,
+    input logic [`SMB_QID_W-1:0] tag_rsv_qid,
+    input logic [`SMB_FCNT_W-1:0] tag_rsv_count,
+    input logic fetch_drop_valid,
+    input logic [`SMB_QID_W-1:0] fetch_drop_qid,
+    input logic [`SMB_NQ-1:0] sq_inflight_nz,
+    input logic [`SMB_TAGCNT_W-1:0] admin_inflight,
+    input logic sqe_valid,
+    input logic sqe_ready,
+    input logic [`SMB_SQE_W-1:0] sqe_data,
+    input logic [`SMB_QID_W-1:0] sqe_qid,
+    input logic [`SMB_QPTR_W-1:0] sqe_index,
+    input logic [`SMB_QID_W-1:0] sqe_cqid,
+    input logic sqe_urgent,
+    input logic mbx_valid,
+    input logic [`SMB_TAG_W-1:0] mbx_tag,
+    input logic [`SMB_SQE_W-1:0] mbx_sqe,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [`SMB_DESC_W-1:0] cmd_desc,
+    input logic h2dq_valid,
+    input logic h2dq_ready,
+    input logic [`SMB_XF_W-1:0] h2dq_xfer,
+    input logic d2hq_valid,
+    input logic d2hq_ready,
+    input logic [`SMB_XF_W-1:0] d2hq_xfer,
+    input logic fwm_valid,
+    input logic fwm_ready,
+    input logic [`SMB_TAG_W-1:0] fwm_tag,
+    input logic fwm_dir,
+    input logic [`SMB_BYTES_W-1:0] fwm_offset,
+    input logic [`SMB_BYTES_W-1:0] fwm_len,
+    input logic mvd_valid,
+    input logic [`SMB_TAG_W-1:0] mvd_tag,
+    input logic [`SMB_STATUS_W-1:0] mvd_status,
+    input logic fwc_valid,
+    input logic fwc_ready,
+    input logic [`SMB_TAG_W-1:0] fwc_tag,
+    input logic [`SMB_STATUS_W-1:0] fwc_status,
+    input logic [31:0] fwc_dw0,
+    input logic abr_valid,
+    input logic abr_ready,
+    input logic [`SMB_QID_W-1:0] abr_sqid,
+    input logic [`SMB_CID_W-1:0] abr_cid,
+    input logic abs_valid,
+    input logic abs_found,
+    input logic bec_valid,
+    input logic [`SMB_TAG_W-1:0] bec_tag,
+    input logic [`SMB_STATUS_W-1:0] bec_status,
+    input logic h2d_done_valid,
+    input logic [`SMB_TAG_W-1:0] h2d_done_tag,
+    input logic [`SMB_STATUS_W-1:0] h2d_done_status,
+    input logic h2d_done_move,
+    input logic d2h_done_valid,
+    input logic [`SMB_TAG_W-1:0] d2h_done_tag,
+    input logic [`SMB_STATUS_W-1:0] d2h_done_status,
+    input logic d2h_done_move,
+    input logic cpl_valid,
+    input logic cpl_ready,
+    input logic [`SMB_TAG_W-1:0] cpl_tag,
+    input logic [`SMB_QID_W-1:0] cpl_sqid,
+    input logic [`SMB_QID_W-1:0] cpl_cqid,
+    input logic [`SMB_CID_W-1:0] cpl_cid,
+    input logic [`SMB_STATUS_W-1:0] cpl_status,
+    input logic [31:0] cpl_dw0,
+    input logic tag_free_valid,
+    input logic [`SMB_TAG_W-1:0] tag_free_tag,
+    input logic ev_valid,
+    input logic [`SMB_EV_W-1:0] ev_data,
+    input logic idle,
+
+    // Internal signals, connected by name through the bind
+    input logic h2d_mvd_ready,
+    input logic d2h_mvd_ready,
+    input logic send_cmd,
+    input logic cmd_room,
+    input logic admit,
+    input logic tag_ready
+);
+
+  // No transfer is accepted in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
+
+  // Outputs hold until taken, a quiesce withdraws them
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
+  a_h2dq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
+  a_d2hq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> qsc_stop ||
+      (cpl_valid && $stable({cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0})));
+
+  // Nothing leaves during a quiesce
+  a_quiet_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qsc_stop |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid && !mbx_valid);
+
+  // Internal FIFOs never overflow
+  a_h2d_mvd_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2d_done_valid && h2d_done_move |-> h2d_mvd_ready);
+  a_d2h_mvd_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) send_cmd |-> cmd_room);
+  a_admit_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> tag_ready);
+
+  // Counts stay in range
+  a_avail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_avail <= `SMB_NTAG);
+  a_admin_range :
+  assert property (@(posedge clk) disable iff (!rst_n) admin_inflight <= `SMB_NTAG);
+  a_admin_nz :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_inflight_nz[0] == (admin_inflight != 0));
+
+  // A reservation never exceeds what is free
+  a_rsv_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_rsv_valid |-> {7'd0, tag_rsv_count} <= tag_avail);
+
+  // Tag life: issued once, completed once, freed once
+  logic [`SMB_NTAG-1:0] issued_reg;
+  logic [`SMB_NTAG-1:0] completed_reg;
+  logic [`SMB_NTAG-1:0] admin_reg;
+
+  wire cmd_take = cmd_valid && cmd_ready;
+  wire cpl_take = cpl_valid && cpl_ready;
+  wire [`SMB_TAG_W-1:0] cmd_tag = cmd_desc[`SMB_DESC_TAG];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      issued_reg    <= '0;
+      completed_reg <= '0;
+      admin_reg     <= '0;
+    end else begin
+      if (cmd_take) issued_reg[cmd_tag] <= 1'b1;
+      if (mbx_valid) begin
+        issued_reg[mbx_tag] <= 1'b1;
+        admin_reg[mbx_tag]  <= 1'b1;
+      end
+      if (cpl_take) begin
+        issued_reg[cpl_tag]    <= 1'b1;
+        completed_reg[cpl_tag] <= 1'b1;
+      end
+      if (tag_free_valid) begin
+        issued_reg[tag_free_tag]    <= 1'b0;
+        completed_reg[tag_free_tag] <= 1'b0;
+        admin_reg[tag_free_tag]     <= 1'b0;
+      end
+    end
+  end
+
+  a_cmd_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !issued_reg[cmd_tag]);
+  a_mbx_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> !issued_reg[mbx_tag]);
+  a_cpl_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_take |-> !completed_reg[cpl_tag]);
+  a_free_after_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_free_valid |-> completed_reg[tag_free_tag]);
+  a_h2dq_tag_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2dq_valid && h2dq_ready |-> issued_reg[h2dq_xfer[`SMB_XF_TAG]]);
+  a_d2hq_tag_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && d2hq_ready |-> issued_reg[d2hq_xfer[`SMB_XF_TAG]]);
+  a_fwc_admin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwc_valid && fwc_ready |-> admin_reg[fwc_tag]);
+
+  // Abort answers follow requests one to one
+  int aborts_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) aborts_open <= 0;
+    else aborts_open <= aborts_open + int'(abr_valid && abr_ready) - int'(abs_valid);
+  end
+
+  a_abs_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) abs_valid |-> aborts_open > 0);
+
+  // Handshake coverage
+  c_cmd_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+  c_cpl_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready);
+  c_sqe_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) sqe_valid && !sqe_ready);
+  c_pool_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_avail == 0);
+  c_events_together :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bec_valid && h2d_done_valid && d2h_done_valid);
+
+endmodule
+
+bind smb_ctag smb_ctag_chk u_chk (.*);

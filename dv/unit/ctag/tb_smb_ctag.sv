@@ -1,0 +1,1536 @@
+// Tag pool and completion join testbench
+
+`timescale 1ns / 1ps
+`include "smb_defs.vh"
+
+module tb_smb_ctag;
+
+  localparam int NTAG = `SMB_NTAG;
+  localparam int NQ = `SMB_NQ;
+  localparam longint WATCHDOG = 400000;
+
+  localparam int KIND_FLUSH = 0;
+  localparam int KIND_WRITE = 1;
+  localparam int KIND_READ = 2;
+  localparam int KIND_ADMIN = 3;
+
+  // Kinds of generated entries
+  localparam int GEN_VALID = 0;
+  localparam int GEN_BAD_OPC = 1;
+  localparam int GEN_FUSE = 2;
+  localparam int GEN_NSID_ZERO = 3;
+  localparam int GEN_NSID_BIG = 4;
+  localparam int GEN_NS_INVALID = 5;
+  localparam int GEN_BROADCAST = 6;
+  localparam int GEN_LBA_RANGE = 7;
+  localparam int GEN_MDTS = 8;
+  localparam int GEN_PSDT = 9;
+  localparam int GEN_PRP1 = 10;
+  localparam int GEN_PRP2_PAGE = 11;
+  localparam int GEN_PRP2_LIST = 12;
+  localparam int GEN_PI = 13;
+  localparam int GEN_KINDS = 14;
+
+  // Event kinds of the back-end and firmware agents
+  localparam int EV_BEC = 0;
+  localparam int EV_H2D = 1;
+  localparam int EV_D2H = 2;
+  localparam int EV_FWC = 3;
+  localparam int EV_FWM = 4;
+  localparam int EV_TYPES = 5;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // Device under test
+  logic                              qsc_stop = 1'b0;
+  logic                              qsc_clear = 1'b0;
+  logic [`SMB_NNS*`SMB_NS_W-1:0]     ns_table;
+  logic [            `SMB_NQ-1:0]    sq_deleting = '0;
+  logic [      `SMB_TAGCNT_W-1:0]    tag_avail;
+  logic                              tag_rsv_valid = 1'b0;
+  logic [         `SMB_QID_W-1:0]    tag_rsv_qid = '0;
+  logic [        `SMB_FCNT_W-1:0]    tag_rsv_count = '0;
+  logic                              fetch_drop_valid = 1'b0;
+  logic [         `SMB_QID_W-1:0]    fetch_drop_qid = '0;
+  logic [            `SMB_NQ-1:0]    sq_inflight_nz;
+  logic [      `SMB_TAGCNT_W-1:0]    admin_inflight;
+  logic                              sqe_valid = 1'b0;
+  logic                              sqe_ready;
+  logic [         `SMB_SQE_W-1:0]    sqe_data = '0;
+  logic [         `SMB_QID_W-1:0]    sqe_qid = '0;
+  logic [        `SMB_QPTR_W-1:0]    sqe_index = '0;
+  logic [         `SMB_QID_W-1:0]    sqe_cqid = '0;
+  logic                              sqe_urgent = 1'b0;
+  logic                              mbx_valid;
+  logic [         `SMB_TAG_W-1:0]    mbx_tag;
+  logic [         `SMB_SQE_W-1:0]    mbx_sqe;
+  logic                              cmd_valid;
+  logic                              cmd_ready = 1'b0;
+  logic [        `SMB_DESC_W-1:0]    cmd_desc;
+  logic                              h2dq_valid;
+  logic                              h2dq_ready = 1'b0;
+  logic [          `SMB_XF_W-1:0]    h2dq_xfer;
+  logic                              d2hq_valid;
+  logic                              d2hq_ready = 1'b0;
+  logic [          `SMB_XF_W-1:0]    d2hq_xfer;
+  logic                              fwm_valid = 1'b0;
+  logic                              fwm_ready;
+  logic [         `SMB_TAG_W-1:0]    fwm_tag = '0;
+  logic                              fwm_dir = 1'b0;
+  logic [       `SMB_BYTES_W-1:0]    fwm_offset = '0;
+  logic [       `SMB_BYTES_W-1:0]    fwm_len = '0;
+  logic                              mvd_valid;
+  logic [         `SMB_TAG_W-1:0]    mvd_tag;
+  logic [      `SMB_STATUS_W-1:0]    mvd_status;
+  logic                              fwc_valid = 1'b0;
+  logic                              fwc_ready;
+  logic [         `SMB_TAG_W-1:0]    fwc_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    fwc_status = '0;
+  logic [                   31:0]    fwc_dw0 = '0;
+  logic                              abr_valid = 1'b0;
+  logic                              abr_ready;
+  logic [         `SMB_QID_W-1:0]    abr_sqid = '0;
+  logic [         `SMB_CID_W-1:0]    abr_cid = '0;
+  logic                              abs_valid;
+  logic                              abs_found;
+  logic                              bec_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    bec_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    bec_status = '0;
+  logic                              h2d_done_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    h2d_done_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    h2d_done_status = '0;
+  logic                              h2d_done_move = 1'b0;
+  logic                              d2h_done_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    d2h_done_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    d2h_done_status = '0;
+  logic                              d2h_done_move = 1'b0;
+  logic                              cpl_valid;
+  logic                              cpl_ready = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    cpl_tag;
+  logic [         `SMB_QID_W-1:0]    cpl_sqid;
+  logic [         `SMB_QID_W-1:0]    cpl_cqid;
+  logic [         `SMB_CID_W-1:0]    cpl_cid;
+  logic [      `SMB_STATUS_W-1:0]    cpl_status;
+  logic [                   31:0]    cpl_dw0;
+  logic                              tag_free_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    tag_free_tag = '0;
+  logic                              ev_valid;
+  logic [          `SMB_EV_W-1:0]    ev_data;
+  logic                              idle;
+
+  smb_ctag dut (.*);
+
+  // Namespace table
+  typedef struct {
+    bit          valid;
+    bit          lba4k;
+    bit          ms8;
+    bit [1:0]    pitype;
+    longint unsigned size;
+  } ns_t;
+
+  ns_t ns[`SMB_NNS];
+
+  initial begin
+    for (int n = 0; n < `SMB_NNS; n++) begin
+      ns[n].valid  = 1'b1;
+      ns[n].lba4k  = n[0];
+      ns[n].ms8    = 1'b0;
+      ns[n].pitype = 2'd0;
+      ns[n].size   = 64'd1 << 30;
+    end
+    ns[0]  = '{1'b1, 1'b0, 1'b0, 2'd0, 64'd1 << 20};
+    ns[1]  = '{1'b1, 1'b1, 1'b1, 2'd1, 64'd1 << 18};
+    ns[2]  = '{1'b0, 1'b0, 1'b0, 2'd0, 64'd1 << 20};
+    ns[3]  = '{1'b1, 1'b0, 1'b1, 2'd2, 64'd1000};
+    ns[4]  = '{1'b1, 1'b1, 1'b0, 2'd3, 64'd1 << 40};
+    ns[5]  = '{1'b1, 1'b0, 1'b1, 2'd3, 64'hFFFF_FFFF_FFFF_FFFF};
+    ns[15] = '{1'b0, 1'b1, 1'b0, 2'd0, 64'd1 << 20};
+    for (int n = 0; n < `SMB_NNS; n++) begin
+      ns_table[n*`SMB_NS_W+:`SMB_NS_W] = {ns[n].pitype, ns[n].ms8, ns[n].lba4k, ns[n].valid,
+                                          ns[n].size};
+    end
+  end
+
+  // Reference model of one command
+  typedef struct {
+    bit [511:0] sqe;
+    int         qid;
+    int         cqid;
+    bit         urgent;
+    int         kind;
+    bit [10:0]  admit_status;
+    int         tag;
+    bit         bec_done;
+    bit         data_done;
+    bit         err_set;
+    bit [10:0]  first_err;
+    bit         cpl_due;
+    bit [10:0]  exp_status;
+    bit [31:0]  exp_dw0;
+    bit         await_h2dq;
+    bit         await_d2hq;
+    int         moves;
+    bit         cpl_seen;
+    bit         exp_abort;
+  } cmd_t;
+
+  typedef struct {
+    longint    due;
+    int        tag;
+    bit [10:0] status;
+    bit [31:0] dw0;
+    bit        move;
+    bit        dir;
+    int        offset;
+    int        len;
+  } ev_t;
+
+  typedef struct {
+    bit [511:0] sqe;
+    int         qid;
+    int         cqid;
+    bit         urgent;
+  } item_t;
+
+  cmd_t   cmds[int];
+  int     tag_cid[int];
+  bit     in_use[NTAG];
+  int     exp_desc_q[$];
+  int     exp_mbx_q[$];
+  item_t  send_q[$];
+  int     drop_q[$];
+  ev_t    evq[EV_TYPES][$];
+  ev_t    free_q[$];
+  ev_t    move_q[$];
+  int     free_sqid_q[$];
+  int     model_avail;
+  int     model_inflight[NQ];
+  int     errors = 0;
+  longint cycle = 0;
+  int     next_cid = 0;
+  int     cpl_count = 0;
+  int     admit_count = 0;
+  int     gen_count[GEN_KINDS];
+  int     peak_in_use = 0;
+  int     in_use_count = 0;
+  int     first_tag_seen = -1;
+  int     admit_errors = 0;
+  int     admit_events = 0;
+  int     parity_events = 0;
+  int     parity_tag_seen = -1;
+
+  // Knobs set by each test
+  bit     gen_on = 1'b0;
+  int     gen_invalid_pct = 20;
+  int     gen_admin_pct = 5;
+  int     gen_urgent_pct = 10;
+  int     gen_drop_pct = 5;
+  int     gen_flush_only = 0;
+  int     gen_force_kind = -1;
+  int     gen_limit = 0;
+  int     gen_made = 0;
+  int     ready_pct = 70;
+  int     xfer_ready_pct = -1;
+  int     err_pct = 10;
+  int     max_delay = 30;
+  bit     be_hold = 1'b0;
+  bit     h2dq_hold = 1'b0;
+  bit     abort_check = 1'b0;
+  int     abort_sent = 0;
+  int     abort_answered = 0;
+  int     abort_found = 0;
+  bit     abort_open = 1'b0;
+  int     abort_sqid = 0;
+  int     abort_cid = 0;
+  int     abort_live_pct = 50;
+  bit     abort_last_found = 1'b0;
+  bit     early_abort[int];
+  bit     unindexed[int];
+  int     unindexed_events = 0;
+  bit     hold_send = 1'b0;
+  int     gen_qid = -1;
+  int     cid_list[$];
+  int     h2dq_order[$];
+  int     force_writes = 0;
+  ev_t    sent_moves[$];
+  bit     sqe_taken = 1'b0;
+  bit     fwm_taken = 1'b0;
+  bit     abr_taken = 1'b0;
+  bit     reset_prev = 1'b1;
+  bit     first_access = 1'b0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endtask
+
+  function automatic int rand_range(input int lo, input int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // Admission status written from the command-set rules
+  function automatic bit [10:0] expect_admit(input bit [511:0] sqe, input int qid);
+    bit [7:0] opc;
+    bit [31:0] nsid;
+    ns_t n;
+    longint unsigned nlb;
+    longint unsigned bytes;
+    bit [64:0] last;
+    longint unsigned prp1;
+    longint unsigned prp2;
+    longint unsigned span;
+    if (qid == 0) return `SMB_ST_SUCCESS;
+    opc = sqe[7:0];
+    if (opc != 8'h00 && opc != 8'h01 && opc != 8'h02) return `SMB_ST_INVALID_OPCODE;
+    if (sqe[9:8] != 2'd0) return `SMB_ST_INVALID_FIELD;
+    nsid = sqe[63:32];
+    if (nsid == 0 || nsid > 16) return `SMB_ST_INVALID_NS;
+    n = ns[nsid-1];
+    if (!n.valid) return `SMB_ST_INVALID_NS;
+    if (opc == 8'h00) return `SMB_ST_SUCCESS;
+    nlb   = sqe[399:384];
+    last  = {1'b0, sqe[383:320]} + 65'(nlb) + 65'd1;
+    if (last > {1'b0, n.size}) return `SMB_ST_LBA_RANGE;
+    bytes = (nlb + 1) * (n.lba4k ? 4096 : 512);
+    if (bytes > 131072) return `SMB_ST_INVALID_FIELD;
+    if (sqe[15:14] != 2'd0) return `SMB_ST_INVALID_FIELD;
+    prp1 = sqe[255:192];
+    prp2 = sqe[319:256];
+    if (prp1 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+    span = (prp1 % 4096) + bytes;
+    if (span > 4096) begin
+      if (span <= 8192) begin
+        if (prp2 % 4096 != 0) return `SMB_ST_PRP_OFFSET;
+      end else begin
+        if (prp2 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+      end
+    end
+    if (n.pitype != 0 && !sqe[413] && n.ms8) return `SMB_ST_INVALID_FIELD;
+    return `SMB_ST_SUCCESS;
+  endfunction
+
+  function automatic int kind_of(input bit [511:0] sqe, input int qid);
+    if (qid == 0) return KIND_ADMIN;
+    case (sqe[7:0])
+      8'h01:   return KIND_WRITE;
+      8'h02:   return KIND_READ;
+      default: return KIND_FLUSH;
+    endcase
+  endfunction
+
+  // Expected descriptor
+  function automatic bit [127:0] expect_desc(input cmd_t c, input int tag);
+    bit [127:0] d;
+    ns_t n;
+    d = '0;
+    n = ns[int'(c.sqe[63:32])-1];
+    d[3:0]   = `SMB_DT_CMD;
+    d[13:4]  = tag[9:0];
+    d[21:14] = c.sqe[7:0];
+    d[25:22] = 4'(int'(c.sqe[63:32]) - 1);
+    d[27]    = n.lba4k;
+    d[29:28] = n.pitype;
+    d[30]    = c.urgent;
+    if (c.kind != KIND_FLUSH) begin
+      d[26]     = c.sqe[414];
+      d[95:32]  = c.sqe[383:320];
+      d[111:96] = c.sqe[399:384];
+    end
+    return d;
+  endfunction
+
+  // Expected transfer record
+  function automatic bit [`SMB_XF_W-1:0] expect_xfer(input cmd_t c, input int tag, input bit move,
+                                                      input int offset, input int len);
+    bit [`SMB_XF_W-1:0] x;
+    ns_t n;
+    int bytes;
+    x = '0;
+    x[9:0]     = tag[9:0];
+    x[17:10]   = c.qid[7:0];
+    x[21:20]   = c.sqe[15:14];
+    x[128:65]  = c.sqe[255:192];
+    x[192:129] = c.sqe[319:256];
+    if (move) begin
+      x[18]    = 1'b1;
+      x[46:29] = len[17:0];
+      x[64:47] = offset[17:0];
+      return x;
+    end
+    n = ns[int'(c.sqe[63:32])-1];
+    bytes = (int'(c.sqe[399:384]) + 1) * (n.lba4k ? 4096 : 512);
+    x[19]      = c.urgent;
+    x[22]      = n.lba4k;
+    x[24:23]   = n.pitype;
+    x[25]      = (n.pitype != 0) && c.sqe[413];
+    x[28:26]   = (n.pitype != 0) ? c.sqe[412:410] : 3'd0;
+    x[46:29]   = bytes[17:0];
+    x[256:193] = c.sqe[191:128];
+    x[288:257] = (n.pitype == 1 || n.pitype == 2) ? c.sqe[479:448] : 32'd0;
+    x[304:289] = c.sqe[495:480];
+    x[320:305] = c.sqe[511:496];
+    return x;
+  endfunction
+
+  // Build an entry of the given kind
+  function automatic bit [511:0] make_sqe(input int qid, input int gen, input int cid);
+    bit [511:0] s;
+    int nsidx;
+    int opc;
+    int nlb;
+    longint unsigned slba;
+    longint unsigned bytes;
+    longint unsigned prp1;
+    longint unsigned span;
+    s = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    s[31:16] = cid[15:0];
+    if (qid == 0) begin
+      s[7:0] = 8'h06;
+      return s;
+    end
+    s[9:8]   = 2'd0;
+    s[15:14] = 2'd0;
+    s[13:10] = 4'd0;
+
+    // Pick a valid namespace and shape
+    do nsidx = rand_range(0, 14); while (!ns[nsidx].valid);
+    if (gen == GEN_LBA_RANGE) nsidx = 3;
+    if (gen == GEN_PI) nsidx = chance(50) ? 1 : 3;
+    s[63:32] = nsidx + 1;
+    if (gen_flush_only) opc = 0;
+    else opc = chance(20) ? 0 : (chance(50) ? 1 : 2);
+    if (gen >= GEN_LBA_RANGE && gen != GEN_BROADCAST) opc = chance(50) ? 1 : 2;
+    if (force_writes) opc = 1;
+    s[7:0] = opc[7:0];
+    if (ns[nsidx].lba4k) nlb = chance(70) ? rand_range(0, 3) : rand_range(0, 31);
+    else nlb = chance(70) ? rand_range(0, 15) : rand_range(0, 255);
+    if (gen == GEN_MDTS) nlb = ns[nsidx].lba4k ? rand_range(32, 65535) : rand_range(256, 65535);
+    s[399:384] = nlb[15:0];
+    if (ns[nsidx].size > 64'd1 << 32) slba = {$urandom, $urandom} % (64'd1 << 32);
+    else slba = {$urandom, $urandom} % (ns[nsidx].size - nlb);
+    if (gen == GEN_MDTS) slba = 0;
+    if (gen == GEN_LBA_RANGE) slba = ns[nsidx].size - nlb + {$urandom} % 4;
+    s[383:320] = slba;
+    bytes = (nlb + 1) * (ns[nsidx].lba4k ? 4096 : 512);
+
+    // Pointers
+    prp1 = {$urandom, $urandom} & ~64'h3;
+    if (chance(50)) prp1 = prp1 & ~64'hFFF;
+    s[255:192] = prp1;
+    span = (prp1 % 4096) + bytes;
+    if (span <= 8192) s[319:256] = {$urandom, $urandom} & ~64'hFFF;
+    else s[319:256] = {$urandom, $urandom} & ~64'h7;
+    s[413] = ns[nsidx].ms8 ? 1'b1 : $urandom_range(1);
+
+    // Break one rule
+    case (gen)
+      GEN_BAD_OPC: s[7:0] = 8'h03 + 8'($urandom_range(200));
+      GEN_FUSE: s[9:8] = 2'($urandom_range(1, 3));
+      GEN_NSID_ZERO: s[63:32] = 0;
+      GEN_NSID_BIG: s[63:32] = chance(50) ? 17 : {$urandom} | 32'h100;
+      GEN_NS_INVALID: s[63:32] = chance(50) ? 3 : 16;
+      GEN_BROADCAST: begin
+        s[7:0]   = 8'h00;
+        s[63:32] = 32'hFFFF_FFFF;
+      end
+      GEN_PSDT: s[15:14] = 2'($urandom_range(1, 3));
+      GEN_PRP1: s[193:192] = 2'($urandom_range(1, 3));
+      GEN_PRP2_PAGE: begin
+        s[399:384] = ns[nsidx].lba4k ? 16'd0 : 16'd7;
+        s[255:192] = (prp1 & ~64'hFFF) | 64'h100;
+        s[319:256] = ({$urandom, $urandom} & ~64'hFFF) | 64'h8;
+        s[383:320] = 0;
+      end
+      GEN_PRP2_LIST: begin
+        s[399:384] = ns[nsidx].lba4k ? 16'd3 : 16'd31;
+        s[255:192] = prp1 & ~64'hFFF;
+        s[319:256] = ({$urandom, $urandom} & ~64'h7) | 64'h2;
+        s[383:320] = 0;
+      end
+      GEN_PI: s[413] = 1'b0;
+      default: ;
+    endcase
+    return s;
+  endfunction
+
+  // Queue n entries of one queue behind a reservation
+  task automatic fetch_read(input int qid, input int n);
+    item_t it;
+    int gen;
+    int cid;
+    for (int k = 0; k < n; k++) begin
+      if (cid_list.size() > 0) begin
+        cid = cid_list.pop_front();
+      end else begin
+        do begin
+          next_cid = (next_cid + 1) % 65536;
+        end while (cmds.exists(next_cid));
+        cid = next_cid;
+      end
+      gen = GEN_VALID;
+      if (gen_force_kind >= 0) gen = gen_force_kind;
+      else if (qid != 0 && chance(gen_invalid_pct)) gen = rand_range(1, GEN_KINDS - 1);
+      if (qid != 0 && chance(gen_drop_pct)) begin
+        drop_q.push_back(qid);
+        continue;
+      end
+      gen_count[gen]++;
+      it.sqe    = make_sqe(qid, gen, cid);
+      it.qid    = qid;
+      it.cqid   = (qid == 0) ? 0 : 1 + (qid % 7);
+      it.urgent = (qid != 0) && chance(gen_urgent_pct);
+      // Keep the key unused while the entry travels
+      cmds[cid].kind = -1;
+      send_q.push_back(it);
+    end
+  endtask
+
+  // Reset the model with the design
+  task automatic model_reset();
+    cmds.delete();
+    tag_cid.delete();
+    exp_desc_q.delete();
+    exp_mbx_q.delete();
+    send_q.delete();
+    drop_q.delete();
+    free_q.delete();
+    move_q.delete();
+    free_sqid_q.delete();
+    for (int t = 0; t < EV_TYPES; t++) evq[t].delete();
+    for (int t = 0; t < NTAG; t++) in_use[t] = 1'b0;
+    for (int q = 0; q < NQ; q++) model_inflight[q] = 0;
+    model_avail  = NTAG;
+    in_use_count = 0;
+    abort_open   = 1'b0;
+    early_abort.delete();
+    unindexed.delete();
+  endtask
+
+  function automatic void schedule(input int typ, input ev_t e);
+    evq[typ].push_back(e);
+  endfunction
+
+  function automatic bit [10:0] random_status(input int typ);
+    if (!chance(err_pct)) return `SMB_ST_SUCCESS;
+    case (typ)
+      EV_BEC:  return chance(50) ? `SMB_ST_WRITE_FAULT : `SMB_ST_READ_ERROR;
+      EV_H2D:  return chance(50) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_GUARD_ERROR;
+      EV_D2H:  return chance(50) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_REFTAG_ERROR;
+      default: return `SMB_ST_INTERNAL_ERROR;
+    endcase
+  endfunction
+
+  // Take first use of a tag
+  task automatic claim_tag(input int tag, input int cid);
+    if (in_use[tag]) fail($sformatf("tag %0d handed out twice (cid %0d)", tag, cid));
+    in_use[tag]  = 1'b1;
+    tag_cid[tag] = cid;
+    cmds[cid].tag = tag;
+    in_use_count++;
+    if (in_use_count > peak_in_use) peak_in_use = in_use_count;
+    if (first_tag_seen < 0) first_tag_seen = tag;
+  endtask
+
+  task automatic mark_due(input int cid, input bit [10:0] status, input bit [31:0] dw0);
+    cmds[cid].cpl_due    = 1'b1;
+    cmds[cid].exp_status = status;
+    cmds[cid].exp_dw0    = dw0;
+  endtask
+
+  // Join one event into the model
+  task automatic join_event(input int typ, input int tag, input bit [10:0] status,
+                            input bit [31:0] dw0);
+    int cid;
+    if (!tag_cid.exists(tag)) begin
+      fail($sformatf("event %0d for unknown tag %0d", typ, tag));
+      return;
+    end
+    cid = tag_cid[tag];
+    case (cmds[cid].kind)
+      KIND_WRITE: begin
+        if (typ == EV_BEC) cmds[cid].bec_done = 1'b1;
+        if (typ == EV_H2D) cmds[cid].data_done = 1'b1;
+        if (!cmds[cid].err_set && status != 0) begin
+          cmds[cid].err_set   = 1'b1;
+          cmds[cid].first_err = status;
+        end
+        if (cmds[cid].bec_done && cmds[cid].data_done)
+          mark_due(cid, cmds[cid].err_set ? cmds[cid].first_err : 11'd0, 32'd0);
+      end
+      KIND_READ: begin
+        if (typ == EV_BEC && status != 0) mark_due(cid, status, 32'd0);
+        else if (typ == EV_BEC) cmds[cid].await_d2hq = 1'b1;
+        else mark_due(cid, status, 32'd0);
+      end
+      KIND_FLUSH: mark_due(cid, status, 32'd0);
+      default: mark_due(cid, status, dw0);
+    endcase
+  endtask
+
+  // Monitor and model, sampled at the clock edge
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+    if (!rst_n) begin
+      if (sqe_ready || fwm_ready || fwc_ready || abr_ready)
+        fail("a ready is high during reset");
+      if (!reset_prev && (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid || mbx_valid))
+        fail("a valid is high after the first reset cycle");
+      reset_prev = 1'b0;
+    end else begin
+      reset_prev = 1'b1;
+      monitor_cycle();
+    end
+  end
+
+  task automatic monitor_cycle();
+    int cid;
+    int tag;
+    int k;
+    ev_t e;
+    bit [`SMB_XF_W-1:0] x;
+
+    // Counts as the design saw them up to the last edge
+    if (tag_avail != model_avail)
+      fail($sformatf("tag_avail %0d, model %0d", tag_avail, model_avail));
+    if (admin_inflight != model_inflight[0])
+      fail($sformatf("admin_inflight %0d, model %0d", admin_inflight, model_inflight[0]));
+    for (int q = 0; q < NQ; q++) begin
+      if (sq_inflight_nz[q] != (model_inflight[q] != 0))
+        fail($sformatf("sq_inflight_nz[%0d] %0d, model count %0d", q, sq_inflight_nz[q],
+                       model_inflight[q]));
+    end
+    // The design looks up the owner of a freed tag a cycle later
+    while (free_sqid_q.size() > 0) model_inflight[free_sqid_q.pop_front()]--;
+
+    // Reservations and drops
+    if (tag_rsv_valid) begin
+      model_avail -= tag_rsv_count;
+      model_inflight[tag_rsv_qid] += tag_rsv_count;
+    end
+    if (fetch_drop_valid) begin
+      model_avail++;
+      model_inflight[fetch_drop_qid]--;
+    end
+    if (tag_free_valid) begin
+      tag = tag_free_tag;
+      model_avail++;
+      if (!in_use[tag] || !tag_cid.exists(tag)) begin
+        fail($sformatf("tag %0d freed while not in use", tag));
+      end else begin
+        in_use[tag] = 1'b0;
+        in_use_count--;
+        unindexed.delete(tag);
+        free_sqid_q.push_back(cmds[tag_cid[tag]].qid);
+        cmds.delete(tag_cid[tag]);
+        tag_cid.delete(tag);
+      end
+    end
+
+    // Entries taken by admission
+    if (sqe_valid && sqe_ready) sqe_taken = 1'b1;
+    if (fwm_valid && fwm_ready) fwm_taken = 1'b1;
+    if (abr_valid && abr_ready) abr_taken = 1'b1;
+    if (sqe_valid && sqe_ready && !qsc_stop) begin
+      cid = sqe_data[31:16];
+      cmds[cid].sqe          = sqe_data;
+      cmds[cid].qid          = sqe_qid;
+      cmds[cid].cqid         = sqe_cqid;
+      cmds[cid].urgent       = sqe_urgent;
+      cmds[cid].kind         = kind_of(sqe_data, sqe_qid);
+      cmds[cid].admit_status = expect_admit(sqe_data, sqe_qid);
+      cmds[cid].tag          = -1;
+      cmds[cid].moves        = 0;
+      cmds[cid].cpl_seen     = 1'b0;
+      cmds[cid].exp_abort    = 1'b0;
+      admit_count++;
+      if (sqe_qid == 0) exp_mbx_q.push_back(cid);
+      else if (cmds[cid].admit_status == 0) exp_desc_q.push_back(cid);
+      else begin
+        mark_due(cid, cmds[cid].admit_status, 32'd0);
+        admit_errors++;
+      end
+    end
+
+    // Error-log events
+    if (ev_valid) begin
+      if (ev_data[`SMB_EV_CODE] == `SMB_EVC_ADMIT_ERROR) begin
+        admit_events++;
+        if (ev_data[`SMB_EV_INFO] == 0) fail("admission event without a status");
+      end else if (ev_data[`SMB_EV_CODE] == `SMB_EVC_CID_UNINDEXED) begin
+        unindexed_events++;
+        unindexed[ev_data[`SMB_EV_TAG]] = 1'b1;
+      end else if (ev_data[`SMB_EV_CODE] == `SMB_EVC_PARITY) begin
+        parity_events++;
+        parity_tag_seen = ev_data[`SMB_EV_TAG];
+      end else begin
+        fail($sformatf("unexpected event code %h", ev_data[`SMB_EV_CODE]));
+      end
+    end
+
+    // Descriptors, in admission order
+    if (cmd_valid && cmd_ready) begin
+      if (exp_desc_q.size() == 0) begin
+        fail("descriptor with no valid command waiting");
+      end else begin
+        cid = exp_desc_q.pop_front();
+        tag = cmd_desc[13:4];
+        claim_tag(tag, cid);
+        if (cmd_desc != expect_desc(cmds[cid], tag))
+          fail($sformatf("descriptor cid %0d: got %h expected %h", cid, cmd_desc,
+                         expect_desc(cmds[cid], tag)));
+        if (cmds[cid].kind == KIND_WRITE) cmds[cid].await_h2dq = 1'b1;
+        if (!be_hold) begin
+          e.due = cycle + rand_range(1, max_delay);
+          e.tag = tag;
+          e.status = random_status(EV_BEC);
+          e.move = 1'b0;
+          schedule(EV_BEC, e);
+        end else begin
+          e.due = -1;
+          e.tag = tag;
+          e.status = random_status(EV_BEC);
+          e.move = 1'b0;
+          schedule(EV_BEC, e);
+        end
+      end
+    end
+
+    // Mailbox, in admission order
+    if (mbx_valid) begin
+      if (exp_mbx_q.size() == 0) begin
+        fail("mailbox entry with no admin command waiting");
+      end else begin
+        cid = exp_mbx_q.pop_front();
+        claim_tag(mbx_tag, cid);
+        if (mbx_sqe != cmds[cid].sqe) fail($sformatf("mailbox entry of cid %0d differs", cid));
+        e.due = cycle + rand_range(2, max_delay);
+        e.tag = mbx_tag;
+        e.move = 1'b0;
+        if (chance(50)) begin
+          e.dir    = $urandom_range(1);
+          e.offset = rand_range(0, 4096) & ~3;
+          e.len    = rand_range(1, 64) * 64;
+          e.status = 0;
+          schedule(EV_FWM, e);
+          cmds[cid].moves = 1;
+        end else begin
+          e.status = chance(err_pct) ? `SMB_ST_INVALID_FIELD : `SMB_ST_SUCCESS;
+          e.dw0    = $urandom;
+          schedule(EV_FWC, e);
+        end
+      end
+    end
+
+    // Transfer records
+    if (h2dq_valid && h2dq_ready) begin
+      x = h2dq_xfer;
+      check_xfer(x, 1'b1);
+    end
+    if (d2hq_valid && d2hq_ready) begin
+      x = d2hq_xfer;
+      check_xfer(x, 1'b0);
+    end
+
+    // Join events as the design saw them, the back end first
+    if (bec_valid) join_event(EV_BEC, bec_tag, bec_status, 0);
+    if (h2d_done_valid && !h2d_done_move) join_event(EV_H2D, h2d_done_tag, h2d_done_status, 0);
+    if (d2h_done_valid && !d2h_done_move) join_event(EV_D2H, d2h_done_tag, d2h_done_status, 0);
+    if (fwc_valid && fwc_ready) join_event(EV_FWC, fwc_tag, fwc_status, fwc_dw0);
+    if (h2d_done_valid && h2d_done_move) begin
+      e.tag    = h2d_done_tag;
+      e.status = h2d_done_status;
+      move_q.push_back(e);
+    end
+    if (d2h_done_valid && d2h_done_move) begin
+      e.tag    = d2h_done_tag;
+      e.status = d2h_done_status;
+      move_q.push_back(e);
+    end
+
+    // Move done, then the firmware completes the admin command
+    if (mvd_valid) begin
+      k = -1;
+      foreach (move_q[j]) if (k < 0 && move_q[j].tag == mvd_tag) k = j;
+      if (k < 0) begin
+        fail($sformatf("move done for tag %0d with no move finished", mvd_tag));
+      end else begin
+        e = move_q[k];
+        move_q.delete(k);
+        if (mvd_status != e.status)
+          fail($sformatf("move done tag %0d status %h, expected %h", mvd_tag, mvd_status,
+                         e.status));
+        e.due    = cycle + rand_range(1, max_delay);
+        e.status = chance(err_pct) ? `SMB_ST_INTERNAL_ERROR : `SMB_ST_SUCCESS;
+        e.dw0    = $urandom;
+        e.move   = 1'b0;
+        schedule(EV_FWC, e);
+      end
+    end
+
+    // Completions
+    if (cpl_valid && cpl_ready) check_cpl();
+
+    // Abort answers
+    if (abs_valid) check_abort_answer();
+  endtask
+
+  task automatic check_xfer(input bit [`SMB_XF_W-1:0] x, input bit h2d);
+    int tag;
+    int cid;
+    ev_t e;
+    bit [`SMB_XF_W-1:0] want;
+    tag = x[9:0];
+    if (!tag_cid.exists(tag)) begin
+      fail($sformatf("record for unknown tag %0d", tag));
+      return;
+    end
+    cid = tag_cid[tag];
+    if (x[18]) begin
+      // Firmware move
+      if (cmds[cid].kind != KIND_ADMIN || cmds[cid].moves == 0) begin
+        fail($sformatf("move record for tag %0d with no move", tag));
+        return;
+      end
+      e = pop_move_req(tag);
+      if (e.dir != h2d) fail($sformatf("move of tag %0d on the wrong queue", tag));
+      want = expect_xfer(cmds[cid], tag, 1'b1, e.offset, e.len);
+      cmds[cid].moves = 0;
+    end else begin
+      if (h2d && !cmds[cid].await_h2dq) fail($sformatf("h2d record for tag %0d not due", tag));
+      if (!h2d && !cmds[cid].await_d2hq) fail($sformatf("d2h record for tag %0d not due", tag));
+      want = expect_xfer(cmds[cid], tag, 1'b0, 0, 0);
+      if (h2d) begin
+        cmds[cid].await_h2dq = 1'b0;
+        h2dq_order.push_back(cmds[cid].urgent);
+      end else begin
+        cmds[cid].await_d2hq = 1'b0;
+      end
+    end
+    if (x != want) fail($sformatf("record tag %0d: got %h expected %h", tag, x, want));
+    e.due    = cycle + rand_range(1, max_delay);
+    e.tag    = tag;
+    e.status = x[18] ? (chance(err_pct) ? `SMB_ST_DATA_XFER_ERROR : 11'd0) :
+                       random_status(h2d ? EV_H2D : EV_D2H);
+    e.move   = x[18];
+    schedule(h2d ? EV_H2D : EV_D2H, e);
+  endtask
+
+  // Moves sent but not yet seen as records
+  function automatic ev_t pop_move_req(input int tag);
+    ev_t e;
+    foreach (sent_moves[k]) begin
+      if (sent_moves[k].tag == tag) begin
+        e = sent_moves[k];
+        sent_moves.delete(k);
+        return e;
+      end
+    end
+    return e;
+  endfunction
+
+  // An answer must agree with what the command's completion reports
+  task automatic check_abort_answer();
+    abort_answered++;
+    abort_last_found = abs_found;
+    if (!abort_open) begin
+      fail("abort answer with no request open");
+      return;
+    end
+    abort_open = 1'b0;
+    if (abs_found) begin
+      abort_found++;
+      if (early_abort.exists(abort_cid)) begin
+        early_abort.delete(abort_cid);
+      end else if (!cmds.exists(abort_cid) || cmds[abort_cid].kind < 0 ||
+                   cmds[abort_cid].qid != abort_sqid) begin
+        fail($sformatf("abort of sq %0d cid %0d found a command that is not there", abort_sqid,
+                       abort_cid));
+      end else if (cmds[abort_cid].cpl_seen) begin
+        fail($sformatf("abort of cid %0d found after a normal completion", abort_cid));
+      end else begin
+        cmds[abort_cid].exp_abort = 1'b1;
+      end
+    end else if (early_abort.exists(abort_cid)) begin
+      fail($sformatf("cid %0d completed as aborted but the answer was not found", abort_cid));
+      early_abort.delete(abort_cid);
+    end
+  endtask
+
+  task automatic check_cpl();
+    int cid;
+    int tag;
+    ev_t e;
+    tag = cpl_tag;
+    cid = cpl_cid;
+    cpl_count++;
+    if (!cmds.exists(cid) || cmds[cid].kind < 0) begin
+      fail($sformatf("completion for unknown cid %0d", cid));
+      return;
+    end
+    if (cmds[cid].tag < 0) claim_tag(tag, cid);
+    if (cmds[cid].tag != tag) fail($sformatf("cid %0d completed on tag %0d, not %0d", cid, tag,
+                                             cmds[cid].tag));
+    if (!cmds[cid].cpl_due) fail($sformatf("cid %0d completed before its events", cid));
+    if (cmds[cid].exp_abort) begin
+      if (cpl_status != `SMB_ST_ABORT_REQUESTED)
+        fail($sformatf("cid %0d aborted but status %h", cid, cpl_status));
+    end else if (abort_open && abort_cid == cid && abort_sqid == cmds[cid].qid &&
+                 cpl_status == `SMB_ST_ABORT_REQUESTED) begin
+      // The answer to this abort is still on its way
+      early_abort[cid] = 1'b1;
+    end else if (cpl_status != cmds[cid].exp_status) begin
+      fail($sformatf("cid %0d status %h expected %h", cid, cpl_status, cmds[cid].exp_status));
+    end
+    cmds[cid].cpl_seen = 1'b1;
+    if (cpl_sqid != cmds[cid].qid || cpl_cqid != cmds[cid].cqid)
+      fail($sformatf("cid %0d queues %0d/%0d expected %0d/%0d", cid, cpl_sqid, cpl_cqid,
+                     cmds[cid].qid, cmds[cid].cqid));
+    if (cpl_dw0 != cmds[cid].exp_dw0) fail($sformatf("cid %0d dw0 %h", cid, cpl_dw0));
+    cmds[cid].cpl_due = 1'b0;
+    e.due = cycle + rand_range(0, 8);
+    e.tag = tag;
+    free_q.push_back(e);
+  endtask
+
+  // Drivers, changed between edges
+  always @(negedge clk) begin
+    if (rst_n) drive_cycle();
+  end
+
+  function automatic int take_due(input int typ);
+    foreach (evq[typ][k]) begin
+      if (evq[typ][k].due >= 0 && evq[typ][k].due <= cycle) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_cycle();
+    int k;
+    int qid;
+    int n;
+    ev_t e;
+
+    // Handshakes that completed at the last edge
+    if (sqe_taken) begin
+      sqe_valid = 1'b0;
+      if (send_q.size() > 0) void'(send_q.pop_front());
+    end
+    if (fwm_taken) fwm_valid = 1'b0;
+    if (abr_taken) abr_valid = 1'b0;
+    sqe_taken = 1'b0;
+    fwm_taken = 1'b0;
+    abr_taken = 1'b0;
+    tag_rsv_valid    = 1'b0;
+    fetch_drop_valid = 1'b0;
+    bec_valid        = 1'b0;
+    h2d_done_valid   = 1'b0;
+    d2h_done_valid   = 1'b0;
+    fwc_valid        = 1'b0;
+    tag_free_valid   = 1'b0;
+    if (qsc_stop) return;
+
+    // Reserve and fetch, at once in the first cycle after a reset when asked
+    if (first_access) begin
+      first_access  = 1'b0;
+      tag_rsv_valid = 1'b1;
+      tag_rsv_qid   = 8'd5;
+      tag_rsv_count = 4'd1;
+      k = gen_drop_pct;
+      gen_drop_pct = 0;
+      send_q.delete();
+      fetch_read(5, 1);
+      gen_drop_pct = k;
+      sqe_valid  = 1'b1;
+      sqe_data   = send_q[0].sqe;
+      sqe_qid    = send_q[0].qid;
+      sqe_cqid   = send_q[0].cqid;
+      sqe_urgent = send_q[0].urgent;
+    end else if (gen_on && (gen_limit == 0 || gen_made < gen_limit) && send_q.size() < 24 && chance(60)) begin
+      qid = chance(gen_admin_pct) ? 0 : rand_range(1, NQ - 1);
+      if (gen_qid >= 0) qid = gen_qid;
+      n   = (qid == 0) ? 1 : rand_range(1, 8);
+      if (gen_limit != 0 && n > gen_limit - gen_made) n = gen_limit - gen_made;
+      if (n > model_avail) n = model_avail;
+      if (qid == 0 && model_inflight[0] >= `SMB_MBX_DEPTH) n = 0;
+      if (n > 0) begin
+        tag_rsv_valid = 1'b1;
+        tag_rsv_qid   = qid[7:0];
+        tag_rsv_count = n[3:0];
+        gen_made += n;
+        fetch_read(qid, n);
+      end
+    end
+
+    // Drops of reserved entries
+    if (drop_q.size() > 0 && chance(50)) begin
+      fetch_drop_valid = 1'b1;
+      fetch_drop_qid   = drop_q.pop_front();
+    end
+
+    // Entries to admission
+    if (!sqe_valid && !hold_send && send_q.size() > 0 && chance(80)) begin
+      sqe_valid  = 1'b1;
+      sqe_data   = send_q[0].sqe;
+      sqe_qid    = send_q[0].qid;
+      sqe_cqid   = send_q[0].cqid;
+      sqe_urgent = send_q[0].urgent;
+      sqe_index  = 14'($urandom);
+    end
+
+    // Back-end, data and firmware events, several in one cycle
+    k = take_due(EV_BEC);
+    if (k >= 0) begin
+      bec_valid  = 1'b1;
+      bec_tag    = evq[EV_BEC][k].tag;
+      bec_status = evq[EV_BEC][k].status;
+      evq[EV_BEC].delete(k);
+    end
+    k = take_due(EV_H2D);
+    if (k >= 0) begin
+      h2d_done_valid  = 1'b1;
+      h2d_done_tag    = evq[EV_H2D][k].tag;
+      h2d_done_status = evq[EV_H2D][k].status;
+      h2d_done_move   = evq[EV_H2D][k].move;
+      evq[EV_H2D].delete(k);
+    end
+    k = take_due(EV_D2H);
+    if (k >= 0) begin
+      d2h_done_valid  = 1'b1;
+      d2h_done_tag    = evq[EV_D2H][k].tag;
+      d2h_done_status = evq[EV_D2H][k].status;
+      d2h_done_move   = evq[EV_D2H][k].move;
+      evq[EV_D2H].delete(k);
+    end
+    k = take_due(EV_FWC);
+    if (k >= 0) begin
+      fwc_valid  = 1'b1;
+      fwc_tag    = evq[EV_FWC][k].tag;
+      fwc_status = evq[EV_FWC][k].status;
+      fwc_dw0    = evq[EV_FWC][k].dw0;
+      evq[EV_FWC].delete(k);
+    end
+    if (!fwm_valid) begin
+      k = take_due(EV_FWM);
+      if (k >= 0) begin
+        e          = evq[EV_FWM][k];
+        fwm_valid  = 1'b1;
+        fwm_tag    = e.tag;
+        fwm_dir    = e.dir;
+        fwm_offset = e.offset[17:0];
+        fwm_len    = e.len[17:0];
+        sent_moves.push_back(e);
+        evq[EV_FWM].delete(k);
+      end
+    end
+
+    // Tag frees from the completion queue
+    if (free_q.size() > 0 && free_q[0].due <= cycle) begin
+      e = free_q.pop_front();
+      tag_free_valid = 1'b1;
+      tag_free_tag   = e.tag[9:0];
+    end
+
+    // Abort requests, one open at a time
+    if (abort_check && !abr_valid && !abort_open && chance(5)) begin
+      start_abort(chance(abort_live_pct));
+    end
+
+    // Backpressure
+    cmd_ready  = chance(ready_pct);
+    h2dq_ready = !h2dq_hold && chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
+    d2hq_ready = chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
+    cpl_ready  = chance(ready_pct);
+  endtask
+
+  // Aim an abort at a live command, or at a key that is not in use
+  task automatic start_abort(input bit live);
+    int keys[$];
+    int cid;
+    foreach (cmds[c]) if (cmds[c].kind >= 0 && !cmds[c].cpl_seen) keys.push_back(c);
+    if (live && keys.size() > 0) begin
+      cid = keys[$urandom_range(keys.size() - 1)];
+      abort_sqid = cmds[cid].qid;
+      abort_cid  = cid;
+    end else begin
+      do cid = $urandom_range(65535); while (cmds.exists(cid));
+      abort_sqid = $urandom_range(1, 128);
+      abort_cid  = cid;
+    end
+    abr_valid  = 1'b1;
+    abr_sqid   = abort_sqid[7:0];
+    abr_cid    = abort_cid[15:0];
+    abort_open = 1'b1;
+    abort_sent++;
+  endtask
+
+  // Wait until every command has completed and its tag is back
+  task automatic drain(input int limit);
+    int waited = 0;
+    while (waited < limit && (send_q.size() > 0 || drop_q.size() > 0 || in_use_count > 0 ||
+                              cmds.size() > 0 || free_q.size() > 0 || model_avail != NTAG)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    if (cmds.size() != 0 || in_use_count != 0)
+      fail($sformatf("drain left %0d commands and %0d tags in use", cmds.size(), in_use_count));
+    if (tag_avail != NTAG) fail($sformatf("tag_avail %0d after drain", tag_avail));
+    if (sq_inflight_nz != '0) fail("in-flight counts not zero after drain");
+  endtask
+
+  // Test cases
+  int passed = 0;
+  int failed = 0;
+
+  task automatic finish_case(input string name, input int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s (%0d errors)", cycle, name, errors - errors_before);
+    end
+  endtask
+
+  task automatic do_reset(input bit access_at_once);
+    rst_n = 1'b0;
+    sqe_valid = 1'b0;
+    fwm_valid = 1'b0;
+    abr_valid = 1'b0;
+    tag_rsv_valid = 1'b0;
+    fetch_drop_valid = 1'b0;
+    bec_valid = 1'b0;
+    h2d_done_valid = 1'b0;
+    d2h_done_valid = 1'b0;
+    fwc_valid = 1'b0;
+    tag_free_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    model_reset();
+    sent_moves.delete();
+    sqe_taken = 1'b0;
+    fwm_taken = 1'b0;
+    abr_taken = 1'b0;
+    first_access = access_at_once;
+    // Release just after an edge, so the next cycle is the first one out of reset
+    #0.1 rst_n = 1'b1;
+  endtask
+
+  task automatic run_traffic(input int count, input int limit);
+    gen_limit = count;
+    gen_made  = 0;
+    gen_on    = 1'b1;
+    while (gen_made < count) @(posedge clk);
+    gen_on = 1'b0;
+    drain(limit);
+  endtask
+
+  task automatic test_each_kind();
+    int e0 = errors;
+    $display("[%0d] test: each valid kind and each admission error", cycle);
+    for (int g = 0; g < GEN_KINDS; g++) begin
+      gen_force_kind = g;
+      gen_admin_pct  = 0;
+      run_traffic(24, 20000);
+    end
+    gen_force_kind = -1;
+    gen_admin_pct  = 100;
+    run_traffic(16, 20000);
+    gen_admin_pct = 5;
+    for (int g = 1; g < GEN_KINDS; g++) begin
+      if (gen_count[g] == 0) fail($sformatf("admission error kind %0d never generated", g));
+    end
+    if (admit_events != admit_errors)
+      fail($sformatf("%0d admission errors, %0d events", admit_errors, admit_events));
+    finish_case("each_kind", e0);
+  endtask
+
+  task automatic test_random(input int count);
+    int e0 = errors;
+    $display("[%0d] test: random traffic with backpressure and errors", cycle);
+    ready_pct = 60;
+    err_pct   = 15;
+    run_traffic(count, 60000);
+    if (admit_events != admit_errors)
+      fail($sformatf("%0d admission errors, %0d events", admit_errors, admit_events));
+    $display("[%0d]   %0d admitted, %0d completed so far", cycle, admit_count, cpl_count);
+    finish_case("random", e0);
+  endtask
+
+  // Slow data queues so the lanes and the free list spill into RAM
+  task automatic test_deep_queues();
+    int e0 = errors;
+    $display("[%0d] test: deep data queues and free list", cycle);
+    ready_pct = 90;
+    max_delay = 6;
+    gen_limit = 0;
+    gen_on = 1'b1;
+    for (int phase = 0; phase < 12; phase++) begin
+      xfer_ready_pct = (phase % 2 == 0) ? 3 : 100;
+      repeat (rand_range(100, 400)) @(posedge clk);
+    end
+    gen_on = 1'b0;
+    xfer_ready_pct = -1;
+    drain(40000);
+    max_delay = 30;
+    ready_pct = 70;
+    $display("[%0d]   %0d admitted, %0d completed so far", cycle, admit_count, cpl_count);
+    finish_case("deep_queues", e0);
+  endtask
+
+  task automatic test_full_pool();
+    int e0 = errors;
+    $display("[%0d] test: 1,024 commands in flight", cycle);
+    be_hold        = 1'b1;
+    gen_flush_only = 1;
+    gen_invalid_pct = 0;
+    gen_drop_pct   = 0;
+    gen_admin_pct  = 0;
+    ready_pct      = 100;
+    gen_limit      = NTAG;
+    gen_made       = 0;
+    peak_in_use    = in_use_count;
+    gen_on         = 1'b1;
+    while (in_use_count < NTAG && cycle < WATCHDOG - 1000) @(posedge clk);
+    gen_on = 1'b0;
+    repeat (10) @(posedge clk);
+    if (in_use_count != NTAG) fail($sformatf("only %0d tags in use", in_use_count));
+    if (tag_avail != 0) fail($sformatf("tag_avail %0d with the pool full", tag_avail));
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 200);
+    drain(40000);
+    gen_flush_only  = 0;
+    gen_invalid_pct = 20;
+    gen_drop_pct    = 5;
+    gen_admin_pct   = 5;
+    finish_case("full_pool", e0);
+  endtask
+
+  task automatic test_urgent_order();
+    int e0 = errors;
+    int pos;
+    $display("[%0d] test: urgent writes pass queued writes", cycle);
+    h2dq_order.delete();
+    h2dq_hold = 1'b1;
+    gen_force_kind = GEN_VALID;
+    gen_urgent_pct = 0;
+    gen_admin_pct = 0;
+    gen_drop_pct = 0;
+    gen_flush_only = 0;
+    // Writes only, so every record comes from this test
+    force_writes = 1;
+    gen_limit = 12;
+    gen_made = 0;
+    gen_on = 1'b1;
+    while (gen_made < 12) @(posedge clk);
+    gen_on = 1'b0;
+    repeat (40) @(posedge clk);
+    gen_urgent_pct = 100;
+    gen_limit = 1;
+    gen_made = 0;
+    gen_on = 1'b1;
+    while (gen_made < 1) @(posedge clk);
+    gen_on = 1'b0;
+    repeat (40) @(posedge clk);
+    h2dq_hold = 1'b0;
+    drain(20000);
+    force_writes = 0;
+    pos = -1;
+    foreach (h2dq_order[k]) if (h2dq_order[k] && pos < 0) pos = k;
+    if (pos < 0) fail("urgent write never left the queue");
+    else if (pos > 4) fail($sformatf("urgent write left in place %0d, behind the output stage", pos));
+    gen_force_kind = -1;
+    gen_urgent_pct = 10;
+    gen_admin_pct = 5;
+    gen_drop_pct = 5;
+    finish_case("urgent_order", e0);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int e0 = errors;
+    $display("[%0d] test: reset in mid-traffic", cycle);
+    gen_limit = 0;
+    gen_on = 1'b1;
+    repeat (600) @(posedge clk);
+    @(negedge clk);
+    gen_on = 1'b0;
+    do_reset(1'b1);
+    // An entry in the first cycle after reset
+    gen_limit = 0;
+    gen_on = 1'b1;
+    repeat (300) @(posedge clk);
+    gen_on = 1'b0;
+    drain(30000);
+    finish_case("reset_mid_traffic", e0);
+  endtask
+
+  task automatic test_quiesce();
+    int e0 = errors;
+    int waited;
+    $display("[%0d] test: quiesce and clear in mid-traffic", cycle);
+    gen_limit = 0;
+    gen_on = 1'b1;
+    repeat (500) @(posedge clk);
+    @(negedge clk);
+    gen_on = 1'b0;
+    qsc_stop = 1'b1;
+    sqe_valid = 1'b0;
+    fwm_valid = 1'b0;
+    waited = 0;
+    while (!idle && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle) fail("not idle 100 cycles into a quiesce");
+    repeat (5) begin
+      @(posedge clk);
+      if (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid)
+        fail("an output is valid during a quiesce");
+    end
+    @(negedge clk);
+    qsc_clear = 1'b1;
+    @(negedge clk);
+    qsc_clear = 1'b0;
+    model_reset();
+    sent_moves.delete();
+    @(negedge clk);
+    if (tag_avail != NTAG) fail($sformatf("tag_avail %0d after clear", tag_avail));
+    if (sq_inflight_nz != '0) fail("in-flight counts not zero after clear");
+    qsc_stop = 1'b0;
+    first_tag_seen = -1;
+    gen_admin_pct = 0;
+    gen_invalid_pct = 0;
+    gen_drop_pct = 0;
+    run_traffic(200, 30000);
+    if (first_tag_seen != 0) fail($sformatf("first tag after clear %0d, not 0", first_tag_seen));
+    gen_admin_pct = 5;
+    gen_invalid_pct = 20;
+    gen_drop_pct = 5;
+    finish_case("quiesce_clear", e0);
+  endtask
+
+  // A Write whose context word was stored with bad parity
+  task automatic test_parity();
+    int e0 = errors;
+    int tag;
+    $display("[%0d] test: context parity error reported", cycle);
+    parity_events = 0;
+    h2dq_hold = 1'b1;
+    gen_force_kind = GEN_VALID;
+    gen_admin_pct = 0;
+    gen_drop_pct = 0;
+    force_writes = 1;
+    // Store the context word with the wrong parity
+    force dut.u_xfer.wr_word = {~^dut.u_xfer.wr_body, dut.u_xfer.wr_body};
+    run_traffic_no_drain(1);
+    while (exp_desc_q.size() > 0 || in_use_count == 0) @(posedge clk);
+    release dut.u_xfer.wr_word;
+    tag = -1;
+    foreach (tag_cid[t]) tag = t;
+    h2dq_hold = 1'b0;
+    drain(20000);
+    force_writes = 0;
+    gen_force_kind = -1;
+    gen_admin_pct = 5;
+    gen_drop_pct = 5;
+    if (parity_events != 1) fail($sformatf("%0d parity events, expected 1", parity_events));
+    else if (parity_tag_seen != tag) fail($sformatf("parity event for tag %0d, not %0d", parity_tag_seen, tag));
+    finish_case("parity_event", e0);
+  endtask
+
+  task automatic run_traffic_no_drain(input int count);
+    gen_limit = count;
+    gen_made  = 0;
+    gen_on    = 1'b1;
+    while (gen_made < count) @(posedge clk);
+    gen_on = 1'b0;
+  endtask
+
+  // Set of the CID table, computed as the specification gives it
+  function automatic int cid_set(input int sqid, input int cid);
+    bit [8:0] h;
+    bit [7:0] q;
+    bit [15:0] c;
+    q = sqid[7:0];
+    c = cid[15:0];
+    h = c[8:0] ^ {c[15:9], 2'b00} ^ {q, 1'b0} ^ {2'b00, q[0], q[7:2]};
+    return int'(h);
+  endfunction
+
+  task automatic wait_answer();
+    int waited = 0;
+    while (abort_open && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (abort_open) fail("abort not answered in 2,000 cycles");
+  endtask
+
+  task automatic quiet_traffic();
+    gen_invalid_pct = 0;
+    gen_admin_pct   = 0;
+    gen_drop_pct    = 0;
+  endtask
+
+  task automatic normal_traffic();
+    gen_invalid_pct = 20;
+    gen_admin_pct   = 5;
+    gen_drop_pct    = 5;
+    gen_qid         = -1;
+  endtask
+
+  // Live commands held by the back end must be found, absent keys must not
+  task automatic test_abort_directed();
+    int e0 = errors;
+    int target;
+    $display("[%0d] test: abort of held commands and of absent keys", cycle);
+    quiet_traffic();
+    be_hold = 1'b1;
+    run_traffic_no_drain(24);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 6; k++) begin
+      @(negedge clk);
+      start_abort(1'b1);
+      target = abort_cid;
+      wait_answer();
+      if (!abort_last_found && !unindexed.exists(cmds[target].tag))
+        fail($sformatf("held command sq %0d cid %0d not found", abort_sqid, target));
+    end
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      start_abort(1'b0);
+      wait_answer();
+      if (abort_last_found) fail("an absent key was found");
+    end
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
+    drain(20000);
+    normal_traffic();
+    finish_case("abort_directed", e0);
+  endtask
+
+  // An abort waits for the reads of its SQ already on their way
+  task automatic test_abort_window();
+    int e0 = errors;
+    int target;
+    $display("[%0d] test: abort racing the fetch of its own command", cycle);
+    quiet_traffic();
+    gen_qid   = 9;
+    hold_send = 1'b1;
+    run_traffic_no_drain(4);
+    repeat (4) @(posedge clk);
+    if (send_q.size() != 4) fail($sformatf("%0d entries waiting, expected 4", send_q.size()));
+    target = send_q[2].sqe[31:16];
+    @(negedge clk);
+    abr_valid  = 1'b1;
+    abr_sqid   = 8'd9;
+    abr_cid    = target[15:0];
+    abort_sqid = 9;
+    abort_cid  = target;
+    abort_open = 1'b1;
+    abort_sent++;
+    repeat (60) @(posedge clk);
+    if (!abort_open) fail("abort answered while its SQ still had entries on the way");
+    hold_send = 1'b0;
+    wait_answer();
+    if (!abort_last_found) fail("abort of an entry still being fetched was not found");
+    drain(20000);
+    normal_traffic();
+    finish_case("abort_window", e0);
+  endtask
+
+  // Strided CIDs fill one set and the overflow, admission never waits
+  task automatic test_cid_overflow();
+    int e0 = errors;
+    int ev0;
+    int start;
+    int same_set[$];
+    $display("[%0d] test: strided CIDs fill one set", cycle);
+    quiet_traffic();
+    for (int c = 0; c < 65536 && same_set.size() < 20; c++) begin
+      if (cid_set(17, c) == 100 && !cmds.exists(c)) same_set.push_back(c);
+    end
+    cid_list = same_set;
+    gen_qid = 17;
+    be_hold = 1'b1;
+    ev0 = unindexed_events;
+    start = cycle;
+    run_traffic_no_drain(20);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (cycle - start > 200) fail($sformatf("20 entries took %0d cycles", cycle - start));
+    if (unindexed_events - ev0 != 8)
+      fail($sformatf("%0d unindexed events, expected 8", unindexed_events - ev0));
+    // The first twelve are indexed, the last eight are not
+    @(negedge clk);
+    abr_valid = 1'b1; abr_sqid = 8'd17; abr_cid = same_set[19][15:0];
+    abort_sqid = 17; abort_cid = same_set[19]; abort_open = 1'b1; abort_sent++;
+    wait_answer();
+    if (abort_last_found) fail("an unindexed command was found");
+    @(negedge clk);
+    abr_valid = 1'b1; abr_sqid = 8'd17; abr_cid = same_set[10][15:0];
+    abort_sqid = 17; abort_cid = same_set[10]; abort_open = 1'b1; abort_sent++;
+    wait_answer();
+    if (!abort_last_found) fail("a command in the overflow was not found");
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
+    drain(20000);
+    cid_list.delete();
+    normal_traffic();
+    finish_case("cid_overflow", e0);
+  endtask
+
+  // Random aborts in traffic, every answer agrees with the completion
+  task automatic test_abort_random();
+    int e0 = errors;
+    $display("[%0d] test: random aborts in traffic", cycle);
+    abort_sent = 0;
+    abort_answered = 0;
+    abort_found = 0;
+    abort_check = 1'b1;
+    abort_live_pct = 70;
+    run_traffic(1500, 40000);
+    abort_check = 1'b0;
+    wait_answer();
+    $display("[%0d]   %0d aborts, %0d found", cycle, abort_sent, abort_found);
+    if (abort_sent == 0 || abort_found == 0) fail("no abort was sent or found");
+    if (abort_answered != abort_sent)
+      fail($sformatf("%0d abort requests, %0d answers", abort_sent, abort_answered));
+    finish_case("abort_random", e0);
+  endtask
+
+  initial begin
+    model_reset();
+    for (int g = 0; g < GEN_KINDS; g++) gen_count[g] = 0;
+    $display("tb_smb_ctag: start");
+    do_reset(1'b0);
+    test_each_kind();
+    test_random(3000);
+    test_full_pool();
+    test_deep_queues();
+    test_urgent_order();
+    test_reset_mid_traffic();
+    test_quiesce();
+    test_parity();
+    test_abort_directed();
+    test_abort_window();
+    test_cid_overflow();
+    test_abort_random();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,393 @@
+// Completion join
+
+`include "smb_defs.vh"
+
+module smb_ctag_join (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire stop,
+
+    // Admission
+    input wire                     adm_valid,
+    input wire [   `SMB_TAG_W-1:0] adm_tag,
+    input wire [              1:0] adm_kind,
+    input wire                     adm_urgent,
+    input wire                     adm_error,
+    input wire [`SMB_STATUS_W-1:0] adm_status,
+    input wire [   `SMB_QID_W-1:0] adm_sqid,
+    input wire [   `SMB_QID_W-1:0] adm_cqid,
+    input wire [   `SMB_CID_W-1:0] adm_cid,
+    input wire                     adm_stop,
+
+    // Abort stop mark
+    input  wire                  mark_valid,
+    input  wire [`SMB_TAG_W-1:0] mark_tag,
+    output wire                  mark_ok,
+
+    // Events
+    input wire                     bec_valid,
+    input wire [   `SMB_TAG_W-1:0] bec_tag,
+    input wire [`SMB_STATUS_W-1:0] bec_status,
+    input wire                     h2d_valid,
+    input wire [   `SMB_TAG_W-1:0] h2d_tag,
+    input wire [`SMB_STATUS_W-1:0] h2d_status,
+    input wire                     d2h_valid,
+    input wire [   `SMB_TAG_W-1:0] d2h_tag,
+    input wire [`SMB_STATUS_W-1:0] d2h_status,
+    input wire                     fwc_valid,
+    input wire [   `SMB_TAG_W-1:0] fwc_tag,
+    input wire [`SMB_STATUS_W-1:0] fwc_status,
+    input wire [             31:0] fwc_dw0,
+
+    // Reads whose data is in the slot
+    output wire                  rdq_valid,
+    output wire [`SMB_TAG_W-1:0] rdq_tag,
+    output wire                  rdq_urgent,
+
+    // Completions
+    output wire                     cpl_valid,
+    input  wire                     cpl_ready,
+    output wire [   `SMB_TAG_W-1:0] cpl_tag,
+    output wire [   `SMB_QID_W-1:0] cpl_sqid,
+    output wire [   `SMB_QID_W-1:0] cpl_cqid,
+    output wire [   `SMB_CID_W-1:0] cpl_cid,
+    output wire [`SMB_STATUS_W-1:0] cpl_status,
+    output wire [             31:0] cpl_dw0,
+    output wire                     busy
+);
+
+  localparam NTAG = `SMB_NTAG;
+  localparam TAG_W = `SMB_TAG_W;
+  localparam ST_W = `SMB_STATUS_W;
+  localparam NGROUP = 32;
+  localparam GROUP_W = 5;
+  localparam GROUP_SIZE = NTAG / NGROUP;
+  localparam INFO_W = 2 * `SMB_QID_W + `SMB_CID_W + ST_W;
+  localparam CPL_W = TAG_W + INFO_W + 32;
+
+  // Command kinds
+  localparam [1:0] KIND_FLUSH = 2'd0;
+  localparam [1:0] KIND_WRITE = 2'd1;
+  localparam [1:0] KIND_READ = 2'd2;
+  localparam [1:0] KIND_ADMIN = 2'd3;
+
+  // Where the final status is kept
+  localparam [2:0] SRC_NONE = 3'd0;
+  localparam [2:0] SRC_BEC = 3'd1;
+  localparam [2:0] SRC_H2D = 3'd2;
+  localparam [2:0] SRC_D2H = 3'd3;
+  localparam [2:0] SRC_FWC = 3'd4;
+  localparam [2:0] SRC_ADMIT = 3'd5;
+
+  // Per-tag join state
+  reg     [    2*NTAG-1:0] kind_reg;
+  reg     [    3*NTAG-1:0] src_reg;
+  reg     [      NTAG-1:0] bec_seen_reg;
+  reg     [      NTAG-1:0] data_seen_reg;
+  reg     [      NTAG-1:0] pending_reg;
+  reg     [      NTAG-1:0] urgent_reg;
+  reg     [      NTAG-1:0] stopped_reg;
+  reg     [      NTAG-1:0] done_reg;
+
+  wire                     bec_error = (bec_status != `SMB_ST_SUCCESS);
+  wire                     h2d_error = (h2d_status != `SMB_ST_SUCCESS);
+  wire                     d2h_error = (d2h_status != `SMB_ST_SUCCESS);
+
+  // Pick one pending tag per cycle
+  reg     [    NGROUP-1:0] group_nz_reg;
+  reg                      out_pend_reg;
+  wire    [           2:0] out_count;
+  wire                     pick_room = ({1'b0, out_count} + {3'b000, out_pend_reg}) < 4'd4;
+  wire                     group_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    NGROUP-1:0] group_grant;  // the index is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [   GROUP_W-1:0] group_idx;
+  wire    [GROUP_SIZE-1:0] group_word = pending_reg[group_idx*GROUP_SIZE+:GROUP_SIZE];
+  reg                      word_found;
+  reg     [   GROUP_W-1:0] word_idx;
+  integer                  i;
+
+  smb_rr_pick #(
+      .N    (NGROUP),
+      .IDX_W(GROUP_W)
+  ) u_group_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (group_nz_reg & {NGROUP{!stop && pick_room}}),
+      .advance    (1'b1),
+      .grant_valid(group_valid),
+      .grant      (group_grant),
+      .grant_idx  (group_idx)
+  );
+
+  always @(*) begin
+    word_found = 1'b0;
+    word_idx   = {GROUP_W{1'b0}};
+    for (i = GROUP_SIZE - 1; i >= 0; i = i - 1) begin
+      if (group_word[i]) begin
+        word_found = 1'b1;
+        word_idx   = i[GROUP_W-1:0];
+      end
+    end
+  end
+
+  // The group summary is one cycle old, so a stale group picks nothing
+  wire             pick = group_valid && word_found;
+  wire [TAG_W-1:0] pick_tag = {group_idx, word_idx};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      group_nz_reg <= {NGROUP{1'b0}};
+    end else begin
+      for (i = 0; i < NGROUP; i = i + 1) begin
+        group_nz_reg[i] <= |pending_reg[i*GROUP_SIZE+:GROUP_SIZE];
+      end
+    end
+  end
+
+  // Update the per-tag state
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      kind_reg      <= {2 * NTAG{1'b0}};
+      src_reg       <= {3 * NTAG{1'b0}};
+      bec_seen_reg  <= {NTAG{1'b0}};
+      data_seen_reg <= {NTAG{1'b0}};
+      pending_reg   <= {NTAG{1'b0}};
+      urgent_reg    <= {NTAG{1'b0}};
+      stopped_reg   <= {NTAG{1'b0}};
+      done_reg      <= {NTAG{1'b1}};
+    end else begin
+      for (i = 0; i < NTAG; i = i + 1) begin
+        if (adm_valid && adm_tag == i[TAG_W-1:0]) begin
+          kind_reg[2*i+:2] <= adm_kind;
+          src_reg[3*i+:3]  <= adm_error ? SRC_ADMIT : SRC_NONE;
+          bec_seen_reg[i]  <= 1'b0;
+          data_seen_reg[i] <= 1'b0;
+          pending_reg[i]   <= adm_error;
+          urgent_reg[i]    <= adm_urgent;
+          stopped_reg[i]   <= adm_stop;
+          done_reg[i]      <= 1'b0;
+        end else begin
+          if (pick && pick_tag == i[TAG_W-1:0]) begin
+            pending_reg[i] <= 1'b0;
+            done_reg[i]    <= 1'b1;
+          end
+          if (mark_valid && mark_ok && mark_tag == i[TAG_W-1:0]) begin
+            stopped_reg[i] <= 1'b1;
+          end
+          case (kind_reg[2*i+:2])
+            KIND_WRITE: begin
+              if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
+                bec_seen_reg[i] <= 1'b1;
+              end
+              if (h2d_valid && h2d_tag == i[TAG_W-1:0]) begin
+                data_seen_reg[i] <= 1'b1;
+              end
+              // First error in arrival order, the back end first on a tie
+              if (src_reg[3*i+:3] == SRC_NONE) begin
+                if (bec_valid && bec_tag == i[TAG_W-1:0] && bec_error) begin
+                  src_reg[3*i+:3] <= SRC_BEC;
+                end else if (h2d_valid && h2d_tag == i[TAG_W-1:0] && h2d_error) begin
+                  src_reg[3*i+:3] <= SRC_H2D;
+                end
+              end
+              if ((bec_seen_reg[i] || (bec_valid && bec_tag == i[TAG_W-1:0])) &&
+                  (data_seen_reg[i] || (h2d_valid && h2d_tag == i[TAG_W-1:0])) &&
+                  !(bec_seen_reg[i] && data_seen_reg[i])) begin
+                pending_reg[i] <= 1'b1;
+              end
+            end
+            KIND_READ: begin
+              if (bec_valid && bec_tag == i[TAG_W-1:0] && bec_error) begin
+                src_reg[3*i+:3] <= SRC_BEC;
+                pending_reg[i]  <= 1'b1;
+              end
+              if (d2h_valid && d2h_tag == i[TAG_W-1:0]) begin
+                src_reg[3*i+:3] <= d2h_error ? SRC_D2H : SRC_NONE;
+                pending_reg[i]  <= 1'b1;
+              end
+            end
+            KIND_FLUSH: begin
+              if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
+                src_reg[3*i+:3] <= bec_error ? SRC_BEC : SRC_NONE;
+                pending_reg[i]  <= 1'b1;
+              end
+            end
+            default: begin
+              if (fwc_valid && fwc_tag == i[TAG_W-1:0]) begin
+                src_reg[3*i+:3] <= SRC_FWC;
+                pending_reg[i]  <= 1'b1;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Accept a stop mark only while the completion has not left
+  assign mark_ok = !done_reg[mark_tag] && !(pick && pick_tag == mark_tag) &&
+      !(adm_valid && adm_tag == mark_tag);
+
+  // Pass successful Reads on to the device-to-host queue
+  assign rdq_valid = bec_valid && !bec_error && (kind_reg[2*bec_tag+:2] == KIND_READ);
+  assign rdq_tag = bec_tag;
+  assign rdq_urgent = urgent_reg[bec_tag];
+
+  // Store status and identity, one writer each
+  wire [ INFO_W-1:0] info_rd;
+  wire [   ST_W-1:0] bec_rd;
+  wire [   ST_W-1:0] h2d_rd;
+  wire [   ST_W-1:0] d2h_rd;
+  wire [ST_W+32-1:0] fwc_rd;
+
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (INFO_W),
+      .ADDR_W(TAG_W)
+  ) u_info (
+      .clk    (clk),
+      .wr_en  (adm_valid),
+      .wr_addr(adm_tag),
+      .wr_data({adm_status, adm_cid, adm_cqid, adm_sqid}),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(info_rd)
+  );
+
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (ST_W),
+      .ADDR_W(TAG_W)
+  ) u_bec_status (
+      .clk    (clk),
+      .wr_en  (bec_valid),
+      .wr_addr(bec_tag),
+      .wr_data(bec_status),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(bec_rd)
+  );
+
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (ST_W),
+      .ADDR_W(TAG_W)
+  ) u_h2d_status (
+      .clk    (clk),
+      .wr_en  (h2d_valid),
+      .wr_addr(h2d_tag),
+      .wr_data(h2d_status),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(h2d_rd)
+  );
+
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (ST_W),
+      .ADDR_W(TAG_W)
+  ) u_d2h_status (
+      .clk    (clk),
+      .wr_en  (d2h_valid),
+      .wr_addr(d2h_tag),
+      .wr_data(d2h_status),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(d2h_rd)
+  );
+
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (ST_W + 32),
+      .ADDR_W(TAG_W)
+  ) u_fwc (
+      .clk    (clk),
+      .wr_en  (fwc_valid),
+      .wr_addr(fwc_tag),
+      .wr_data({fwc_status, fwc_dw0}),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(fwc_rd)
+  );
+
+  // Select the final status a cycle after the pick
+  reg [TAG_W-1:0] out_tag_reg;
+  reg [      1:0] out_kind_reg;
+  reg [      2:0] out_src_reg;
+  reg             out_stopped_reg;
+  reg [ ST_W-1:0] final_status;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      out_pend_reg <= 1'b0;
+    end else begin
+      out_pend_reg <= pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick) begin
+      out_tag_reg <= pick_tag;
+      out_kind_reg <= kind_reg[2*pick_tag+:2];
+      out_src_reg <= src_reg[3*pick_tag+:3];
+      out_stopped_reg <= stopped_reg[pick_tag];
+    end
+  end
+
+  // An aborted command reports the abort whatever else happened to it
+  always @(*) begin
+    case (out_src_reg)
+      SRC_BEC:   final_status = bec_rd;
+      SRC_H2D:   final_status = h2d_rd;
+      SRC_D2H:   final_status = d2h_rd;
+      SRC_FWC:   final_status = fwc_rd[32+:ST_W];
+      SRC_ADMIT: final_status = info_rd[INFO_W-1-:ST_W];
+      default:   final_status = `SMB_ST_SUCCESS;
+    endcase
+    if (out_stopped_reg) begin
+      final_status = `SMB_ST_ABORT_REQUESTED;
+    end
+  end
+
+  wire [     31:0] final_dw0 = (out_kind_reg == KIND_ADMIN) ? fwc_rd[31:0] : 32'd0;
+  wire [CPL_W-1:0] out_word = {final_dw0, final_status, info_rd[INFO_W-ST_W-1:0], out_tag_reg};
+  wire [CPL_W-1:0] cpl_word;
+  wire             out_in_ready;
+  wire             out_valid;
+
+  smb_fifo #(
+      .WIDTH(CPL_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (out_pend_reg),
+      .in_ready (out_in_ready),
+      .in_data  (out_word),
+      .out_valid(out_valid),
+      .out_ready(cpl_ready && !stop),
+      .out_data (cpl_word),
+      .count    (out_count)
+  );
+
+  // Hold completions during a quiesce
+  assign cpl_valid  = out_valid && !stop;
+  assign cpl_tag    = cpl_word[0+:TAG_W];
+  assign cpl_sqid   = cpl_word[TAG_W+:`SMB_QID_W];
+  assign cpl_cqid   = cpl_word[TAG_W+`SMB_QID_W+:`SMB_QID_W];
+  assign cpl_cid    = cpl_word[TAG_W+2*`SMB_QID_W+:`SMB_CID_W];
+  assign cpl_status = cpl_word[TAG_W+2*`SMB_QID_W+`SMB_CID_W+:ST_W];
+  assign cpl_dw0    = cpl_word[CPL_W-1-:32];
+  assign busy       = out_pend_reg;
+
+  // Room is counted at the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,304 @@
+// Command context and transfer records
+
+`include "smb_defs.vh"
+
+module smb_ctag_xfer (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire stop,
+
+    // Context write at admission
+    input wire                    ctx_wr_en,
+    input wire [  `SMB_TAG_W-1:0] ctx_wr_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `SMB_SQE_W-1:0] ctx_wr_sqe,     // command fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  `SMB_QID_W-1:0] ctx_wr_sqid,
+    input wire [  `SMB_QID_W-1:0] ctx_wr_cqid,
+    input wire [`SMB_NSIDX_W-1:0] ctx_wr_nsidx,
+    input wire                    ctx_wr_urgent,
+    input wire                    ctx_wr_lba4k,
+    input wire [             1:0] ctx_wr_pitype,
+
+    // Host-to-device sources
+    input  wire                    h2d_urgent_valid,
+    output wire                    h2d_urgent_ready,
+    input  wire [  `SMB_TAG_W-1:0] h2d_urgent_tag,
+    input  wire                    h2d_move_valid,
+    output wire                    h2d_move_ready,
+    input  wire [  `SMB_TAG_W-1:0] h2d_move_tag,
+    input  wire [`SMB_BYTES_W-1:0] h2d_move_offset,
+    input  wire [`SMB_BYTES_W-1:0] h2d_move_len,
+    input  wire                    h2d_normal_valid,
+    output wire                    h2d_normal_ready,
+    input  wire [  `SMB_TAG_W-1:0] h2d_normal_tag,
+
+    // Device-to-host sources
+    input  wire                    d2h_urgent_valid,
+    output wire                    d2h_urgent_ready,
+    input  wire [  `SMB_TAG_W-1:0] d2h_urgent_tag,
+    input  wire                    d2h_move_valid,
+    output wire                    d2h_move_ready,
+    input  wire [  `SMB_TAG_W-1:0] d2h_move_tag,
+    input  wire [`SMB_BYTES_W-1:0] d2h_move_offset,
+    input  wire [`SMB_BYTES_W-1:0] d2h_move_len,
+    input  wire                    d2h_normal_valid,
+    output wire                    d2h_normal_ready,
+    input  wire [  `SMB_TAG_W-1:0] d2h_normal_tag,
+
+    // Records out
+    output wire                 h2dq_valid,
+    input  wire                 h2dq_ready,
+    output wire [`SMB_XF_W-1:0] h2dq_xfer,
+    output wire                 d2hq_valid,
+    input  wire                 d2hq_ready,
+    output wire [`SMB_XF_W-1:0] d2hq_xfer,
+
+    // Parity
+    output wire                  parity_error,
+    output wire [`SMB_TAG_W-1:0] parity_tag,
+    output wire [`SMB_QID_W-1:0] parity_qid,
+    output wire                  busy
+);
+
+  // Context word fields, packed below from the top down
+  localparam C_PRP1_LO = 0;
+  localparam C_PRP2_LO = 64;
+  localparam C_MPTR_LO = 128;
+  localparam C_NLB_LO = 256;
+  localparam C_EILBRT_LO = 272;
+  localparam C_ELBAT_LO = 304;
+  localparam C_ELBATM_LO = 320;
+  localparam C_PRINFO_LO = 336;
+  localparam C_SQID_LO = 352;
+  localparam C_URGENT = 384;
+  localparam C_LBA4K = 385;
+  localparam C_PITYPE_LO = 386;
+  localparam C_PSDT_LO = 388;
+  localparam CTX_W = 392;
+  localparam MOVE_W = 2 * `SMB_BYTES_W;
+
+  // Pack the context word
+  wire [CTX_W-2:0] wr_body = {
+    ctx_wr_sqe[`SMB_SQE_FUA],
+    ctx_wr_sqe[`SMB_SQE_PSDT],
+    ctx_wr_pitype,
+    ctx_wr_lba4k,
+    ctx_wr_urgent,
+    ctx_wr_sqe[`SMB_SQE_CID],
+    ctx_wr_cqid,
+    ctx_wr_sqid,
+    ctx_wr_nsidx,
+    ctx_wr_sqe[`SMB_SQE_OPC],
+    ctx_wr_sqe[`SMB_SQE_PRINFO],
+    ctx_wr_sqe[`SMB_SQE_ELBATM],
+    ctx_wr_sqe[`SMB_SQE_ELBAT],
+    ctx_wr_sqe[`SMB_SQE_EILBRT],
+    ctx_wr_sqe[`SMB_SQE_NLB],
+    ctx_wr_sqe[`SMB_SQE_SLBA],
+    ctx_wr_sqe[`SMB_SQE_MPTR],
+    ctx_wr_sqe[`SMB_SQE_PRP2],
+    ctx_wr_sqe[`SMB_SQE_PRP1]
+  };
+  wire [CTX_W-1:0] wr_word = {^wr_body, wr_body};
+  wire [CTX_W-1:0] rd_word;
+
+  // Mark written entries for the parity check
+  reg [`SMB_NTAG-1:0] written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      written_reg <= {`SMB_NTAG{1'b0}};
+    end else if (ctx_wr_en) begin
+      written_reg[ctx_wr_tag] <= 1'b1;
+    end
+  end
+
+  // Count room in each output FIFO, including the record being built
+  reg pend_valid_reg;
+  reg pend_d2h_reg;
+  reg pend_move_reg;
+  reg pend_written_reg;
+  reg [`SMB_TAG_W-1:0] pend_tag_reg;
+  reg [MOVE_W-1:0] pend_move_info_reg;
+  reg turn_d2h_reg;
+  wire [2:0] h2d_count;
+  wire [2:0] d2h_count;
+
+  wire h2d_room = ({1'b0, h2d_count} + {3'b000, pend_valid_reg && !pend_d2h_reg}) < 4'd4;
+  wire d2h_room = ({1'b0, d2h_count} + {3'b000, pend_valid_reg && pend_d2h_reg}) < 4'd4;
+  wire h2d_want = !stop && h2d_room && (h2d_urgent_valid || h2d_move_valid || h2d_normal_valid);
+  wire d2h_want = !stop && d2h_room && (d2h_urgent_valid || d2h_move_valid || d2h_normal_valid);
+
+  // Alternate directions when both have work
+  wire pick_d2h = d2h_want && (!h2d_want || turn_d2h_reg);
+  wire pick_h2d = h2d_want && !pick_d2h;
+  wire issue = pick_d2h || pick_h2d;
+
+  // Serve the urgent lane first, then firmware moves, then the normal lane
+  assign h2d_urgent_ready = pick_h2d && h2d_urgent_valid;
+  assign h2d_move_ready   = pick_h2d && !h2d_urgent_valid && h2d_move_valid;
+  assign h2d_normal_ready = pick_h2d && !h2d_urgent_valid && !h2d_move_valid;
+  assign d2h_urgent_ready = pick_d2h && d2h_urgent_valid;
+  assign d2h_move_ready   = pick_d2h && !d2h_urgent_valid && d2h_move_valid;
+  assign d2h_normal_ready = pick_d2h && !d2h_urgent_valid && !d2h_move_valid;
+
+  reg [`SMB_TAG_W-1:0] issue_tag;
+  reg                  issue_move;
+  reg [    MOVE_W-1:0] issue_move_info;
+
+  always @(*) begin
+    issue_move      = 1'b0;
+    issue_move_info = {d2h_move_offset, d2h_move_len};
+    if (pick_d2h) begin
+      issue_move_info = {d2h_move_offset, d2h_move_len};
+      if (d2h_urgent_valid) begin
+        issue_tag = d2h_urgent_tag;
+      end else if (d2h_move_valid) begin
+        issue_tag  = d2h_move_tag;
+        issue_move = 1'b1;
+      end else begin
+        issue_tag = d2h_normal_tag;
+      end
+    end else begin
+      issue_move_info = {h2d_move_offset, h2d_move_len};
+      if (h2d_urgent_valid) begin
+        issue_tag = h2d_urgent_tag;
+      end else if (h2d_move_valid) begin
+        issue_tag  = h2d_move_tag;
+        issue_move = 1'b1;
+      end else begin
+        issue_tag = h2d_normal_tag;
+      end
+    end
+  end
+
+  smb_ram_1r1w #(
+      .DEPTH (`SMB_NTAG),
+      .WIDTH (CTX_W),
+      .ADDR_W(`SMB_TAG_W)
+  ) u_ctx (
+      .clk    (clk),
+      .wr_en  (ctx_wr_en),
+      .wr_addr(ctx_wr_tag),
+      .wr_data(wr_word),
+      .rd_en  (issue),
+      .rd_addr(issue_tag),
+      .rd_data(rd_word)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pend_valid_reg <= 1'b0;
+      turn_d2h_reg   <= 1'b0;
+    end else begin
+      pend_valid_reg <= issue;
+      if (h2d_want && d2h_want) begin
+        turn_d2h_reg <= !turn_d2h_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      pend_d2h_reg       <= pick_d2h;
+      pend_move_reg      <= issue_move;
+      pend_tag_reg       <= issue_tag;
+      pend_move_info_reg <= issue_move_info;
+      pend_written_reg   <= written_reg[issue_tag];
+    end
+  end
+
+  // Build the record from the context word
+  wire [             1:0] rd_pitype = rd_word[C_PITYPE_LO+:2];
+  wire                    rd_lba4k = rd_word[C_LBA4K];
+  wire                    rd_pi = (rd_pitype != 2'd0);
+  wire [             3:0] rd_prinfo = rd_word[C_PRINFO_LO+:4];
+  // Admission limits the length to 128 KiB, so nine bits of the count suffice
+  wire [             8:0] rd_blocks = rd_word[C_NLB_LO+:9] + 9'd1;
+  wire [`SMB_BYTES_W-1:0] rd_bytes = rd_lba4k ? {rd_blocks[5:0], 12'd0} : {rd_blocks, 9'd0};
+  wire                    rd_reftag_used = (rd_pitype == 2'd1) || (rd_pitype == 2'd2);
+
+  reg  [   `SMB_XF_W-1:0] record;
+
+  always @(*) begin
+    record = {`SMB_XF_W{1'b0}};
+    record[`SMB_XF_TAG] = pend_tag_reg;
+    record[`SMB_XF_QID] = rd_word[C_SQID_LO+:`SMB_QID_W];
+    record[`SMB_XF_PSDT] = rd_word[C_PSDT_LO+:2];
+    record[`SMB_XF_PRP1] = rd_word[C_PRP1_LO+:64];
+    record[`SMB_XF_PRP2] = rd_word[C_PRP2_LO+:64];
+    if (pend_move_reg) begin
+      record[`SMB_XF_MOVE]   = 1'b1;
+      record[`SMB_XF_OFFSET] = pend_move_info_reg[`SMB_BYTES_W+:`SMB_BYTES_W];
+      record[`SMB_XF_BYTES]  = pend_move_info_reg[0+:`SMB_BYTES_W];
+    end else begin
+      record[`SMB_XF_URGENT]  = rd_word[C_URGENT];
+      record[`SMB_XF_LBA4K]   = rd_lba4k;
+      record[`SMB_XF_PITYPE]  = rd_pitype;
+      record[`SMB_XF_PRACT]   = rd_pi && rd_prinfo[3];
+      record[`SMB_XF_PRCHK]   = rd_pi ? rd_prinfo[2:0] : 3'd0;
+      record[`SMB_XF_BYTES]   = rd_bytes;
+      record[`SMB_XF_MPTR]    = rd_word[C_MPTR_LO+:64];
+      record[`SMB_XF_REFTAG]  = rd_reftag_used ? rd_word[C_EILBRT_LO+:32] : 32'd0;
+      record[`SMB_XF_APPTAG]  = rd_word[C_ELBAT_LO+:16];
+      record[`SMB_XF_APPMASK] = rd_word[C_ELBATM_LO+:16];
+    end
+  end
+
+  // Hold records back during a quiesce
+  wire h2d_out_valid;
+  wire h2d_in_ready;
+  wire d2h_in_ready;
+  wire d2h_out_valid;
+
+  assign h2dq_valid = h2d_out_valid && !stop;
+  assign d2hq_valid = d2h_out_valid && !stop;
+
+  smb_fifo #(
+      .WIDTH(`SMB_XF_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_h2d_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (pend_valid_reg && !pend_d2h_reg),
+      .in_ready (h2d_in_ready),
+      .in_data  (record),
+      .out_valid(h2d_out_valid),
+      .out_ready(h2dq_ready && !stop),
+      .out_data (h2dq_xfer),
+      .count    (h2d_count)
+  );
+
+  smb_fifo #(
+      .WIDTH(`SMB_XF_W),
+      .DEPTH(4),
+      .PTR_W(2)
+  ) u_d2h_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (pend_valid_reg && pend_d2h_reg),
+      .in_ready (d2h_in_ready),
+      .in_data  (record),
+      .out_valid(d2h_out_valid),
+      .out_ready(d2hq_ready && !stop),
+      .out_data (d2hq_xfer),
+      .count    (d2h_count)
+  );
+
+  // Check parity of entries written since reset
+  assign parity_error = pend_valid_reg && pend_written_reg && (^rd_word);
+  assign parity_tag   = pend_tag_reg;
+  assign parity_qid   = rd_word[C_SQID_LO+:`SMB_QID_W];
+  assign busy         = pend_valid_reg;
+
+  // Room is counted before the context read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = h2d_in_ready ^ d2h_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
