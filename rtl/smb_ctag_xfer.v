@@ -218,7 +218,6 @@ module smb_ctag_xfer (
   // Admission limits the length to 128 KiB, so nine bits of the count suffice
   wire [             8:0] rd_blocks = rd_word[C_NLB_LO+:9] + 9'd1;
   wire [`SMB_BYTES_W-1:0] rd_bytes = rd_lba4k ? {rd_blocks[5:0], 12'd0} : {rd_blocks, 9'd0};
-  wire                    rd_reftag_used = (rd_pitype == 2'd1) || (rd_pitype == 2'd2);
 
   reg  [   `SMB_XF_W-1:0] record;
 
@@ -241,7 +240,7 @@ module smb_ctag_xfer (
       record[`SMB_XF_PRCHK]   = rd_pi ? rd_prinfo[2:0] : 3'd0;
       record[`SMB_XF_BYTES]   = rd_bytes;
       record[`SMB_XF_MPTR]    = rd_word[C_MPTR_LO+:64];
-      record[`SMB_XF_REFTAG]  = rd_reftag_used ? rd_word[C_EILBRT_LO+:32] : 32'd0;
+      record[`SMB_XF_REFTAG]  = rd_pi ? rd_word[C_EILBRT_LO+:32] : 32'd0;
       record[`SMB_XF_APPTAG]  = rd_word[C_ELBAT_LO+:16];
       record[`SMB_XF_APPMASK] = rd_word[C_ELBATM_LO+:16];
     end

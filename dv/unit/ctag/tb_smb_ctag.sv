@@ -374,7 +374,7 @@ module tb_smb_ctag;
     x[28:26]   = (n.pitype != 0) ? c.sqe[412:410] : 3'd0;
     x[46:29]   = bytes[17:0];
     x[256:193] = c.sqe[191:128];
-    x[288:257] = (n.pitype == 1 || n.pitype == 2) ? c.sqe[479:448] : 32'd0;
+    x[288:257] = (n.pitype != 0) ? c.sqe[479:448] : 32'd0;
     x[304:289] = c.sqe[495:480];
     x[320:305] = c.sqe[511:496];
     return x;
