@@ -1,0 +1,13 @@
+dv/checkers/smb_arb_chk.sv
+dv/checkers/smb_be_chk.sv
+dv/checkers/smb_cq_chk.sv
+dv/checkers/smb_ctag_chk.sv
+dv/checkers/smb_d2h_chk.sv
+dv/checkers/smb_dptr_chk.sv
+dv/checkers/smb_err_chk.sv
+dv/checkers/smb_fetch_chk.sv
+dv/checkers/smb_h2d_chk.sv
+dv/checkers/smb_hif_chk.sv
+dv/checkers/smb_pi_chk.sv
+dv/checkers/smb_qctx_chk.sv
+dv/checkers/smb_regs_chk.sv
