@@ -32,4 +32,8 @@ rtl/smb_ctag_pool.v
 rtl/smb_ctag_xfer.v
 rtl/smb_ctag_join.v
 rtl/smb_ctag_cid.v
+rtl/smb_h2d_stream.v
+rtl/smb_h2d_drain.v
+rtl/smb_h2d_meta.v
+rtl/smb_h2d_rotate.v
 rtl/smb_top.v

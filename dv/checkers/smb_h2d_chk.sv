@@ -1,0 +1,244 @@
+// Host-to-device assertions
+
+`include "smb_defs.vh"
+
+module smb_h2d_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    ar_valid,
+    input logic                    ar_ready,
+    input logic [  `SMB_MID_W-1:0] ar_id,
+    input logic [`SMB_HADDR_W-1:0] ar_addr,
+    input logic [  `SMB_LEN_W-1:0] ar_len,
+
+    input logic                    h2dq_ready,
+    input logic                    pg_ready,
+    input logic                    m_dram_bready,
+    input logic [  `SMB_DID_W-1:0] m_dram_awid,
+    input logic [`SMB_DADDR_W-1:0] m_dram_awaddr,
+    input logic [  `SMB_LEN_W-1:0] m_dram_awlen,
+    input logic [             2:0] m_dram_awsize,
+    input logic [             1:0] m_dram_awburst,
+    input logic                    m_dram_awvalid,
+    input logic                    m_dram_awready,
+    input logic [ `SMB_DATA_W-1:0] m_dram_wdata,
+    input logic                    m_dram_wlast,
+    input logic                    m_dram_wvalid,
+    input logic                    m_dram_wready,
+    input logic                    m_dram_bvalid,
+
+    input logic                  crd_rsv_valid,
+    input logic                  crd_rsv_ready,
+    input logic [`SMB_BLK_W-1:0] crd_rsv_blocks,
+    input logic                  crd_use_valid,
+    input logic                  crd_free_valid,
+    input logic [`SMB_BLK_W-1:0] crd_free_blocks,
+
+    input logic                     dd_valid,
+    input logic                     dd_ready,
+    input logic [   `SMB_TAG_W-1:0] dd_tag,
+    input logic [   `SMB_BLK_W-1:0] dd_blocks,
+    input logic                     walk_valid,
+    input logic                     walk_ready,
+    input logic [`SMB_STREAM_W-1:0] walk_stream,
+
+    // Staging pointers inside the unit
+    input logic [`SMB_NSTREAM*7-1:0] s_wr_ptr,
+    input logic [`SMB_NSTREAM*7-1:0] s_boundary_ptr,
+    input logic [`SMB_NSTREAM*7-1:0] s_rd_ptr,
+    input logic                      beat_valid_reg,
+    input logic [               2:0] beat_stream_reg,
+    input logic [  `SMB_NSTREAM-1:0] s_write,
+    input logic [`SMB_NSTREAM*6-1:0] s_entry,
+    input logic                      ram_rd_en,
+    input logic [               8:0] ram_rd_addr
+);
+
+  // Nothing accepted in reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && !pg_ready && !m_dram_bready);
+
+  // AR handshake
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar_addr
+  ) && $stable(
+      ar_id
+  ) && $stable(
+      ar_len
+  ));
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_id[4:3] == 2'b01);
+  a_ar_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> (ar_len < 8) && (({1'b0, ar_addr[8:6]} + ar_len[3:0]) < 4'd8));
+
+  // AW and W handshakes
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+      m_dram_awaddr
+  ) && $stable(
+      m_dram_awlen
+  ) && $stable(
+      m_dram_awid
+  ));
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_awvalid |-> (m_dram_awsize == 3'd6) && (m_dram_awburst == 2'b01) &&
+      (m_dram_awaddr[5:0] == 6'd0) && ({1'b0, m_dram_awaddr[11:6]} + {1'b0, m_dram_awlen[5:0]} < 7'd64) &&
+      (m_dram_awlen[7:6] == 2'd0));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
+      m_dram_wdata
+  ) && $stable(
+      m_dram_wlast
+  ));
+
+  // Other handshakes
+  a_rsv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_rsv_valid && !crd_rsv_ready |=> crd_rsv_valid && $stable(
+      crd_rsv_blocks
+  ));
+  a_dd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dd_valid && !dd_ready |=> dd_valid && $stable(
+      dd_tag
+  ) && $stable(
+      dd_blocks
+  ));
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !walk_ready |=> walk_valid && $stable(
+      walk_stream
+  ));
+
+  // W beats match the accepted bursts
+  int unsigned w_left;
+  int unsigned aw_len_q[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_len_q.delete();
+      w_left = 0;
+    end else begin
+      if (m_dram_awvalid && m_dram_awready) begin
+        aw_len_q.push_back(m_dram_awlen + 1);
+      end
+      if (m_dram_wvalid && m_dram_wready) begin
+        if (w_left == 0) begin
+          assert (aw_len_q.size() > 0)
+          else $error("h2d chk: W beat before its AW");
+          if (aw_len_q.size() > 0) begin
+            w_left = aw_len_q.pop_front();
+          end
+        end
+        w_left = w_left - 1;
+        assert (m_dram_wlast == (w_left == 0))
+        else $error("h2d chk: WLAST wrong");
+      end
+    end
+  end
+
+  // Credit is used only under a reservation
+  longint reserved;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved = 0;
+    end else begin
+      if (crd_rsv_valid && crd_rsv_ready) reserved = reserved + crd_rsv_blocks;
+      if (crd_use_valid) begin
+        assert (reserved > 0)
+        else $error("h2d chk: credit used without a reservation");
+        reserved = reserved - 1;
+      end
+      if (crd_free_valid) begin
+        assert (reserved >= crd_free_blocks)
+        else $error("h2d chk: more credit freed than reserved");
+        reserved = reserved - crd_free_blocks;
+      end
+    end
+  end
+
+  // Staging pointers: read <= boundary <= write, at most 64 entries held
+  genvar g;
+  for (g = 0; g < `SMB_NSTREAM; g++) begin : g_ptr
+    wire [6:0] wr = s_wr_ptr[g*7+:7];
+    wire [6:0] boundary = s_boundary_ptr[g*7+:7];
+    wire [6:0] rd = s_rd_ptr[g*7+:7];
+    wire [6:0] held = wr - rd;
+    wire [6:0] committed = boundary - rd;
+    a_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) held <= 7'd64);
+    a_order :
+    assert property (@(posedge clk) disable iff (!rst_n) committed <= held);
+    a_write_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid_reg && (beat_stream_reg == g) && s_write[g] |->
+        (held < 7'd64) && (s_entry[g*6+:6] == wr[5:0]));
+    a_drain_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_rd_en && (ram_rd_addr[8:6] == g) |-> (committed != 7'd0) && (ram_rd_addr[5:0] == rd[5:0]));
+  end
+
+endmodule
+
+bind smb_h2d smb_h2d_chk u_chk (.*);
+
+// Stream read accounting
+
+module smb_h2d_stream_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start_valid,
+    input logic       pg_valid,
+    input logic       pg_room,
+    input logic       beat_valid,
+    input logic       beat_last,
+    input logic       taking,
+    input logic       head_end,
+    input logic [1:0] state_reg,
+    input logic [6:0] wr_ptr_reg,
+    input logic [6:0] boundary_ptr_reg,
+    input logic [3:0] queue_head_reg,
+    input logic [3:0] queue_tail_reg,
+    input logic [3:0] out_reads_reg,
+    input logic [6:0] out_beats_reg,
+    input logic [6:0] drop_reg
+);
+
+  // Start only with nothing in flight
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> (drop_reg == 7'd0) && (out_reads_reg == 4'd0) && (wr_ptr_reg == boundary_ptr_reg));
+
+  // Pages only with room
+  a_page_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_valid |-> pg_room);
+
+  // Every kept beat has its read, and the read ends where the host ends it
+  a_beat_has_read :
+  assert property (@(posedge clk) disable iff (!rst_n) taking |-> queue_head_reg != queue_tail_reg);
+  a_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n) taking |-> (head_end == beat_last));
+
+  // Counters stay in range
+  a_reads_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_reads_reg <= 4'd8);
+  a_drop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_reg <= out_beats_reg);
+  a_reads_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_reads_reg == 4'd0) |-> (out_beats_reg == 7'd0) && !beat_valid);
+  a_descs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_tail_reg - queue_head_reg) <= {1'b0, out_reads_reg[2:0]} + {out_reads_reg[3], 3'd0});
+  a_boundary_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);
+
+endmodule
+
+bind smb_h2d_stream smb_h2d_stream_chk u_chk (.*);

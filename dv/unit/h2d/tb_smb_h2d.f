@@ -1,0 +1,1 @@
+dv/unit/h2d/tb_smb_h2d.sv

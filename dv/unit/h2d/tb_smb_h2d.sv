@@ -1,0 +1,1222 @@
+// Host-to-device unit testbench
+
+`timescale 1ns / 1ps
+`include "smb_defs.vh"
+
+module tb_smb_h2d;
+
+  localparam logic [`SMB_DADDR_W-1:0] DATA_BASE = 40'h20_0000_0000;
+  localparam logic [`SMB_DADDR_W-1:0] META_BASE = 40'h30_0000_0000;
+  localparam int NTAGS = 48;
+  localparam int MODE_NONE = 0;
+  localparam int MODE_SINGLE = 1;
+  localparam int MODE_DOUBLE = 2;
+  localparam int MODE_PAGE_ERR = 3;
+  localparam int MODE_DRAM_ERR = 4;
+  localparam int MODE_DELETE = 5;
+
+  // One command and what the models saw of it
+  class Cmd;
+    int id;
+    int tag;
+    int qid;
+    int stream;
+    bit move;
+    bit urgent;
+    int bytes;
+    int offset;
+    longint unsigned pg_addr[$];
+    int pg_len[$];
+    int pg_off[$];
+    int mode;
+    int inj_page;
+    longint unsigned inj_beat;
+    bit inj_slverr;
+    int inj_left;
+    int inj_sent;
+    Cmd after;
+    int dram_err_left;
+    int del_delay;
+    int rsv_blocks;
+    int done_cnt;
+    int dd_cnt;
+    int dd_blocks;
+    int dd_status;
+    int done_status;
+    bit done_move;
+    int wbeats;
+    bit written[int];
+    bit walked;
+    bit pi;
+    bit lba4k;
+    int pitype;
+    logic [31:0] reftag;
+    logic [15:0] apptag;
+    logic [63:0] tuples[$];
+    bit meta_written[int];
+    int mblocks;
+  endclass
+
+  logic clk = 1'b0;
+  always #1.25 clk = ~clk;
+  logic rst_n;
+
+  // Unit ports
+  logic qsc_stop, qsc_clear, urgent_active;
+  logic [`SMB_NQ-1:0] sq_deleting;
+  logic h2dq_valid, h2dq_ready;
+  logic [`SMB_XF_W-1:0] h2dq_xfer;
+  logic walk_valid, walk_ready;
+  logic [`SMB_STREAM_W-1:0] walk_stream;
+  logic [`SMB_XF_W-1:0] walk_xfer;
+  logic [`SMB_NSTREAM-1:0] pg_room;
+  logic pg_valid, pg_ready;
+  logic [`SMB_STREAM_W-1:0] pg_stream;
+  logic [`SMB_PG_W-1:0] pg_data;
+  logic ar_valid, ar_ready;
+  logic [`SMB_MID_W-1:0] ar_id;
+  logic [`SMB_HADDR_W-1:0] ar_addr;
+  logic [`SMB_LEN_W-1:0] ar_len;
+  logic r_valid;
+  logic [`SMB_MID_W-1:0] r_id;
+  logic [`SMB_DATA_W-1:0] r_data;
+  logic r_last;
+  logic [1:0] r_resp;
+  logic r_poison;
+  logic [`SMB_DID_W-1:0] m_dram_awid;
+  logic [`SMB_DADDR_W-1:0] m_dram_awaddr;
+  logic [`SMB_LEN_W-1:0] m_dram_awlen;
+  logic [2:0] m_dram_awsize;
+  logic [1:0] m_dram_awburst;
+  logic m_dram_awvalid, m_dram_awready;
+  logic [`SMB_DATA_W-1:0] m_dram_wdata;
+  logic [`SMB_STRB_W-1:0] m_dram_wstrb;
+  logic m_dram_wlast, m_dram_wvalid, m_dram_wready;
+  logic [`SMB_DID_W-1:0] m_dram_bid;
+  logic [1:0] m_dram_bresp;
+  logic m_dram_bvalid, m_dram_bready;
+  logic crd_rsv_valid, crd_rsv_ready;
+  logic [`SMB_BLK_W-1:0] crd_rsv_blocks;
+  logic crd_use_valid, crd_free_valid;
+  logic [`SMB_BLK_W-1:0] crd_free_blocks;
+  logic dd_valid, dd_ready;
+  logic [`SMB_TAG_W-1:0] dd_tag;
+  logic [`SMB_BLK_W-1:0] dd_blocks;
+  logic [`SMB_STATUS_W-1:0] dd_status;
+  logic done_valid;
+  logic [`SMB_TAG_W-1:0] done_tag;
+  logic [`SMB_STATUS_W-1:0] done_status;
+  logic done_move;
+  logic ev_valid;
+  logic [`SMB_EV_W-1:0] ev_data;
+  logic idle;
+
+  smb_h2d dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qsc_stop       (qsc_stop),
+      .qsc_clear      (qsc_clear),
+      .data_base      (DATA_BASE),
+      .meta_base      (META_BASE),
+      .urgent_active  (urgent_active),
+      .sq_deleting    (sq_deleting),
+      .h2dq_valid     (h2dq_valid),
+      .h2dq_ready     (h2dq_ready),
+      .h2dq_xfer      (h2dq_xfer),
+      .walk_valid     (walk_valid),
+      .walk_ready     (walk_ready),
+      .walk_stream    (walk_stream),
+      .walk_xfer      (walk_xfer),
+      .pg_room        (pg_room),
+      .pg_valid       (pg_valid),
+      .pg_ready       (pg_ready),
+      .pg_stream      (pg_stream),
+      .pg_data        (pg_data),
+      .ar_valid       (ar_valid),
+      .ar_ready       (ar_ready),
+      .ar_id          (ar_id),
+      .ar_addr        (ar_addr),
+      .ar_len         (ar_len),
+      .r_valid        (r_valid),
+      .r_id           (r_id),
+      .r_data         (r_data),
+      .r_last         (r_last),
+      .r_resp         (r_resp),
+      .r_poison       (r_poison),
+      .m_dram_awid    (m_dram_awid),
+      .m_dram_awaddr  (m_dram_awaddr),
+      .m_dram_awlen   (m_dram_awlen),
+      .m_dram_awsize  (m_dram_awsize),
+      .m_dram_awburst (m_dram_awburst),
+      .m_dram_awvalid (m_dram_awvalid),
+      .m_dram_awready (m_dram_awready),
+      .m_dram_wdata   (m_dram_wdata),
+      .m_dram_wstrb   (m_dram_wstrb),
+      .m_dram_wlast   (m_dram_wlast),
+      .m_dram_wvalid  (m_dram_wvalid),
+      .m_dram_wready  (m_dram_wready),
+      .m_dram_bid     (m_dram_bid),
+      .m_dram_bresp   (m_dram_bresp),
+      .m_dram_bvalid  (m_dram_bvalid),
+      .m_dram_bready  (m_dram_bready),
+      .crd_rsv_valid  (crd_rsv_valid),
+      .crd_rsv_ready  (crd_rsv_ready),
+      .crd_rsv_blocks (crd_rsv_blocks),
+      .crd_use_valid  (crd_use_valid),
+      .crd_free_valid (crd_free_valid),
+      .crd_free_blocks(crd_free_blocks),
+      .dd_valid       (dd_valid),
+      .dd_ready       (dd_ready),
+      .dd_tag         (dd_tag),
+      .dd_blocks      (dd_blocks),
+      .dd_status      (dd_status),
+      .done_valid     (done_valid),
+      .done_tag       (done_tag),
+      .done_status    (done_status),
+      .done_move      (done_move),
+      .ev_valid       (ev_valid),
+      .ev_data        (ev_data),
+      .idle           (idle)
+  );
+
+  // Knobs of the current phase
+  int lat_min = 20;
+  int lat_max = 400;
+  int ar_ready_pct = 80;
+  int aw_ready_pct = 80;
+  int w_ready_pct = 80;
+  int b_lat_max = 40;
+  int rsv_ready_pct = 80;
+  int walk_ready_pct = 70;
+  int pg_pct = 60;
+  int dd_ready_pct = 70;
+  int feed_pct = 50;
+  bit in_order_host = 0;
+
+  // Scoreboard state
+  Cmd cmds[$];
+  Cmd by_tag[int];
+  Cmd by_frame[longint unsigned];
+  Cmd feed_q[$];
+  int free_tags[$];
+  int errors = 0;
+  int case_errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned frame_next = 64'h0000_0012_3450_0;
+  int overlap_seen = 0;
+  int ev_rollback = 0;
+  int ev_fail = 0;
+  int ev_dram = 0;
+  longint unsigned crd_use_total = 0;
+  longint unsigned dram_beats_counted = 0;
+
+  // Host model state
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int bad_beat;
+    bit slverr;
+    longint unsigned due;
+  } read_t;
+  read_t host_q[32][$];
+  int host_cur = -1;
+  int host_beat = 0;
+
+  // Walker model state
+  Cmd walk_cmd[`SMB_NSTREAM];
+  int walk_next[`SMB_NSTREAM];
+  bit walk_busy[`SMB_NSTREAM];
+
+  // DRAM model state
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    bit meta;
+  } aw_t;
+  typedef struct {
+    longint unsigned due;
+    bit err;
+  } b_t;
+  aw_t aw_q[$];
+  int w_beat = 0;
+  bit w_err_pending = 0;
+  b_t b_q[$];
+  logic [3:0] b_id_q[$];
+  int rsv_q[$];
+  int free_q[$];
+
+  function automatic logic [7:0] host_byte(longint unsigned a);
+    logic [63:0] x;
+    x = a;
+    return (x[7:0] ^ (x[15:8] * 8'd3) ^ (x[23:16] * 8'd5) ^ (x[31:24] * 8'd7) ^
+            (x[39:32] * 8'd11)) + 8'h35;
+  endfunction
+
+  function automatic logic [511:0] host_beat_data(longint unsigned base);
+    logic [511:0] d;
+    for (int j = 0; j < 64; j++) d[j*8+:8] = host_byte(base + j);
+    return d;
+  endfunction
+
+  // Expected slot beat, from the command's own page list
+  function automatic logic [511:0] expect_beat(Cmd c, int off);
+    logic [511:0] d;
+    int p = 0;
+    d = '0;
+    for (int j = 0; j < 64; j++) begin
+      while ((p < c.pg_off.size()) && (off + j >= c.pg_off[p] + c.pg_len[p])) p++;
+      if ((p < c.pg_off.size()) && (off + j >= c.pg_off[p]))
+        d[j*8+:8] = host_byte(c.pg_addr[p] + (off + j - c.pg_off[p]));
+    end
+    return d;
+  endfunction
+
+  // Host byte behind a command byte
+  function automatic logic [7:0] cmd_byte(Cmd c, int x, ref int p);
+    while ((p < c.pg_off.size() - 1) && (x >= c.pg_off[p] + c.pg_len[p])) p++;
+    return host_byte(c.pg_addr[p] + (x - c.pg_off[p]));
+  endfunction
+
+  // Expected tuples: CRC-16 T10-DIF, bytes in order, most significant bit first
+  function automatic void make_tuples(Cmd c);
+    int size = c.lba4k ? 4096 : 512;
+    int p = 0;
+    c.tuples.delete();
+    for (int i = 0; i < c.bytes / size; i++) begin
+      logic [15:0] crc = 16'h0000;
+      logic [31:0] ref_tag = (c.pitype == 3) ? c.reftag : c.reftag + i;
+      for (int j = 0; j < size; j++) begin
+        logic [7:0] b = cmd_byte(c, c.offset + i * size + j, p);
+        crc = crc ^ {b, 8'h00};
+        for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
+      end
+      c.tuples.push_back({
+                         ref_tag[7:0],
+                         ref_tag[15:8],
+                         ref_tag[23:16],
+                         ref_tag[31:24],
+                         c.apptag[7:0],
+                         c.apptag[15:8],
+                         crc[7:0],
+                         crc[15:8]
+                         });
+    end
+  endfunction
+
+  function automatic int meta_blocks_of(Cmd c);
+    int sectors = c.bytes / (c.lba4k ? 4096 : 512);
+    return c.pi ? (sectors + 7) / 8 : 0;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0t] %s", $time, msg);
+  endfunction
+
+  function automatic longint unsigned new_frame();
+    frame_next = frame_next + 1 + $urandom_range(0, 3);
+    return frame_next << 12;
+  endfunction
+
+  // Build a command and its host pages
+  function automatic Cmd make_cmd(int bytes, bit aligned, int mode, bit move, bit urgent);
+    Cmd c = new;
+    longint unsigned a;
+    int left;
+    int off;
+    c.id = cmds.size();
+    c.bytes = bytes;
+    c.move = move;
+    c.urgent = urgent;
+    c.offset = move ? 64 * $urandom_range(0, 1023) : 0;
+    c.qid = (mode == MODE_DELETE) ? 100 + $urandom_range(0, 20) : $urandom_range(1, 64);
+    c.mode = mode;
+    a = new_frame() + (aligned ? 0 : 4 * $urandom_range(0, 1023));
+    left = bytes;
+    off = c.offset;
+    if (bytes == 0) begin
+      c.pg_addr.push_back(a);
+      c.pg_len.push_back(0);
+      c.pg_off.push_back(off);
+    end
+    while (left > 0) begin
+      int len = 4096 - int'(a % 4096);
+      if (len > left) len = left;
+      c.pg_addr.push_back(a);
+      c.pg_len.push_back(len);
+      c.pg_off.push_back(off);
+      by_frame[a>>12] = c;
+      left -= len;
+      off += len;
+      a = new_frame();
+    end
+    c.inj_page = $urandom_range(0, c.pg_addr.size() - 1);
+    if ((mode == MODE_SINGLE) || (mode == MODE_DOUBLE)) begin
+      longint unsigned first = c.pg_addr[c.inj_page] & ~64'd63;
+      longint unsigned last = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
+      int nb = int'((last - first) / 64) + 1;
+      c.inj_beat   = ($urandom_range(0, 2) == 0) ? last : first + 64 * $urandom_range(0, nb - 1);
+      c.inj_slverr = $urandom_range(0, 1);
+      c.inj_left   = (mode == MODE_DOUBLE) ? 2 : 1;
+      c.inj_sent   = c.inj_left;
+    end
+    c.dram_err_left = (mode == MODE_DRAM_ERR) ? 1 : 0;
+    c.del_delay = $urandom_range(50, 3000);
+    cmds.push_back(c);
+    return c;
+  endfunction
+
+  function automatic logic [`SMB_XF_W-1:0] xfer_of(Cmd c);
+    logic [`SMB_XF_W-1:0] x;
+    x = '0;
+    x[`SMB_XF_TAG] = c.tag;
+    x[`SMB_XF_QID] = c.qid;
+    x[`SMB_XF_MOVE] = c.move;
+    x[`SMB_XF_URGENT] = c.urgent;
+    x[`SMB_XF_BYTES] = c.bytes;
+    x[`SMB_XF_OFFSET] = c.offset;
+    x[`SMB_XF_PRP1] = c.pg_addr[0];
+    x[`SMB_XF_PRACT] = c.pi;
+    x[`SMB_XF_PITYPE] = c.pitype;
+    x[`SMB_XF_LBA4K] = c.lba4k;
+    x[`SMB_XF_REFTAG] = c.reftag;
+    x[`SMB_XF_APPTAG] = c.apptag;
+    return x;
+  endfunction
+
+  // Command feed with tag allocation
+  task automatic feed_step();
+    if (h2dq_valid && h2dq_ready) begin
+      h2dq_valid <= 1'b0;
+      void'(feed_q.pop_front());
+    end else if (!h2dq_valid && (feed_q.size() > 0) && ($urandom_range(0, 99) < feed_pct)) begin
+      Cmd c = feed_q[0];
+      // Hold a command until the stream of the one it follows is free again
+      if ((c.after != null) && !(c.after.walked &&
+          (dut.stream_ready[c.after.stream] || (c.after.done_cnt != 0))))
+        return;
+      if (c.tag < 0) begin
+        if (free_tags.size() == 0) return;
+        c.tag = free_tags.pop_front();
+        by_tag[c.tag] = c;
+      end
+      h2dq_valid <= 1'b1;
+      h2dq_xfer  <= xfer_of(c);
+    end
+  endtask
+
+  // Walkers: walk requests and page requests
+  task automatic walker_step();
+    if (walk_valid && walk_ready) begin
+      Cmd c = by_tag[int'(walk_xfer[`SMB_XF_TAG])];
+      if (walk_busy[walk_stream]) fail("walk on a stream whose walker is busy");
+      if (urgent_active && !c.urgent && (walk_stream == `SMB_STREAM_URGENT))
+        fail("normal command on the urgent stream");
+      if (walk_xfer != xfer_of(c)) fail("walk record differs from the queued record");
+      c.stream = walk_stream;
+      if ((c.mode == MODE_DELETE) && (c.id > 0) && (cmds.size() > 0)) begin
+        foreach (cmds[i])
+        if ((cmds[i].id == c.id - 1) && (cmds[i].stream == walk_stream) && cmds[i].walked &&
+            (cmds[i].done_cnt == 0))
+          overlap_seen++;
+      end
+      c.walked = 1;
+      walk_cmd[walk_stream] = c;
+      walk_next[walk_stream] = 0;
+      walk_busy[walk_stream] = 1;
+      if (!c.move) begin
+        int expect_blocks = (c.bytes + 63) / 64 + meta_blocks_of(c);
+        if (rsv_q.size() == 0) fail("walk without a credit reservation");
+        else begin
+          c.rsv_blocks = rsv_q.pop_front();
+          if (c.rsv_blocks != expect_blocks)
+            fail($sformatf(
+                 "tag %0d reserved %0d blocks, expected %0d", c.tag, c.rsv_blocks, expect_blocks));
+        end
+      end
+    end
+    walk_ready <= ($urandom_range(0, 99) < walk_ready_pct);
+
+    if (pg_valid) begin
+      if (!pg_ready) fail("page request refused");
+    end
+    pg_valid <= 1'b0;
+    if ($urandom_range(0, 99) < pg_pct) begin
+      int start = $urandom_range(0, `SMB_NSTREAM - 1);
+      for (int i = 0; i < `SMB_NSTREAM; i++) begin
+        int s = (start + i) % `SMB_NSTREAM;
+        bit sent_now = pg_valid && (pg_stream == s);
+        if (walk_busy[s] && pg_room[s] && !sent_now) begin
+          Cmd c = walk_cmd[s];
+          int p = walk_next[s];
+          logic [`SMB_PG_W-1:0] d;
+          d = '0;
+          d[`SMB_PG_ADDR] = c.pg_addr[p];
+          d[`SMB_PG_LEN] = c.pg_len[p];
+          d[`SMB_PG_OFFSET] = c.pg_off[p];
+          d[`SMB_PG_LAST] = (p == c.pg_addr.size() - 1);
+          if ((c.mode == MODE_PAGE_ERR) && (p == c.inj_page)) begin
+            d[`SMB_PG_ERR] = 1'b1;
+            d[`SMB_PG_STATUS] = `SMB_ST_PRP_OFFSET;
+            d[`SMB_PG_LAST] = 1'b1;
+          end
+          pg_valid  <= 1'b1;
+          pg_stream <= s;
+          pg_data   <= d;
+          walk_next[s] = p + 1;
+          if (d[`SMB_PG_LAST]) walk_busy[s] = 0;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Host memory: reads in order per ID, any order across IDs
+  task automatic host_step();
+    if (ar_valid && ar_ready) begin
+      read_t rd;
+      longint unsigned first = ar_addr & ~64'd63;
+      Cmd c;
+      rd.addr = ar_addr;
+      rd.beats = ar_len + 1;
+      rd.bad_beat = -1;
+      rd.slverr = 0;
+      rd.due = cycle + $urandom_range(lat_min, lat_max);
+      if (host_q[ar_id].size() > 0 && host_q[ar_id][$].due > rd.due) rd.due = host_q[ar_id][$].due;
+      if (((ar_addr & 64'hfff) + 64 * ar_len) >= 4096 + 64) fail("read crosses a host page");
+      if (by_frame.exists(ar_addr >> 12)) begin
+        c = by_frame[ar_addr>>12];
+        if (c.stream + 8 != ar_id) fail("read on the wrong stream ID");
+        if ((c.inj_left > 0) && (c.inj_beat >= first) && (c.inj_beat < first + 64 * rd.beats)) begin
+          rd.bad_beat = int'((c.inj_beat - first) / 64);
+          rd.slverr   = c.inj_slverr;
+          c.inj_left--;
+        end
+      end else fail($sformatf("read of unknown host address %h", ar_addr));
+      host_q[ar_id].push_back(rd);
+    end
+    ar_ready <= ($urandom_range(0, 99) < ar_ready_pct);
+
+    r_valid  <= 1'b0;
+    if (host_cur < 0) begin
+      longint unsigned best = 0;
+      int pick = -1;
+      int start = $urandom_range(0, 31);
+      for (int i = 0; i < 32; i++) begin
+        int id = in_order_host ? i : (start + i) % 32;
+        if ((host_q[id].size() > 0) && (host_q[id][0].due <= cycle)) begin
+          if ((pick < 0) || (in_order_host && host_q[id][0].due < best)) begin
+            pick = id;
+            best = host_q[id][0].due;
+          end
+        end
+      end
+      host_cur  = pick;
+      host_beat = 0;
+    end
+    if (host_cur >= 0) begin
+      read_t rd = host_q[host_cur][0];
+      longint unsigned base = (rd.addr & ~64'd63) + 64 * host_beat;
+      bit bad = (rd.bad_beat == host_beat) || (rd.slverr && rd.bad_beat >= 0 && host_beat > rd.bad_beat);
+      r_valid <= 1'b1;
+      r_id <= host_cur;
+      r_data <= bad ? ~host_beat_data(base) : host_beat_data(base);
+      r_last <= (host_beat == rd.beats - 1);
+      r_poison <= bad && !rd.slverr;
+      r_resp <= (bad && rd.slverr) ? `SMB_RESP_SLVERR : `SMB_RESP_OKAY;
+      host_beat++;
+      if (host_beat == rd.beats) begin
+        void'(host_q[host_cur].pop_front());
+        host_cur = -1;
+      end else if (!in_order_host && ($urandom_range(0, 3) == 0)) begin
+        host_q[host_cur][0].addr = rd.addr;
+        host_q[host_cur][0].bad_beat = rd.bad_beat - host_beat;
+        host_q[host_cur][0].beats = rd.beats - host_beat;
+        host_q[host_cur][0].addr = (rd.addr & ~64'd63) + 64 * host_beat;
+        host_cur = -1;
+      end
+    end
+  endtask
+
+  // Buffer DRAM: check every beat against the command it belongs to
+  task automatic dram_step();
+    if (m_dram_awvalid && m_dram_awready) begin
+      aw_t aw;
+      aw.addr  = m_dram_awaddr;
+      aw.beats = m_dram_awlen + 1;
+      aw.meta  = (m_dram_awid == `SMB_DID_META_WRITE);
+      if ((m_dram_awaddr & 64'hfff) + 64 * aw.beats > 4096) fail("DRAM burst crosses 4 KiB");
+      if (!aw.meta && (m_dram_awaddr >= DATA_BASE) && by_tag.exists(
+              (m_dram_awaddr - DATA_BASE) >> 17
+          )) begin
+        Cmd c = by_tag[(m_dram_awaddr-DATA_BASE)>>17];
+        int off = int'((m_dram_awaddr - DATA_BASE) & 64'h1ffff);
+        if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) &&
+            (off + 64 * aw.beats > c.pg_off[c.inj_page]))
+          fail($sformatf("tag %0d burst over a failed page at offset %0d", c.tag, off));
+      end
+      if ((m_dram_awsize != 3'd6) || (m_dram_awburst != 2'b01))
+        fail("DRAM burst not INCR of 64 bytes");
+      if (m_dram_awaddr >= META_BASE) begin
+        if (!aw.meta || aw.beats != 1) fail("metadata burst with the wrong AWID or length");
+      end else if (m_dram_awid != `SMB_DID_WRITE) fail("data burst with the wrong AWID");
+      aw_q.push_back(aw);
+    end
+    if (m_dram_wvalid && m_dram_wready) begin
+      if (aw_q.size() == 0) fail("W beat without AW");
+      else if (aw_q[0].meta) begin
+        longint unsigned a = aw_q[0].addr;
+        int tag = int'((a - META_BASE) >> 11);
+        int blk = int'(((a - META_BASE) & 64'h7ff) / 64);
+        if (!by_tag.exists(tag)) fail($sformatf("metadata write outside any live slot %h", a));
+        else begin
+          Cmd c = by_tag[tag];
+          int sectors = c.bytes / (c.lba4k ? 4096 : 512);
+          int n = sectors - 8 * blk;
+          logic [63:0] strb;
+          if (n > 8) n = 8;
+          strb = '0;
+          for (int l = 0; l < n; l++) strb[l*8+:8] = 8'hff;
+          if (!c.pi || n <= 0) fail($sformatf("tag %0d metadata block %0d not expected", tag, blk));
+          else begin
+            if (c.tuples.size() == 0) make_tuples(c);
+            if (m_dram_wstrb != strb)
+              fail($sformatf("tag %0d metadata block %0d strobe %h", tag, blk, m_dram_wstrb));
+            for (int l = 0; l < n; l++)
+            if (m_dram_wdata[l*64+:64] != c.tuples[8*blk+l])
+              fail($sformatf(
+                   "tag %0d sector %0d tuple %h, expected %h",
+                   tag,
+                   8 * blk + l,
+                   m_dram_wdata[l*64+:64],
+                   c.tuples[8*blk+l]
+                   ));
+            if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) &&
+                ((8 * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
+              fail($sformatf("tag %0d tuple of a failed page reached DRAM", tag));
+          end
+          if (c.meta_written.exists(blk))
+            fail($sformatf("tag %0d metadata block %0d written twice", tag, blk));
+          c.meta_written[blk] = 1;
+          c.mblocks++;
+          dram_beats_counted++;
+        end
+        if (!m_dram_wlast) fail("metadata WLAST missing");
+        begin
+          b_t b;
+          b.due = cycle + $urandom_range(1, b_lat_max);
+          if (b_q.size() > 0 && b_q[$].due > b.due) b.due = b_q[$].due;
+          b.err = 0;
+          b_q.push_back(b);
+          b_id_q.push_back(`SMB_DID_META_WRITE);
+        end
+        void'(aw_q.pop_front());
+        w_beat = 0;
+      end else begin
+        longint unsigned a = aw_q[0].addr + 64 * w_beat;
+        int tag = int'((a - DATA_BASE) >> 17);
+        int off = int'((a - DATA_BASE) & 64'h1ffff);
+        if ((a < DATA_BASE) || !by_tag.exists(tag))
+          fail($sformatf("DRAM write outside any live slot %h", a));
+        else begin
+          Cmd c = by_tag[tag];
+          if (m_dram_wstrb != '1) fail("partial strobe");
+          if ((off < c.offset) || (off + 64 > c.offset + c.bytes))
+            fail($sformatf("tag %0d write at offset %0d outside the command", tag, off));
+          else if (m_dram_wdata != expect_beat(c, off))
+            fail($sformatf("tag %0d data mismatch at offset %0d", tag, off));
+          if (c.written.exists(off / 64))
+            fail($sformatf("tag %0d offset %0d written twice", tag, off));
+          c.written[off/64] = 1;
+          c.wbeats++;
+          if (!c.move) dram_beats_counted++;
+          if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) && (off + 64 > c.pg_off[c.inj_page]))
+            fail($sformatf("tag %0d byte of a failed page reached DRAM at offset %0d", tag, off));
+          if ((w_beat == 0) && (c.dram_err_left > 0) && (off >= c.offset + c.bytes / 2)) begin
+            w_err_pending = 1;
+            c.dram_err_left--;
+          end
+        end
+        w_beat++;
+        if (m_dram_wlast != (w_beat == aw_q[0].beats)) fail("WLAST misplaced");
+        if (w_beat == aw_q[0].beats) begin
+          b_t b;
+          b.due = cycle + $urandom_range(1, b_lat_max);
+          if (b_q.size() > 0 && b_q[$].due > b.due) b.due = b_q[$].due;
+          b.err = w_err_pending;
+          w_err_pending = 0;
+          b_q.push_back(b);
+          b_id_q.push_back(`SMB_DID_WRITE);
+          void'(aw_q.pop_front());
+          w_beat = 0;
+        end
+      end
+    end
+    m_dram_awready <= ($urandom_range(0, 99) < aw_ready_pct);
+    m_dram_wready  <= ($urandom_range(0, 99) < w_ready_pct);
+
+    if (m_dram_bvalid) begin
+      if (!m_dram_bready) fail("B not accepted");
+      void'(b_q.pop_front());
+      void'(b_id_q.pop_front());
+    end
+    m_dram_bvalid <= 1'b0;
+    if ((b_q.size() > 0) && (b_q[0].due <= cycle)) begin
+      m_dram_bvalid <= 1'b1;
+      m_dram_bid <= b_id_q[0];
+      m_dram_bresp <= b_q[0].err ? `SMB_RESP_SLVERR : `SMB_RESP_OKAY;
+    end
+  endtask
+
+  // Back end: credit and data-done
+  task automatic backend_step();
+    if (crd_rsv_valid && crd_rsv_ready) rsv_q.push_back(crd_rsv_blocks);
+    crd_rsv_ready <= ($urandom_range(0, 99) < rsv_ready_pct);
+    if (crd_use_valid) crd_use_total++;
+    if (crd_free_valid) begin
+      if (free_q.size() == 0) fail("credit freed with nothing to free");
+      else begin
+        int f = free_q.pop_front();
+        if (f != crd_free_blocks)
+          fail($sformatf("freed %0d blocks, expected %0d", crd_free_blocks, f));
+      end
+    end
+    if (dd_valid && dd_ready) begin
+      if (!by_tag.exists(dd_tag)) fail("data-done for an unknown tag");
+      else begin
+        Cmd c = by_tag[dd_tag];
+        c.dd_cnt++;
+        c.dd_blocks = dd_blocks;
+        c.dd_status = dd_status;
+        if (c.move) fail("data-done for a move");
+        if (dd_blocks != c.wbeats + c.mblocks)
+          fail($sformatf(
+               "tag %0d consumed %0d, DRAM saw %0d beats and %0d blocks",
+               c.tag,
+               dd_blocks,
+               c.wbeats,
+               c.mblocks
+               ));
+        if (c.rsv_blocks - dd_blocks != 0) free_q.push_back(c.rsv_blocks - dd_blocks);
+      end
+    end
+    dd_ready <= ($urandom_range(0, 99) < dd_ready_pct);
+    if (done_valid) begin
+      if (!by_tag.exists(done_tag)) fail("done for an unknown tag");
+      else begin
+        Cmd c = by_tag[done_tag];
+        c.done_cnt++;
+        c.done_status = done_status;
+        c.done_move   = done_move;
+        if (!c.move && (c.dd_cnt != 1)) fail("done before data-done");
+        by_tag.delete(done_tag);
+        free_tags.push_back(c.tag);
+        if (c.mode == MODE_DELETE) sq_deleting[c.qid] <= 1'b0;
+      end
+    end
+    if (ev_valid) begin
+      case (ev_data[`SMB_EV_CODE])
+        `SMB_EVC_H2D_ROLLBACK: ev_rollback++;
+        `SMB_EVC_H2D_FAIL: ev_fail++;
+        `SMB_EVC_DRAM_WRITE_ERR: ev_dram++;
+        default: fail("unexpected event code");
+      endcase
+    end
+  endtask
+
+  // Raise deletion of a command's SQ some time after it starts
+  task automatic delete_step();
+    foreach (cmds[i]) begin
+      Cmd c = cmds[i];
+      if ((c.mode == MODE_DELETE) && c.walked && (c.done_cnt == 0)) begin
+        if (c.del_delay == 0) sq_deleting[c.qid] <= 1'b1;
+        else c.del_delay--;
+      end
+    end
+  endtask
+
+  bit models_on = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (models_on && rst_n) begin
+      feed_step();
+      walker_step();
+      host_step();
+      dram_step();
+      backend_step();
+      delete_step();
+    end
+  end
+
+  // Clear models around a reset or a quiesce
+  task automatic models_clear();
+    for (int i = 0; i < 32; i++) host_q[i].delete();
+    host_cur = -1;
+    aw_q.delete();
+    b_q.delete();
+    b_id_q.delete();
+    w_beat = 0;
+    w_err_pending = 0;
+    rsv_q.delete();
+    free_q.delete();
+    feed_q.delete();
+    for (int s = 0; s < `SMB_NSTREAM; s++) walk_busy[s] = 0;
+    by_tag.delete();
+    free_tags.delete();
+    for (int t = 0; t < NTAGS; t++) free_tags.push_back(t * 21 % 1024);
+    cmds.delete();
+    h2dq_valid <= 1'b0;
+    pg_valid <= 1'b0;
+    r_valid <= 1'b0;
+    m_dram_bvalid <= 1'b0;
+    sq_deleting <= '0;
+    ev_rollback = 0;
+    ev_fail = 0;
+    ev_dram = 0;
+    crd_use_total = 0;
+    dram_beats_counted = 0;
+  endtask
+
+  task automatic default_knobs();
+    lat_min = 20;
+    lat_max = 400;
+    ar_ready_pct = 80;
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    b_lat_max = 40;
+    rsv_ready_pct = 80;
+    walk_ready_pct = 70;
+    pg_pct = 60;
+    dd_ready_pct = 70;
+    feed_pct = 50;
+    in_order_host = 0;
+  endtask
+
+  task automatic add_cmds(int n, int mode, int max_kib, bit aligned_only);
+    for (int i = 0; i < n; i++) begin
+      int bytes = 512 * $urandom_range(1, max_kib * 2);
+      bit aligned = aligned_only || ($urandom_range(0, 1) == 0);
+      Cmd c = make_cmd(bytes, aligned, mode, 0, 0);
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+  endtask
+
+  task automatic add_pi_cmds(int n, int mode, bit lba4k, bit aligned_only);
+    for (int i = 0; i < n; i++) begin
+      int size = lba4k ? 4096 : 512;
+      int bytes = size * $urandom_range(1, lba4k ? 8 : 48);
+      bit aligned = aligned_only || ($urandom_range(0, 1) == 0);
+      Cmd c = make_cmd(bytes, aligned, mode, 0, 0);
+      c.pi = 1;
+      c.lba4k = lba4k;
+      c.pitype = $urandom_range(1, 3);
+      c.reftag = $urandom;
+      c.apptag = $urandom;
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+  endtask
+
+  // Wait for every command to end, then check it
+  task automatic finish_phase(string name, int limit, ref int pass, ref int failed);
+    int start_errors;
+    int exp_rollback = 0;
+    int exp_rollback_optional = 0;
+    int exp_fail = 0;
+    int exp_dram = 0;
+    longint unsigned t0 = cycle;
+    bit all_done;
+    do begin
+      @(posedge clk);
+      all_done = (feed_q.size() == 0);
+      foreach (cmds[i]) if (cmds[i].done_cnt == 0) all_done = 0;
+    end while (!all_done && (cycle - t0 < limit));
+    repeat (50) @(posedge clk);
+    start_errors = case_errors;
+    if (!all_done) fail($sformatf("%s: commands did not finish in %0d cycles", name, limit));
+    foreach (cmds[i]) begin
+      Cmd c = cmds[i];
+      int want = `SMB_ST_SUCCESS;
+      bit full = 1;
+      if (c.mode == MODE_SINGLE || c.mode == MODE_DOUBLE) exp_rollback++;
+      if ((c.mode == MODE_DELETE) && (c.inj_left < c.inj_sent)) exp_rollback_optional++;
+      if (c.mode == MODE_DOUBLE) exp_fail++;
+      if (c.mode == MODE_DRAM_ERR && c.dram_err_left == 0) exp_dram++;
+      case (c.mode)
+        MODE_DOUBLE: begin
+          want = `SMB_ST_DATA_XFER_ERROR;
+          full = 0;
+        end
+        MODE_PAGE_ERR: begin
+          want = `SMB_ST_PRP_OFFSET;
+          full = 0;
+        end
+        MODE_DRAM_ERR: begin
+          want = (c.dram_err_left == 0) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_SUCCESS;
+          full = (c.dram_err_left != 0);
+        end
+        MODE_DELETE: begin
+          want = (c.done_status == `SMB_ST_ABORT_SQ_DELETE) ? `SMB_ST_ABORT_SQ_DELETE : `SMB_ST_SUCCESS;
+          full = (want == `SMB_ST_SUCCESS);
+        end
+        default: ;
+      endcase
+      if (c.done_cnt != 1)
+        fail($sformatf("%s: tag %0d got %0d done events", name, c.tag, c.done_cnt));
+      if (!c.move && c.dd_cnt != 1)
+        fail($sformatf("%s: tag %0d got %0d data-done descriptors", name, c.tag, c.dd_cnt));
+      if (c.done_status != want)
+        fail($sformatf("%s: tag %0d status %h, expected %h", name, c.tag, c.done_status, want));
+      if (!c.move && c.dd_status != c.done_status) fail("data-done and done status differ");
+      if (c.done_move != c.move) fail("done_move wrong");
+      if (full && (c.mblocks != meta_blocks_of(c)))
+        fail($sformatf(
+             "%s: tag %0d wrote %0d of %0d metadata blocks",
+             name,
+             c.tag,
+             c.mblocks,
+             meta_blocks_of(
+                 c
+             )
+             ));
+      if (full && (c.written.size() != (c.bytes + 63) / 64))
+        fail(
+            $sformatf(
+            "%s: tag %0d wrote %0d of %0d beats", name, c.tag, c.written.size(), (c.bytes + 63) / 64
+            ));
+    end
+    if ((ev_rollback < exp_rollback) || (ev_rollback > exp_rollback + exp_rollback_optional))
+      fail($sformatf("%s: %0d rollback events, expected %0d", name, ev_rollback, exp_rollback));
+    if (ev_fail != exp_fail)
+      fail($sformatf("%s: %0d fail events, expected %0d", name, ev_fail, exp_fail));
+    if (ev_dram != exp_dram)
+      fail($sformatf("%s: %0d DRAM events, expected %0d", name, ev_dram, exp_dram));
+    if (crd_use_total != dram_beats_counted)
+      fail($sformatf("%s: %0d credit uses for %0d beats", name, crd_use_total, dram_beats_counted));
+    if (free_q.size() != 0) fail("credit free missing");
+    if (!idle) fail($sformatf("%s: unit not idle at the end", name));
+    if (errors == start_errors) begin
+      pass++;
+      $display("[%0t] PASS %s: %0d commands in %0d cycles", $time, name, cmds.size(), cycle - t0);
+    end else begin
+      failed++;
+      $display("[%0t] FAIL %s", $time, name);
+    end
+  endtask
+
+  task automatic start_phase(string name);
+    case_errors = errors;
+    continue_phase(name);
+  endtask
+
+  task automatic continue_phase(string name);
+    $display("[%0t] phase %s", $time, name);
+    cmds.delete();
+    ev_rollback = 0;
+    ev_fail = 0;
+    ev_dram = 0;
+    crd_use_total = 0;
+    dram_beats_counted = 0;
+  endtask
+
+  task automatic do_reset(int cycles);
+    models_on = 0;
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    models_clear();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  int pass = 0;
+  int failed = 0;
+  longint unsigned t_start;
+
+  // Watchdog
+  initial begin
+    #(2.5 * 3000000);
+    $fatal(1, "watchdog expired");
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    qsc_stop = 1'b0;
+    qsc_clear = 1'b0;
+    urgent_active = 1'b0;
+    sq_deleting = '0;
+    h2dq_valid = 1'b0;
+    h2dq_xfer = '0;
+    walk_ready = 1'b0;
+    pg_valid = 1'b0;
+    pg_stream = '0;
+    pg_data = '0;
+    ar_ready = 1'b0;
+    r_valid = 1'b0;
+    r_id = '0;
+    r_data = '0;
+    r_last = 1'b0;
+    r_resp = '0;
+    r_poison = 1'b0;
+    m_dram_awready = 1'b0;
+    m_dram_wready = 1'b0;
+    m_dram_bvalid = 1'b0;
+    m_dram_bid = '0;
+    m_dram_bresp = '0;
+    crd_rsv_ready = 1'b0;
+    dd_ready = 1'b0;
+    models_clear();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    models_on = 1;
+
+    start_phase("basic");
+    default_knobs();
+    add_cmds(16, MODE_NONE, 32, 0);
+    finish_phase("basic", 200000, pass, failed);
+
+    start_phase("rollback");
+    add_cmds(12, MODE_SINGLE, 16, 0);
+    add_cmds(4, MODE_NONE, 16, 0);
+    feed_q.shuffle();
+    finish_phase("rollback", 200000, pass, failed);
+
+    start_phase("second_failure");
+    add_cmds(8, MODE_DOUBLE, 16, 0);
+    add_cmds(4, MODE_SINGLE, 16, 0);
+    add_cmds(4, MODE_NONE, 16, 0);
+    feed_q.shuffle();
+    finish_phase("second_failure", 200000, pass, failed);
+
+    start_phase("page_error");
+    add_cmds(6, MODE_PAGE_ERR, 16, 0);
+    add_cmds(4, MODE_NONE, 8, 0);
+    feed_q.shuffle();
+    finish_phase("page_error", 200000, pass, failed);
+
+    start_phase("dram_error");
+    add_cmds(6, MODE_DRAM_ERR, 16, 0);
+    add_cmds(4, MODE_NONE, 8, 0);
+    feed_q.shuffle();
+    finish_phase("dram_error", 200000, pass, failed);
+
+    start_phase("sq_delete");
+    add_cmds(8, MODE_DELETE, 32, 0);
+    add_cmds(4, MODE_NONE, 8, 0);
+    feed_q.shuffle();
+    finish_phase("sq_delete", 200000, pass, failed);
+
+    start_phase("moves_urgent");
+    urgent_active = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      Cmd c;
+      if (i % 3 == 0)
+        c = make_cmd(64 * $urandom_range(1, 128), $urandom_range(0, 1), MODE_NONE, 1, 0);
+      else c = make_cmd(512 * $urandom_range(1, 16), 0, MODE_NONE, 0, (i % 3 == 1));
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+    begin
+      Cmd c;
+      c = make_cmd(0, 1, MODE_NONE, 1, 0);
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+    finish_phase("moves_urgent", 200000, pass, failed);
+    urgent_active = 1'b0;
+
+    start_phase("protection");
+    add_pi_cmds(6, MODE_NONE, 0, 0);
+    add_pi_cmds(3, MODE_NONE, 1, 0);
+    add_pi_cmds(4, MODE_SINGLE, 0, 0);
+    add_pi_cmds(3, MODE_SINGLE, 1, 0);
+    add_pi_cmds(2, MODE_DOUBLE, 0, 0);
+    add_pi_cmds(2, MODE_DOUBLE, 1, 0);
+    add_pi_cmds(2, MODE_DRAM_ERR, 0, 0);
+    add_pi_cmds(2, MODE_PAGE_ERR, 1, 0);
+    add_cmds(4, MODE_NONE, 16, 0);
+
+    // Poison in the last beat of a protected 4 KiB page, once refetched and once failed
+    for (int i = 0; i < 2; i++) begin
+      Cmd c;
+      c = make_cmd(4096 * $urandom_range(2, 8), 1, (i == 0) ? MODE_SINGLE : MODE_DOUBLE, 0, 0);
+      c.pi = 1;
+      c.lba4k = 1;
+      c.pitype = 1;
+      c.reftag = $urandom;
+      c.apptag = $urandom;
+      c.inj_slverr = 0;
+      c.inj_beat = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+    feed_q.shuffle();
+    finish_phase("protection", 400000, pass, failed);
+
+    // Stop the second command of a stream while the first drains and a page is refetched
+    start_phase("stop_while_draining");
+    aw_ready_pct = 10;
+    w_ready_pct = 60;
+    feed_pct = 100;
+    for (int i = 0; i < 8; i++) begin
+      Cmd a;
+      Cmd b;
+      a = make_cmd(512 * $urandom_range(2, 6), 1, MODE_NONE, 0, 0);
+      a.tag = -1;
+      feed_q.push_back(a);
+      b = make_cmd(512 * $urandom_range(8, 32), 0, MODE_DELETE, 0, 0);
+      b.tag = -1;
+      b.del_delay = $urandom_range(10, 400);
+      b.inj_page = 0;
+      b.inj_beat = b.pg_addr[0] & ~64'd63;
+      b.inj_slverr = 0;
+      b.inj_left = 1;
+      b.inj_sent = 1;
+      b.after = a;
+      feed_q.push_back(b);
+    end
+    overlap_seen = 0;
+    finish_phase("stop_while_draining", 400000, pass, failed);
+    begin
+      int aborted;
+      aborted = 0;
+      foreach (cmds[i]) if (cmds[i].done_status == `SMB_ST_ABORT_SQ_DELETE) aborted++;
+      $display("[%0t] stop_while_draining: %0d stops behind a draining command, %0d aborted",
+               $time, overlap_seen, aborted);
+      if ((overlap_seen == 0) || (aborted == 0)) begin
+        fail("stop_while_draining: the case was not reached");
+        pass--;
+        failed++;
+      end
+    end
+    default_knobs();
+
+    // Reset in the middle of traffic, then use the unit in the first cycle after it
+    start_phase("reset_mid_traffic");
+    add_cmds(12, MODE_NONE, 32, 0);
+    repeat (4000) @(posedge clk);
+    do_reset(3);
+    continue_phase("reset_mid_traffic");
+    begin
+      Cmd c;
+      c = make_cmd(4096, 1, MODE_NONE, 0, 0);
+      c.tag = free_tags.pop_front();
+      by_tag[c.tag] = c;
+      h2dq_xfer = xfer_of(c);
+      h2dq_valid = 1'b1;
+      #0.1;
+      if (!h2dq_ready) fail("record not accepted in the first cycle after reset");
+      feed_q.push_back(c);
+      models_on = 1;
+    end
+    add_cmds(6, MODE_SINGLE, 16, 0);
+    finish_phase("reset_mid_traffic", 200000, pass, failed);
+
+    // Quiesce in the middle of traffic
+    start_phase("quiesce");
+    add_cmds(12, MODE_NONE, 32, 0);
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    qsc_stop = 1'b1;
+    begin
+      longint unsigned t0;
+      int ar_after;
+      int aw_after;
+      t0 = cycle;
+      ar_after = 0;
+      aw_after = 0;
+      feed_q.delete();
+      while (!idle && (cycle - t0 < 20000)) begin
+        @(posedge clk);
+        if (ar_valid && ar_ready && (cycle - t0 > 2)) ar_after++;
+      end
+      if (!idle) fail("quiesce: unit never idle");
+      repeat (20) begin
+        @(posedge clk);
+        if ((ar_valid && ar_ready) || (m_dram_awvalid && m_dram_awready)) aw_after++;
+      end
+      if (aw_after != 0) fail("quiesce: bus transaction after idle");
+      if (ar_after > 1) fail("quiesce: new reads after stop");
+    end
+    models_on = 0;
+    @(negedge clk);
+    qsc_clear = 1'b1;
+    @(negedge clk);
+    qsc_clear = 1'b0;
+    qsc_stop  = 1'b0;
+    models_clear();
+    models_on = 1;
+    continue_phase("quiesce");
+    add_cmds(8, MODE_NONE, 16, 0);
+    finish_phase("quiesce", 200000, pass, failed);
+
+    // Mixed errors
+    start_phase("mixed");
+    add_cmds(6, MODE_NONE, 32, 0);
+    add_cmds(6, MODE_SINGLE, 32, 0);
+    add_cmds(3, MODE_DOUBLE, 32, 0);
+    add_cmds(3, MODE_DRAM_ERR, 32, 0);
+    add_cmds(3, MODE_DELETE, 32, 0);
+    add_cmds(3, MODE_PAGE_ERR, 32, 0);
+    feed_q.shuffle();
+    finish_phase("mixed", 400000, pass, failed);
+
+    // Throughput: 128 KiB writes at 320 cycles of host latency
+    start_phase("throughput");
+    lat_min = 320;
+    lat_max = 320;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_lat_max = 1;
+    rsv_ready_pct = 100;
+    walk_ready_pct = 100;
+    pg_pct = 100;
+    dd_ready_pct = 100;
+    feed_pct = 100;
+    in_order_host = 1;
+    add_cmds(32, MODE_NONE, 1, 1);
+    foreach (feed_q[i]) begin
+      Cmd c;
+      c = feed_q[i];
+      c.pg_addr.delete();
+      c.pg_len.delete();
+      c.pg_off.delete();
+      c.bytes = 131072;
+      for (int p = 0; p < 32; p++) begin
+        longint unsigned a;
+        a = new_frame();
+        c.pg_addr.push_back(a);
+        c.pg_len.push_back(4096);
+        c.pg_off.push_back(4096 * p);
+        by_frame[a>>12] = c;
+      end
+    end
+    t_start = cycle;
+    begin
+      longint unsigned t_end;
+      real rate;
+      int pass_before;
+      pass_before = pass;
+      finish_phase("throughput", 400000, pass, failed);
+      t_end = cycle - 50;
+      rate  = 32.0 * 131072.0 / real'(t_end - t_start);
+      $display("[%0t] throughput: %0.1f bytes per cycle over %0d cycles", $time, rate,
+               t_end - t_start);
+      if (rate < 40.0) begin
+        errors++;
+        $error("throughput %0.1f bytes per cycle is below 40", rate);
+        if (pass > pass_before) begin
+          pass--;
+          failed++;
+        end
+      end
+    end
+
+    $display("%0d passed, %0d failed", pass, failed);
+    if (failed != 0) $error("h2d unit testbench failed");
+    $finish;
+  end
+
+endmodule

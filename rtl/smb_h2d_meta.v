@@ -1,0 +1,411 @@
+// Host-to-device protection information
+
+`include "smb_defs.vh"
+
+module smb_h2d_meta (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    input wire [`SMB_DADDR_W-1:0] meta_base,
+
+    // Stream setup at command start
+    input wire                     start_valid,
+    input wire [`SMB_STREAM_W-1:0] start_stream,
+    input wire                     start_pi,
+    input wire                     start_lba4k,
+    input wire [              1:0] start_pitype,
+    input wire [             31:0] start_reftag,
+    input wire [             15:0] start_apptag,
+
+    // Staging writes and boundary moves
+    input wire                     write_valid,
+    input wire [`SMB_STREAM_W-1:0] write_stream,
+    input wire [  `SMB_DATA_W-1:0] write_data,
+    input wire [ `SMB_NSTREAM-1:0] commit,
+    input wire [ `SMB_NSTREAM-1:0] discard,
+
+    output wire [  `SMB_NSTREAM-1:0] tuple_room,
+    output wire [`SMB_NSTREAM*6-1:0] tuple_boundary,
+
+    // Command at the metadata head of each stream
+    input wire [           `SMB_NSTREAM-1:0] head_valid,
+    input wire [           `SMB_NSTREAM-1:0] head_failed,
+    input wire [           `SMB_NSTREAM-1:0] head_closed,
+    input wire [`SMB_NSTREAM*`SMB_TAG_W-1:0] head_tag,
+    input wire [         `SMB_NSTREAM*9-1:0] head_rem,
+    input wire [         `SMB_NSTREAM*5-1:0] head_block,
+    input wire [         `SMB_NSTREAM*2-1:0] head_slot,
+    input wire [         `SMB_NSTREAM*6-1:0] head_end,
+
+    output wire                     take_valid,
+    output wire [`SMB_STREAM_W-1:0] take_stream,
+    output wire                     take_skip,
+    output wire [              3:0] take_count,
+
+    // Assembled block for the drain
+    output wire                    block_valid,
+    output wire [             4:0] block_slot,
+    output wire [`SMB_DADDR_W-1:0] block_addr,
+    output wire [ `SMB_STRB_W-1:0] block_strb,
+    output wire [ `SMB_DATA_W-1:0] block_data,
+    input  wire                    block_take,
+    input  wire                    block_pull
+);
+
+  // Take the staging write a cycle late so the guard has a whole cycle. Start, commit
+  // and discard are delayed with it, which keeps their order.
+  reg                     start_valid_reg;
+  reg [`SMB_STREAM_W-1:0] start_stream_reg;
+  reg                     start_pi_reg;
+  reg                     start_lba4k_reg;
+  reg [              1:0] start_pitype_reg;
+  reg [             31:0] start_reftag_reg;
+  reg [             15:0] start_apptag_reg;
+  reg                     write_valid_reg;
+  reg [`SMB_STREAM_W-1:0] write_stream_reg;
+  reg [  `SMB_DATA_W-1:0] write_data_reg;
+  reg [ `SMB_NSTREAM-1:0] commit_reg;
+  reg [ `SMB_NSTREAM-1:0] discard_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      start_valid_reg <= 1'b0;
+      write_valid_reg <= 1'b0;
+      commit_reg      <= {`SMB_NSTREAM{1'b0}};
+      discard_reg     <= {`SMB_NSTREAM{1'b0}};
+    end else begin
+      start_valid_reg <= start_valid;
+      write_valid_reg <= write_valid;
+      commit_reg      <= commit;
+      discard_reg     <= discard;
+    end
+  end
+
+  always @(posedge clk) begin
+    start_stream_reg <= start_stream;
+    start_pi_reg     <= start_pi;
+    start_lba4k_reg  <= start_lba4k;
+    start_pitype_reg <= start_pitype;
+    start_reftag_reg <= start_reftag;
+    start_apptag_reg <= start_apptag;
+    write_stream_reg <= write_stream;
+    if (write_valid) begin
+      write_data_reg <= write_data;
+    end
+  end
+
+  localparam BLOCK_IDLE = 2'd0;
+  localparam BLOCK_READ = 2'd1;
+  localparam BLOCK_FULL = 2'd2;
+  localparam BLOCK_SENT = 2'd3;
+
+  // Stream protection state
+  reg [`SMB_NSTREAM-1:0] pi_en_reg;
+  reg [`SMB_NSTREAM-1:0] lba4k_reg;
+  reg [1:0] pitype_reg[0:`SMB_NSTREAM-1];
+  reg [31:0] reftag_reg[0:`SMB_NSTREAM-1];
+  reg [15:0] apptag_reg[0:`SMB_NSTREAM-1];
+  reg [10:0] entry_reg[0:`SMB_NSTREAM-1];
+  reg [10:0] entry_checkpoint_reg[0:`SMB_NSTREAM-1];
+  reg [15:0] guard_reg[0:`SMB_NSTREAM-1];
+  reg [15:0] guard_checkpoint_reg[0:`SMB_NSTREAM-1];
+  reg [5:0] tuple_wr_reg[0:`SMB_NSTREAM-1];
+  reg [5:0] tuple_boundary_reg[0:`SMB_NSTREAM-1];
+  reg [5:0] tuple_rd_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_NSTREAM-1:0] checkpoint_pending_reg;
+
+  // Guard engine input
+  wire [2:0] stream_in = write_stream_reg;
+  wire pi_write = write_valid_reg && pi_en_reg[stream_in];
+  wire [5:0] sector_mask = lba4k_reg[stream_in] ? 6'd63 : 6'd7;
+  wire [5:0] entry_in_sector = entry_reg[stream_in][5:0] & sector_mask;
+  wire [7:0] sector = lba4k_reg[stream_in] ? {3'd0, entry_reg[stream_in][10:6]} : entry_reg[stream_in][10:3];
+  wire [            31:0] sector_reftag = (pitype_reg[stream_in] == 2'd3) ? reftag_reg[stream_in] :
+      reftag_reg[stream_in] + {24'd0, sector};
+
+  wire pi_out_valid;
+  wire pi_out_last;
+  wire [15:0] pi_out_guard;
+  wire [63:0] pi_out_tuple;
+  wire [7:0] pi_out_user;
+  wire [`SMB_DATA_W-1:0] pi_out_data;
+  wire pi_guard_err;
+  wire pi_app_err;
+  wire pi_ref_err;
+  wire [2:0] stream_out = pi_out_user[2:0];
+
+  // Forward the guard of a beat still in the engine
+  wire [15:0] guard_in = (pi_out_valid && (stream_out == stream_in)) ? pi_out_guard : guard_reg[stream_in];
+
+  smb_pi #(
+      .USER_W(8)
+  ) u_pi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (pi_write),
+      .in_data      (write_data_reg),
+      .in_first     (entry_in_sector == 6'd0),
+      .in_last      (entry_in_sector == sector_mask),
+      .in_guard     (guard_in),
+      .in_check     (1'b0),
+      .in_tuple     (64'd0),
+      .in_reftag    (sector_reftag),
+      .in_apptag    (apptag_reg[stream_in]),
+      .in_appmask   (16'd0),
+      .in_pitype    (pitype_reg[stream_in]),
+      .in_prchk     (3'd0),
+      .in_user      ({5'd0, stream_in}),
+      .out_valid    (pi_out_valid),
+      .out_data     (pi_out_data),
+      .out_last     (pi_out_last),
+      .out_guard    (pi_out_guard),
+      .out_tuple    (pi_out_tuple),
+      .out_guard_err(pi_guard_err),
+      .out_app_err  (pi_app_err),
+      .out_ref_err  (pi_ref_err),
+      .out_user     (pi_out_user)
+  );
+
+  // Tuples of checked sectors, 32 per stream
+  wire        tuple_write = pi_out_valid && pi_out_last;
+  wire        ram_rd_en;
+  wire [ 7:0] ram_rd_addr;
+  wire [63:0] ram_rd_data;
+
+  smb_ram_1r1w #(
+      .DEPTH (256),
+      .WIDTH (64),
+      .ADDR_W(8)
+  ) u_tuples (
+      .clk    (clk),
+      .wr_en  (tuple_write),
+      .wr_addr({stream_out, tuple_wr_reg[stream_out][4:0]}),
+      .wr_data(pi_out_tuple),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // Block assembly
+  reg     [             1:0] block_state_reg;
+  reg     [             2:0] block_stream_reg;
+  reg     [             4:0] block_slot_reg;
+  reg     [             3:0] block_count_reg;
+  reg     [             3:0] block_read_reg;
+  reg     [             3:0] block_fill_reg;
+  reg                        block_pending_reg;
+  reg     [`SMB_DADDR_W-1:0] block_addr_reg;
+  reg     [ `SMB_DATA_W-1:0] block_data_reg;
+
+  reg     [`SMB_NSTREAM-1:0] meta_req;
+  reg     [             3:0] need              [0:`SMB_NSTREAM-1];
+  reg     [             5:0] avail;
+  reg     [ `SMB_TAG_W+10:0] slot_addr         [0:`SMB_NSTREAM-1];
+  integer                    s;
+
+  always @(*) begin
+    for (s = 0; s < `SMB_NSTREAM; s = s + 1) begin
+      avail = tuple_boundary_reg[s] - tuple_rd_reg[s];
+      need[s] = (head_rem[s*9+:9] < 9'd8) ? head_rem[s*9+:4] : 4'd8;
+      slot_addr[s] = {head_tag[s*`SMB_TAG_W+:`SMB_TAG_W], head_block[s*5+:5], 6'd0};
+      meta_req[s] = head_valid[s] && (head_failed[s] ? head_closed[s] : ({2'd0, need[s]} <= avail));
+    end
+  end
+
+  wire                    pick_valid;
+  wire [`SMB_NSTREAM-1:0] pick_grant;
+  wire [             2:0] pick_idx;
+  wire                    block_idle = (block_state_reg == BLOCK_IDLE);
+
+  smb_rr_pick #(
+      .N    (`SMB_NSTREAM),
+      .IDX_W(3)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (block_idle ? meta_req : {`SMB_NSTREAM{1'b0}}),
+      .advance    (1'b1),
+      .grant_valid(pick_valid),
+      .grant      (pick_grant),
+      .grant_idx  (pick_idx)
+  );
+
+  wire pick_skip = head_failed[pick_idx];
+
+  assign take_valid  = pick_valid;
+  assign take_stream = pick_idx;
+  assign take_skip   = pick_skip;
+  assign take_count  = need[pick_idx];
+
+  assign ram_rd_en   = (block_state_reg == BLOCK_READ) && (block_read_reg != block_count_reg);
+  assign ram_rd_addr = {block_stream_reg, tuple_rd_reg[block_stream_reg][4:0]};
+
+  // Byte enables for the tuples present
+  reg     [`SMB_STRB_W-1:0] strb;
+  integer                   lane;
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      strb[lane*8+:8] = (lane[3:0] < block_count_reg) ? 8'hff : 8'h00;
+    end
+  end
+
+  assign block_valid = (block_state_reg == BLOCK_FULL);
+  assign block_slot  = block_slot_reg;
+  assign block_addr  = block_addr_reg;
+  assign block_strb  = strb;
+  assign block_data  = block_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      block_state_reg   <= BLOCK_IDLE;
+      block_stream_reg  <= 3'd0;
+      block_slot_reg    <= 5'd0;
+      block_count_reg   <= 4'd0;
+      block_read_reg    <= 4'd0;
+      block_fill_reg    <= 4'd0;
+      block_pending_reg <= 1'b0;
+      block_addr_reg    <= {`SMB_DADDR_W{1'b0}};
+    end else begin
+      block_pending_reg <= ram_rd_en;
+      case (block_state_reg)
+        BLOCK_IDLE: begin
+          if (pick_valid && !pick_skip) begin
+            block_state_reg <= BLOCK_READ;
+            block_stream_reg <= pick_idx;
+            block_slot_reg <= {pick_idx, head_slot[pick_idx*2+:2]};
+            block_count_reg <= need[pick_idx];
+            block_read_reg <= 4'd0;
+            block_fill_reg <= 4'd0;
+            block_addr_reg <= meta_base + {{(`SMB_DADDR_W - `SMB_TAG_W - 11) {1'b0}}, slot_addr[pick_idx]};
+          end
+        end
+        BLOCK_READ: begin
+          if (ram_rd_en) begin
+            block_read_reg <= block_read_reg + 4'd1;
+          end
+          if (block_pending_reg) begin
+            block_fill_reg <= block_fill_reg + 4'd1;
+            if (block_fill_reg + 4'd1 == block_count_reg) begin
+              block_state_reg <= BLOCK_FULL;
+            end
+          end
+        end
+        BLOCK_FULL: begin
+          if (block_take) begin
+            block_state_reg <= BLOCK_SENT;
+          end
+        end
+        default: begin
+          if (block_pull) begin
+            block_state_reg <= BLOCK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Place each tuple in its lane, not reset
+  always @(posedge clk) begin
+    if ((block_state_reg == BLOCK_READ) && block_pending_reg) begin
+      block_data_reg[{block_fill_reg[2:0], 6'd0}+:64] <= ram_rd_data;
+    end
+  end
+
+  // Values of this cycle, with the engine output folded in
+  reg     [10:0] entry_next  [0:`SMB_NSTREAM-1];
+  reg     [15:0] guard_now   [0:`SMB_NSTREAM-1];
+  reg     [ 5:0] tuple_wr_now[0:`SMB_NSTREAM-1];
+  integer        n;
+
+  always @(*) begin
+    for (n = 0; n < `SMB_NSTREAM; n = n + 1) begin
+      entry_next[n] = entry_reg[n] + {10'd0, pi_write && (stream_in == n[2:0])};
+      guard_now[n] = (pi_out_valid && (stream_out == n[2:0])) ? pi_out_guard : guard_reg[n];
+      tuple_wr_now[n] = tuple_wr_reg[n] + {5'd0, tuple_write && (stream_out == n[2:0])};
+    end
+  end
+
+  // Per-stream counters, guards and checkpoints
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pi_en_reg              <= {`SMB_NSTREAM{1'b0}};
+      lba4k_reg              <= {`SMB_NSTREAM{1'b0}};
+      checkpoint_pending_reg <= {`SMB_NSTREAM{1'b0}};
+      for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
+        pitype_reg[k]           <= 2'd0;
+        reftag_reg[k]           <= 32'd0;
+        apptag_reg[k]           <= 16'd0;
+        entry_reg[k]            <= 11'd0;
+        entry_checkpoint_reg[k] <= 11'd0;
+        guard_reg[k]            <= 16'd0;
+        guard_checkpoint_reg[k] <= 16'd0;
+        tuple_wr_reg[k]         <= 6'd0;
+        tuple_boundary_reg[k]   <= 6'd0;
+        tuple_rd_reg[k]         <= 6'd0;
+      end
+    end else begin
+      checkpoint_pending_reg <= commit_reg;
+
+      for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
+        entry_reg[k] <= entry_next[k];
+        guard_reg[k] <= guard_now[k];
+        tuple_wr_reg[k] <= tuple_wr_now[k];
+
+        // Entry count moves with the boundary at once
+        if (commit_reg[k]) begin
+          entry_checkpoint_reg[k] <= entry_next[k];
+        end
+
+        // Guard and tuples settle one cycle after the boundary moves
+        if (checkpoint_pending_reg[k]) begin
+          guard_checkpoint_reg[k] <= guard_now[k];
+          tuple_boundary_reg[k]   <= tuple_wr_now[k];
+        end
+
+        // Restore on rollback or stop
+        if (discard_reg[k]) begin
+          entry_reg[k] <= commit_reg[k] ? entry_next[k] : entry_checkpoint_reg[k];
+          guard_reg[k] <= checkpoint_pending_reg[k] ? guard_now[k] : guard_checkpoint_reg[k];
+          tuple_wr_reg[k] <= checkpoint_pending_reg[k] ? tuple_wr_now[k] : tuple_boundary_reg[k];
+        end
+
+        // Read tuples into a block, or skip those of a failed command
+        if (ram_rd_en && (block_stream_reg == k[2:0])) begin
+          tuple_rd_reg[k] <= tuple_rd_reg[k] + 6'd1;
+        end
+        if (pick_valid && pick_skip && (pick_idx == k[2:0])) begin
+          tuple_rd_reg[k] <= head_end[k*6+:6];
+        end
+
+        // Start a command
+        if (start_valid_reg && (start_stream_reg == k[2:0])) begin
+          pi_en_reg[k]            <= start_pi_reg;
+          lba4k_reg[k]            <= start_lba4k_reg;
+          pitype_reg[k]           <= start_pitype_reg;
+          reftag_reg[k]           <= start_reftag_reg;
+          apptag_reg[k]           <= start_apptag_reg;
+          entry_reg[k]            <= 11'd0;
+          entry_checkpoint_reg[k] <= 11'd0;
+          tuple_wr_reg[k]         <= tuple_boundary_reg[k];
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < `SMB_NSTREAM; g = g + 1) begin : g_room
+      // New reads wait above 16 held tuples. Staging bounds the uncommitted ones to 9,
+      // so a whole block is committed before the 32 entries can fill.
+      wire [5:0] held = tuple_wr_reg[g] - tuple_rd_reg[g];
+      assign tuple_room[g] = (held <= 6'd16);
+      assign tuple_boundary[g*6+:6] = tuple_boundary_reg[g];
+    end
+  endgenerate
+
+  wire unused_ok = &{1'b0, pi_out_data, pi_guard_err, pi_app_err, pi_ref_err, pi_out_user[7:3],
+                     pick_grant};
+
+endmodule

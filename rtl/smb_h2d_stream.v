@@ -1,0 +1,360 @@
+// Host-to-device stream control
+
+`include "smb_defs.vh"
+
+module smb_h2d_stream (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire stop,
+
+    // Command start, stop and close
+    input  wire                     start_valid,
+    output wire                     start_ready,
+    input  wire                     open_failed,
+    output wire                     fail_valid,
+    output wire [`SMB_STATUS_W-1:0] fail_status,
+    output wire                     close_valid,
+    output wire [              6:0] close_end,
+
+    // Page requests
+    input  wire                 pg_valid,
+    input  wire [`SMB_PG_W-1:0] pg_data,
+    output wire                 pg_room,
+
+    // Read candidate
+    output wire                    cand_valid,
+    output wire [`SMB_HADDR_W-1:0] cand_addr,
+    output wire [  `SMB_LEN_W-1:0] cand_len,
+    input  wire                    issue,
+
+    // Returning beat
+    input  wire       beat_valid,
+    input  wire       beat_error,
+    input  wire       beat_last,
+    output wire       beat_accept,
+    output wire       beat_write,
+    output wire [5:0] beat_entry,
+    output wire [5:0] beat_lo,
+    output wire [5:0] beat_fill,
+    output wire       beat_complete,
+    output wire       beat_commit,
+    output wire       beat_rollback,
+    output wire       discard,
+    input  wire       tuple_room,
+
+    // Events
+    output wire        ev_valid,
+    output wire [ 7:0] ev_code,
+    output wire [31:0] ev_info,
+
+    // Staging pointers
+    input  wire [6:0] rd_ptr,
+    output wire [6:0] wr_ptr,
+    output wire [6:0] bnd_ptr,
+    output wire       busy
+);
+
+  localparam ST_IDLE = 2'd0;
+  localparam ST_ACTIVE = 2'd1;
+  localparam ST_FAIL = 2'd2;
+
+  localparam NPAGE = 4;
+  localparam NQUEUE = 8;
+  localparam MAX_READ = 10'd512;
+
+  reg [1:0] state_reg;
+  reg [6:0] wr_ptr_reg;
+  reg [5:0] fill_reg;
+  reg [6:0] boundary_ptr_reg;
+  reg [5:0] boundary_fill_reg;
+  reg [12:0] issue_pos_reg;
+  reg seen_last_reg;
+
+  // Page records since the boundary
+  reg [`SMB_HADDR_W-1:0] page_addr_reg[0:NPAGE-1];
+  reg [`SMB_PGLEN_W-1:0] page_len_reg[0:NPAGE-1];
+  reg [NPAGE-1:0] page_last_reg;
+  reg [NPAGE-1:0] page_retried_reg;
+  reg [2:0] page_head_reg;
+  reg [2:0] page_issue_reg;
+  reg [2:0] page_tail_reg;
+
+  // Read being cut from the current page
+  reg issue_loaded_reg;
+  reg [`SMB_HADDR_W-1:0] issue_addr_reg;
+  reg [`SMB_PGLEN_W-1:0] issue_left_reg;
+
+  // Reads outstanding that will land in staging
+  reg [5:0] queue_first_reg[0:NQUEUE-1];
+  reg [5:0] queue_last_reg[0:NQUEUE-1];
+  reg [2:0] queue_beats_reg[0:NQUEUE-1];
+  reg [NQUEUE-1:0] queue_page_end_reg;
+  reg [1:0] queue_page_reg[0:NQUEUE-1];
+  reg [3:0] queue_head_reg;
+  reg [3:0] queue_tail_reg;
+  reg [2:0] beat_idx_reg;
+
+  // Everything in flight, dropped or not
+  reg [3:0] out_reads_reg;
+  reg [6:0] out_beats_reg;
+  reg [6:0] drop_reg;
+
+  reg fail_valid_reg;
+  reg [`SMB_STATUS_W-1:0] fail_status_reg;
+  reg ev_valid_reg;
+  reg [7:0] ev_code_reg;
+  reg [31:0] ev_info_reg;
+
+  // Page request fields
+  wire pg_last = pg_data[`SMB_PG_LAST];
+  wire pg_err = pg_data[`SMB_PG_ERR];
+  wire [2:0] page_count = page_tail_reg - page_head_reg;
+
+  // Read candidate
+  wire [12:0] page_left = {3'd0, MAX_READ} - {4'd0, issue_addr_reg[8:0]};
+  wire [12:0] len_full = (issue_left_reg < page_left) ? issue_left_reg : page_left;
+  // A read may end partway into the entry past the room, because that partial beat
+  // stays in the carry register and is written only with the next read's bytes.
+  wire [12:0] room_end = {rd_ptr ^ 7'h40, 6'd0};
+  wire [12:0] room_floor = room_end + 13'd63 - issue_pos_reg;
+  wire fits = (len_full <= room_floor);
+  wire [9:0] span = {4'd0, issue_addr_reg[5:0]} + len_full[9:0] - 10'd1;
+  wire [5:0] request_last_lane = span[5:0];
+  wire [2:0] request_beats = span[8:6];
+  wire request_page_end = (len_full == issue_left_reg);
+
+  assign cand_valid = (state_reg == ST_ACTIVE) && issue_loaded_reg && !stop &&
+      (out_reads_reg < 4'd8) && fits && tuple_room;
+  assign cand_addr = issue_addr_reg;
+  assign cand_len = {5'd0, request_beats};
+
+  // Beat at the head of the read queue
+  wire [2:0] head = queue_head_reg[2:0];
+  wire head_first = (beat_idx_reg == 3'd0);
+  wire head_end = (beat_idx_reg == queue_beats_reg[head]);
+  wire [5:0] lo = head_first ? queue_first_reg[head] : 6'd0;
+  wire [5:0] hi = head_end ? queue_last_reg[head] : 6'd63;
+  wire [6:0] count = {1'b0, hi} - {1'b0, lo} + 7'd1;
+  wire [6:0] sum = {1'b0, fill_reg} + count;
+  wire [6:0] wr_ptr_next = wr_ptr_reg + {6'd0, sum[6]};
+  wire [1:0] head_page = queue_page_reg[head];
+  wire head_retried = page_retried_reg[head_page];
+  wire head_page_end = head_end && queue_page_end_reg[head];
+  wire head_cmd_last = head_page_end && page_last_reg[head_page];
+
+  wire taking = beat_valid && (state_reg == ST_ACTIVE) && (drop_reg == 7'd0);
+  wire clean = taking && !beat_error;
+  wire rollback = taking && beat_error && !head_retried;
+  wire second_failure = taking && beat_error && head_retried;
+  wire commit = clean && head_page_end;
+  wire closing = commit && head_cmd_last;
+
+  // An empty last page ends the command once every page before it has committed
+  wire empty_close = (state_reg == ST_ACTIVE) && seen_last_reg && (page_head_reg == page_tail_reg);
+  wire page_failure = pg_valid && (state_reg == ST_ACTIVE) && pg_err;
+  wire stopping = (state_reg == ST_ACTIVE) && !closing && !empty_close &&
+      (open_failed || second_failure || page_failure);
+  wire [6:0] boundary_ptr_now = commit ? wr_ptr_next : boundary_ptr_reg;
+  wire [5:0] boundary_fill_now = commit ? sum[5:0] : boundary_fill_reg;
+
+  assign beat_accept = clean;
+  assign beat_write = clean && sum[6];
+  assign beat_entry = wr_ptr_reg[5:0];
+  assign beat_lo = lo;
+  assign beat_fill = fill_reg;
+  assign beat_complete = sum[6];
+  assign beat_commit = commit;
+  assign beat_rollback = rollback || second_failure;
+  assign discard = rollback || stopping;
+
+  // Counters of everything in flight
+  wire issuing = issue && cand_valid;
+  wire [6:0] out_beats_next = out_beats_reg + (issuing ? {4'd0, request_beats} + 7'd1 : 7'd0) -
+      {6'd0, beat_valid};
+  wire [3:0] out_reads_next = out_reads_reg + {3'd0, issuing} - {3'd0, beat_valid && beat_last};
+  wire seen_last_now = seen_last_reg || (pg_valid && (pg_last || pg_err));
+  wire fail_done = (state_reg == ST_FAIL) && seen_last_now && (out_reads_next == 4'd0);
+
+  assign start_ready = (state_reg == ST_IDLE);
+  assign pg_room = ((state_reg == ST_ACTIVE) && (page_count < NPAGE[2:0])) ||
+      ((state_reg == ST_FAIL) && !seen_last_reg);
+  assign close_valid = closing || fail_done || empty_close;
+  assign close_end = closing ? wr_ptr_next : boundary_ptr_reg;
+  assign fail_valid = fail_valid_reg;
+  assign fail_status = fail_status_reg;
+  assign ev_valid = ev_valid_reg;
+  assign ev_code = ev_code_reg;
+  assign ev_info = ev_info_reg;
+  assign wr_ptr = wr_ptr_reg;
+  assign bnd_ptr = boundary_ptr_reg;
+  assign busy = (out_reads_reg != 4'd0);
+
+  wire unused_ok = &{1'b0, pg_data[`SMB_PG_OFFSET], span[9], len_full[12:10]};
+
+  // State, pointers and counters
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_reg         <= ST_IDLE;
+      wr_ptr_reg        <= 7'd0;
+      fill_reg          <= 6'd0;
+      boundary_ptr_reg  <= 7'd0;
+      boundary_fill_reg <= 6'd0;
+      issue_pos_reg     <= 13'd0;
+      seen_last_reg     <= 1'b0;
+      page_head_reg     <= 3'd0;
+      page_issue_reg    <= 3'd0;
+      page_tail_reg     <= 3'd0;
+      page_retried_reg  <= {NPAGE{1'b0}};
+      issue_loaded_reg  <= 1'b0;
+      issue_addr_reg    <= {`SMB_HADDR_W{1'b0}};
+      issue_left_reg    <= {`SMB_PGLEN_W{1'b0}};
+      queue_head_reg    <= 4'd0;
+      queue_tail_reg    <= 4'd0;
+      beat_idx_reg      <= 3'd0;
+      out_reads_reg     <= 4'd0;
+      out_beats_reg     <= 7'd0;
+      drop_reg          <= 7'd0;
+      fail_valid_reg    <= 1'b0;
+      fail_status_reg   <= `SMB_ST_SUCCESS;
+      ev_valid_reg      <= 1'b0;
+      ev_code_reg       <= 8'd0;
+      ev_info_reg       <= 32'd0;
+    end else begin
+      out_reads_reg  <= out_reads_next;
+      out_beats_reg  <= out_beats_next;
+      fail_valid_reg <= 1'b0;
+      ev_valid_reg   <= 1'b0;
+
+      if (beat_valid && (drop_reg != 7'd0)) begin
+        drop_reg <= drop_reg - 7'd1;
+      end
+
+      // Start a command at the current write position
+      if (start_valid && (state_reg == ST_IDLE)) begin
+        state_reg         <= ST_ACTIVE;
+        seen_last_reg     <= 1'b0;
+        fill_reg          <= 6'd0;
+        boundary_fill_reg <= 6'd0;
+        issue_pos_reg     <= {wr_ptr_reg, 6'd0};
+        page_head_reg     <= 3'd0;
+        page_issue_reg    <= 3'd0;
+        page_tail_reg     <= 3'd0;
+        issue_loaded_reg  <= 1'b0;
+      end
+
+      // Record page requests
+      if (pg_valid) begin
+        if (pg_last || pg_err) begin
+          seen_last_reg <= 1'b1;
+        end
+        if ((state_reg == ST_ACTIVE) && !pg_err && (pg_data[`SMB_PG_LEN] != 13'd0)) begin
+          page_tail_reg <= page_tail_reg + 3'd1;
+          page_retried_reg[page_tail_reg[1:0]] <= 1'b0;
+        end
+      end
+
+      // Load the next page to cut into reads
+      if (!issue_loaded_reg && (page_issue_reg != page_tail_reg) && (state_reg == ST_ACTIVE)) begin
+        issue_loaded_reg <= 1'b1;
+        issue_addr_reg   <= page_addr_reg[page_issue_reg[1:0]];
+        issue_left_reg   <= page_len_reg[page_issue_reg[1:0]];
+      end
+
+      // Issue a read
+      if (issuing) begin
+        issue_addr_reg <= issue_addr_reg + {51'd0, len_full};
+        issue_left_reg <= issue_left_reg - len_full;
+        issue_pos_reg  <= issue_pos_reg + len_full;
+        queue_tail_reg <= queue_tail_reg + 4'd1;
+        if (request_page_end) begin
+          issue_loaded_reg <= 1'b0;
+          page_issue_reg   <= page_issue_reg + 3'd1;
+        end
+      end
+
+      // Take a clean beat
+      if (clean) begin
+        wr_ptr_reg <= wr_ptr_next;
+        fill_reg   <= sum[5:0];
+        if (head_end) begin
+          beat_idx_reg   <= 3'd0;
+          queue_head_reg <= queue_head_reg + 4'd1;
+        end else begin
+          beat_idx_reg <= beat_idx_reg + 3'd1;
+        end
+      end
+
+      // Commit at page end, close at the command's last page
+      if (commit) begin
+        boundary_ptr_reg <= wr_ptr_next;
+        boundary_fill_reg <= sum[5:0];
+        page_head_reg <= page_head_reg + 3'd1;
+      end
+      if (closing || empty_close) begin
+        state_reg <= ST_IDLE;
+      end
+
+      // Roll back to the boundary and refetch. Beats of the reads already issued still
+      // arrive in order on this ID, so they are counted off instead of tracked.
+      if (rollback) begin
+        wr_ptr_reg                  <= boundary_ptr_reg;
+        fill_reg                    <= boundary_fill_reg;
+        issue_pos_reg               <= {boundary_ptr_reg, boundary_fill_reg};
+        page_issue_reg              <= page_head_reg;
+        issue_loaded_reg            <= 1'b0;
+        page_retried_reg[head_page] <= 1'b1;
+        queue_head_reg              <= 4'd0;
+        queue_tail_reg              <= 4'd0;
+        beat_idx_reg                <= 3'd0;
+        drop_reg                    <= out_beats_next;
+        ev_valid_reg                <= 1'b1;
+        ev_code_reg                 <= `SMB_EVC_H2D_ROLLBACK;
+        ev_info_reg                 <= page_addr_reg[head_page][31:0];
+      end
+
+      // Stop the command and discard what is not committed
+      if (stopping) begin
+        state_reg        <= ST_FAIL;
+        wr_ptr_reg       <= boundary_ptr_now;
+        fill_reg         <= boundary_fill_now;
+        issue_loaded_reg <= 1'b0;
+        queue_head_reg   <= 4'd0;
+        queue_tail_reg   <= 4'd0;
+        beat_idx_reg     <= 3'd0;
+        drop_reg         <= out_beats_next;
+        if (second_failure || page_failure) begin
+          fail_valid_reg  <= 1'b1;
+          fail_status_reg <= page_failure ? pg_data[`SMB_PG_STATUS] : `SMB_ST_DATA_XFER_ERROR;
+        end
+        if (second_failure) begin
+          ev_valid_reg <= 1'b1;
+          ev_code_reg  <= `SMB_EVC_H2D_FAIL;
+          ev_info_reg  <= page_addr_reg[head_page][31:0];
+        end
+      end
+
+      // Leave the failed command once its walk and reads are finished
+      if (fail_done) begin
+        state_reg <= ST_IDLE;
+      end
+    end
+  end
+
+  // Record and descriptor storage, not reset
+  always @(posedge clk) begin
+    if (pg_valid && (state_reg == ST_ACTIVE) && !pg_err) begin
+      page_addr_reg[page_tail_reg[1:0]] <= pg_data[`SMB_PG_ADDR];
+      page_len_reg[page_tail_reg[1:0]]  <= pg_data[`SMB_PG_LEN];
+      page_last_reg[page_tail_reg[1:0]] <= pg_last;
+    end
+    if (issuing) begin
+      queue_first_reg[queue_tail_reg[2:0]]    <= issue_addr_reg[5:0];
+      queue_last_reg[queue_tail_reg[2:0]]     <= request_last_lane;
+      queue_beats_reg[queue_tail_reg[2:0]]    <= request_beats;
+      queue_page_end_reg[queue_tail_reg[2:0]] <= request_page_end;
+      queue_page_reg[queue_tail_reg[2:0]]     <= page_issue_reg[1:0];
+    end
+  end
+
+endmodule
