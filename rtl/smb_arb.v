@@ -42,6 +42,9 @@ module smb_arb (
   localparam CW = `SMB_FCNT_W;
   localparam NG = 8;
   localparam GS = 16;
+  localparam MEMBER_W = 4;
+  localparam GROUP_W = 3;
+  localparam IO_W = GROUP_W + MEMBER_W;
   localparam NCLASS = 4;
   localparam NCAND = NCLASS * NG;
   localparam CLASS_URGENT = 0;
@@ -51,8 +54,12 @@ module smb_arb (
   localparam [3:0] SLOTS = `SMB_NFSLOT;
   localparam [CW-1:0] MAX_COUNT = 8;
 
-  integer c;
-  integer g;
+  integer rc;
+  integer cc;
+  integer cg;
+  integer qc;
+  integer ac;
+  integer ag;
 
   // The admin queue has no class
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,24 +90,20 @@ module smb_arb (
     end
   endfunction
 
-  // Pick registers
   reg pick_valid_reg;
   reg [QW-1:0] pick_qid_reg;
   reg pick_urgent_reg;
   reg [CW-1:0] pick_max_reg;
 
-  // The qid picked last is still eligible in every stage for one more cycle,
-  // so each stage masks it.
+  // Mask the last pick in every stage, because each stage still holds its
+  // eligible bit for one more cycle.
   wire last_io = pick_valid_reg && (pick_qid_reg != {QW{1'b0}});
   wire last_admin = pick_valid_reg && (pick_qid_reg == {QW{1'b0}});
-  wire [6:0] last_index = pick_qid_reg[6:0] - 7'd1;
+  wire [IO_W-1:0] last_index = pick_qid_reg[IO_W-1:0] - 1'b1;
   wire [NIOQ-1:0] last_vector = last_io ? ({{(NIOQ - 1) {1'b0}}, 1'b1} << last_index) :
       {NIOQ{1'b0}};
 
-  //--------------------------------------------------------------------------
-  // Stage 1: sort the eligible queues by class
-  //--------------------------------------------------------------------------
-
+  // Sort the eligible queues by class
   wire weighted = (cc_ams == `SMB_AMS_WRR);
   wire [NIOQ-1:0] io_eligible = sq_eligible[NQ-1:1] & ~last_vector;
   wire [NIOQ-1:0] io_urgent = sq_urgent[NQ-1:1];
@@ -114,8 +117,8 @@ module smb_arb (
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       s1_admin_reg <= 1'b0;
-      for (c = 0; c < NCLASS; c = c + 1) begin
-        s1_req_reg[c] <= {NIOQ{1'b0}};
+      for (rc = 0; rc < NCLASS; rc = rc + 1) begin
+        s1_req_reg[rc] <= {NIOQ{1'b0}};
       end
     end else begin
       s1_admin_reg             <= sq_eligible[0] && !last_admin;
@@ -126,15 +129,12 @@ module smb_arb (
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Stage 2: first and second candidate of every group and class
-  //--------------------------------------------------------------------------
-
-  reg  [        3:0] group_last_reg[0:NCAND-1];
-  wire [  NCAND-1:0] first_valid;
-  wire [NCAND*4-1:0] first_idx;
-  wire [  NCAND-1:0] second_valid;
-  wire [NCAND*4-1:0] second_idx;
+  // Find two candidates per group and class
+  reg [MEMBER_W-1:0] group_last_reg[0:NCAND-1];
+  wire [NCAND-1:0] first_valid;
+  wire [NCAND*MEMBER_W-1:0] first_idx;
+  wire [NCAND-1:0] second_valid;
+  wire [NCAND*MEMBER_W-1:0] second_idx;
 
   genvar gc;
   genvar gg;
@@ -145,19 +145,19 @@ module smb_arb (
             .req         (s1_req_reg[gc][gg*GS+:GS] & ~last_vector[gg*GS+:GS]),
             .last        (group_last_reg[gc*NG+gg]),
             .first_valid (first_valid[gc*NG+gg]),
-            .first_idx   (first_idx[(gc*NG+gg)*4+:4]),
+            .first_idx   (first_idx[(gc*NG+gg)*MEMBER_W+:MEMBER_W]),
             .second_valid(second_valid[gc*NG+gg]),
-            .second_idx  (second_idx[(gc*NG+gg)*4+:4])
+            .second_idx  (second_idx[(gc*NG+gg)*MEMBER_W+:MEMBER_W])
         );
       end
     end
   endgenerate
 
-  reg [  NCAND-1:0] s2_first_valid_reg;
-  reg [NCAND*4-1:0] s2_first_idx_reg;
-  reg [  NCAND-1:0] s2_second_valid_reg;
-  reg [NCAND*4-1:0] s2_second_idx_reg;
-  reg               s2_admin_reg;
+  reg [         NCAND-1:0] s2_first_valid_reg;
+  reg [NCAND*MEMBER_W-1:0] s2_first_idx_reg;
+  reg [         NCAND-1:0] s2_second_valid_reg;
+  reg [NCAND*MEMBER_W-1:0] s2_second_idx_reg;
+  reg                      s2_admin_reg;
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
@@ -173,47 +173,43 @@ module smb_arb (
     s2_second_idx_reg <= second_idx;
   end
 
-  //--------------------------------------------------------------------------
-  // Stage 3: choose the group, the class and the token
-  //--------------------------------------------------------------------------
-
   // Use the second candidate where the first was picked in the last cycle.
   // A group pointer moves only after its pick, so the first candidate can
   // repeat that queue, and the second keeps one group at one pick per cycle.
-  reg [NCAND-1:0] cand_valid;
-  reg [      3:0] cand_idx     [0:NCAND-1];
-  reg             first_taken;
-  reg             second_taken;
+  reg [   NCAND-1:0] cand_valid;
+  reg [MEMBER_W-1:0] cand_idx     [0:NCAND-1];
+  reg                first_taken;
+  reg                second_taken;
   always @(*) begin
-    for (c = 0; c < NCLASS; c = c + 1) begin
-      for (g = 0; g < NG; g = g + 1) begin
-        first_taken = last_io && (last_index[6:4] == g[2:0]) &&
-            (last_index[3:0] == s2_first_idx_reg[(c*NG+g)*4+:4]);
-        second_taken = last_io && (last_index[6:4] == g[2:0]) &&
-            (last_index[3:0] == s2_second_idx_reg[(c*NG+g)*4+:4]);
-        if (s2_first_valid_reg[c*NG+g] && !first_taken) begin
-          cand_valid[c*NG+g] = 1'b1;
-          cand_idx[c*NG+g]   = s2_first_idx_reg[(c*NG+g)*4+:4];
+    for (cc = 0; cc < NCLASS; cc = cc + 1) begin
+      for (cg = 0; cg < NG; cg = cg + 1) begin
+        first_taken = last_io && (last_index[MEMBER_W+:GROUP_W] == cg[GROUP_W-1:0]) &&
+            (last_index[MEMBER_W-1:0] == s2_first_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
+        second_taken = last_io && (last_index[MEMBER_W+:GROUP_W] == cg[GROUP_W-1:0]) &&
+            (last_index[MEMBER_W-1:0] == s2_second_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
+        if (s2_first_valid_reg[cc*NG+cg] && !first_taken) begin
+          cand_valid[cc*NG+cg] = 1'b1;
+          cand_idx[cc*NG+cg]   = s2_first_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W];
         end else begin
-          cand_valid[c*NG+g] = s2_second_valid_reg[c*NG+g] && !second_taken;
-          cand_idx[c*NG+g]   = s2_second_idx_reg[(c*NG+g)*4+:4];
+          cand_valid[cc*NG+cg] = s2_second_valid_reg[cc*NG+cg] && !second_taken;
+          cand_idx[cc*NG+cg]   = s2_second_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W];
         end
       end
     end
   end
 
-  // Second level per class
-  reg [       2:0] top_last_reg[0:NCLASS-1];
-  reg [       2:0] class_group [0:NCLASS-1];
-  reg [NCLASS-1:0] class_req;
+  // Pick a group per class
+  reg [GROUP_W-1:0] top_last_reg[0:NCLASS-1];
+  reg [GROUP_W-1:0] class_group [0:NCLASS-1];
+  reg [ NCLASS-1:0] class_req;
   always @(*) begin
-    for (c = 0; c < NCLASS; c = c + 1) begin
-      class_req[c]   = |cand_valid[c*NG+:NG];
-      class_group[c] = group_pick(cand_valid[c*NG+:NG], top_last_reg[c]);
+    for (qc = 0; qc < NCLASS; qc = qc + 1) begin
+      class_req[qc]   = |cand_valid[qc*NG+:NG];
+      class_group[qc] = group_pick(cand_valid[qc*NG+:NG], top_last_reg[qc]);
     end
   end
 
-  // Weighted round robin credits, counted in picks
+  // Count weighted round robin credits in picks
   reg  [8:0] credit_high_reg;
   reg  [8:0] credit_medium_reg;
   reg  [8:0] credit_low_reg;
@@ -232,7 +228,7 @@ module smb_arb (
   wire       normal_ok = (tokens_reg >= 4'd2) && tags_ok_normal;
   wire       urgent_ok = (tokens_reg != 4'd0) && tags_ok_urgent;
 
-  // Choose the pick
+  // Choose the class and the token
   reg        choose_valid;
   reg        choose_admin;
   reg  [1:0] choose_class;
@@ -275,8 +271,8 @@ module smb_arb (
     end
   end
 
-  wire [2:0] choose_group = class_group[choose_class];
-  wire [3:0] choose_idx = cand_idx[{choose_class, choose_group}];
+  wire [GROUP_W-1:0] choose_group = class_group[choose_class];
+  wire [MEMBER_W-1:0] choose_idx = cand_idx[{choose_class, choose_group}];
   wire [7:0] choose_qid = {1'b0, choose_group, choose_idx} + 8'd1;
   wire choose_io = choose_valid && !choose_admin;
   wire [CW-1:0] burst_max = (arb_burst >= 3'd3) ? MAX_COUNT :
@@ -302,10 +298,10 @@ module smb_arb (
   // Advance the round robin and the credits
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
-      for (c = 0; c < NCLASS; c = c + 1) begin
-        top_last_reg[c] <= 3'd7;
-        for (g = 0; g < NG; g = g + 1) begin
-          group_last_reg[c*NG+g] <= 4'd15;
+      for (ac = 0; ac < NCLASS; ac = ac + 1) begin
+        top_last_reg[ac] <= {GROUP_W{1'b1}};
+        for (ag = 0; ag < NG; ag = ag + 1) begin
+          group_last_reg[ac*NG+ag] <= {MEMBER_W{1'b1}};
         end
       end
     end else if (choose_io) begin
@@ -335,10 +331,7 @@ module smb_arb (
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Fetch slot tokens
-  //--------------------------------------------------------------------------
-
+  // Return and take fetch slot tokens
   wire [3:0] tokens_back = {3'd0, slot_release_valid} + {3'd0, pick_cancel_valid};
 
   always @(posedge clk) begin

@@ -79,7 +79,7 @@ module smb_be (
   reg  [`SMB_CREDIT_W-1:0] headroom_reg;
   reg                      rsv_fire_reg;
 
-  // Descriptor output register
+  // Load the descriptor register when it is free
   assign load = rst_n && (!desc_valid_reg || m_desc_ready);
 
   // Pick one source in priority order
@@ -120,6 +120,7 @@ module smb_be (
     end
   end
 
+  // Register the descriptor
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_valid_reg <= 1'b0;
@@ -137,14 +138,15 @@ module smb_be (
   assign m_desc_valid = desc_valid_reg;
   assign m_desc_data  = desc_data_reg;
 
-  // Route completions
+  // Accept completions in every cycle outside reset
   assign s_cpl_ready  = rst_n;
 
-  // The spare completion bits carry nothing yet
+  // Ignore the spare completion bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`SMB_CPL_W-1:0] cpl_spare = s_cpl_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Route completions to the join or the quiesce
   always @(posedge clk) begin
     if (!rst_n) begin
       bec_valid_reg <= 1'b0;
@@ -205,7 +207,7 @@ module smb_be (
   assign crd_rsv_ready = rst_n && !rsv_fire_reg && !headroom_reg[`SMB_CREDIT_W-1]
       && (headroom_reg >= {{(`SMB_CREDIT_W - `SMB_BLK_W) {1'b0}}, crd_rsv_blocks});
 
-  // Status
+  // Report status
   assign ev_valid = 1'b0;
   assign ev_data = {`SMB_EV_W{1'b0}};
   assign idle = !desc_valid_reg;

@@ -79,7 +79,7 @@ module smb_cq #(
 
   localparam NCQ = `SMB_NQ;
   localparam TICK_W = 16;
-  localparam WF_W = 128 + `SMB_STRB_W;
+  localparam WF_W = `SMB_CQE_W + `SMB_STRB_W;
   localparam BF_W = 1 + `SMB_QID_W + `SMB_TAG_W;
   localparam BF_DEPTH = 16;
   localparam BF_PTR_W = 4;
@@ -89,7 +89,11 @@ module smb_cq #(
   localparam [1:0] SEND_WAIT = 2'd2;
   localparam [1:0] SEND_GAP = 2'd3;
 
-  integer                     q;
+  integer                     tq;
+  integer                     rq;
+  integer                     dq;
+  integer                     aq;
+  integer                     bq;
 
   // Intake and context stage
   reg                         s1_valid_reg;
@@ -227,14 +231,14 @@ module smb_cq #(
   assign sqhd_rd_en   = cpl_fire || s1_valid_reg;
   assign sqhd_rd_qid  = s1_valid_reg ? s1_sqid_reg : cpl_sqid;
 
-  // Check for room
+  // Look up tail and phase and check for room
   always @(*) begin
     tail_cur  = {`SMB_QPTR_W{1'b0}};
     phase_cur = 1'b1;
-    for (q = 0; q < NCQ; q = q + 1) begin
-      if (s1_cqid_reg == q[`SMB_QID_W-1:0]) begin
-        tail_cur  = tail_reg[q];
-        phase_cur = phase_reg[q];
+    for (tq = 0; tq < NCQ; tq = tq + 1) begin
+      if (s1_cqid_reg == tq[`SMB_QID_W-1:0]) begin
+        tail_cur  = tail_reg[tq];
+        phase_cur = phase_reg[tq];
       end
     end
   end
@@ -259,8 +263,8 @@ module smb_cq #(
   // Advance tail and phase
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
-      for (q = 0; q < NCQ; q = q + 1) begin
-        tail_reg[q] <= {`SMB_QPTR_W{1'b0}};
+      for (rq = 0; rq < NCQ; rq = rq + 1) begin
+        tail_reg[rq] <= {`SMB_QPTR_W{1'b0}};
       end
       phase_reg <= {NCQ{1'b1}};
     end else begin
@@ -277,7 +281,7 @@ module smb_cq #(
     end
   end
 
-  // Write stage
+  // Hold the entry until its AW is taken
   assign s2_drop_now = s2_valid_reg && (s2_drop_reg || qsc_stop);
   assign s2_fire = aw_fire && !sel_msg;
 
@@ -414,7 +418,7 @@ module smb_cq #(
   assign cq_post_valid  = cq_post_valid_reg;
   assign cq_post_qid    = cq_post_qid_reg;
 
-  // Coalescing time base
+  // Count coalescing ticks
   assign tick = (tick_count_reg == COAL_TICK[TICK_W-1:0] - 1'b1);
 
   always @(posedge clk) begin
@@ -435,9 +439,9 @@ module smb_cq #(
 
   always @(*) begin
     irq_due = {`SMB_NVEC{1'b0}};
-    for (q = 0; q < `SMB_NVEC; q = q + 1) begin
-      if (tick && coal_armed_reg[q] && (coal_age_reg[q] + 8'd1 >= coal_time)) begin
-        irq_due[q] = 1'b1;
+    for (dq = 0; dq < `SMB_NVEC; dq = dq + 1) begin
+      if (tick && coal_armed_reg[dq] && (coal_age_reg[dq] + 8'd1 >= coal_time)) begin
+        irq_due[dq] = 1'b1;
       end
     end
     if (s2_fire && s2_ien_reg && cqe_coalesced && cqe_irq) begin
@@ -448,18 +452,18 @@ module smb_cq #(
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       coal_armed_reg <= {`SMB_NVEC{1'b0}};
-      for (q = 0; q < `SMB_NVEC; q = q + 1) begin
-        coal_count_reg[q] <= 8'd0;
-        coal_age_reg[q]   <= 8'd0;
+      for (aq = 0; aq < `SMB_NVEC; aq = aq + 1) begin
+        coal_count_reg[aq] <= 8'd0;
+        coal_age_reg[aq]   <= 8'd0;
       end
     end else begin
-      for (q = 0; q < `SMB_NVEC; q = q + 1) begin
-        if (irq_due[q] || (msg_fire && (msg_vec_reg == q[`SMB_VEC_W-1:0]))) begin
-          coal_armed_reg[q] <= 1'b0;
-          coal_count_reg[q] <= 8'd0;
-          coal_age_reg[q]   <= 8'd0;
-        end else if (tick && coal_armed_reg[q]) begin
-          coal_age_reg[q] <= coal_age_reg[q] + 8'd1;
+      for (aq = 0; aq < `SMB_NVEC; aq = aq + 1) begin
+        if (irq_due[aq] || (msg_fire && (msg_vec_reg == aq[`SMB_VEC_W-1:0]))) begin
+          coal_armed_reg[aq] <= 1'b0;
+          coal_count_reg[aq] <= 8'd0;
+          coal_age_reg[aq]   <= 8'd0;
+        end else if (tick && coal_armed_reg[aq]) begin
+          coal_age_reg[aq] <= coal_age_reg[aq] + 8'd1;
         end
       end
       if (s2_fire && s2_ien_reg && !cqe_irq) begin
@@ -496,10 +500,10 @@ module smb_cq #(
   always @(*) begin
     blocked_any = 1'b0;
     blocked_vec = {`SMB_VEC_W{1'b0}};
-    for (q = `SMB_NVEC - 1; q >= 0; q = q - 1) begin
-      if (blocked[q]) begin
+    for (bq = `SMB_NVEC - 1; bq >= 0; bq = bq - 1) begin
+      if (blocked[bq]) begin
         blocked_any = 1'b1;
-        blocked_vec = q[`SMB_VEC_W-1:0];
+        blocked_vec = bq[`SMB_VEC_W-1:0];
       end
     end
   end
@@ -556,7 +560,7 @@ module smb_cq #(
     end
   end
 
-  // Pending interrupts
+  // Update pending interrupts
   always @(*) begin
     irq_pending_next = irq_pending_reg;
     if (blocked_any) begin
@@ -599,7 +603,7 @@ module smb_cq #(
   assign pba_clr_valid = pba_clr_valid_reg;
   assign pba_clr_vec   = pba_clr_vec_reg;
 
-  // Message sender
+  // Send the message
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       send_state_reg <= SEND_IDLE;
@@ -637,12 +641,12 @@ module smb_cq #(
     end
   end
 
-  // Unused fill levels and address bits that are always zero
+  // Ignore fill levels and zero address bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = &{wf_count, bf_count, mq_count, entry_addr[3:0], msg_addr_reg[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Idle once nothing is held or outstanding
+  // Report idle once nothing is held or outstanding
   assign idle = !s1_valid_reg && !s2_valid_reg && (send_state_reg == SEND_IDLE) && !wf_out_valid
       && !bf_out_valid;
 

@@ -49,8 +49,10 @@ module smb_dptr (
 );
 
   localparam integer TRACK_W = 5;
+  localparam integer TRACK_DEPTH = 32;
+  localparam integer TRACK_PTR_W = 5;
 
-  wire [5:0] track_count;
+  wire [TRACK_PTR_W:0] track_count;
   wire track_in_ready;
   wire rw_error = r_poison || (r_resp == `SMB_RESP_SLVERR) || (r_resp == `SMB_RESP_DECERR);
 
@@ -182,8 +184,8 @@ module smb_dptr (
   // Track each read until its beat returns
   smb_fifo #(
       .WIDTH(TRACK_W),
-      .DEPTH(32),
-      .PTR_W(5)
+      .DEPTH(TRACK_DEPTH),
+      .PTR_W(TRACK_PTR_W)
   ) u_track (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -198,7 +200,6 @@ module smb_dptr (
   );
 
   // Route the returned line
-
   assign h2d_rw_valid = r_valid && track_out_valid && !track_out[TRACK_W-1];
   assign d2h_rw_valid = r_valid && track_out_valid && track_out[TRACK_W-1];
 
@@ -206,6 +207,7 @@ module smb_dptr (
   assign ev_valid = h2d_ev_valid || d2h_ev_valid;
   assign ev_data = d2h_ev_valid ? d2h_ev_data : h2d_ev_data;
 
-  assign idle = !ar_valid_reg && (track_count == 6'd0) && !h2d_pending && !d2h_pending;
+  // Report idle with no list read outstanding
+  assign idle = !ar_valid_reg && (track_count == {(TRACK_PTR_W + 1) {1'b0}}) && !h2d_pending && !d2h_pending;
 
 endmodule

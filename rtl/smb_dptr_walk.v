@@ -49,6 +49,9 @@ module smb_dptr_walk #(
   localparam integer POS_W = 20;
   localparam integer LADDR_W = `SMB_HADDR_W - 6;
   localparam integer ENTRY_W = 64;
+  localparam [9:0] LIST_SLOTS = 10'd512;
+  localparam [3:0] LINE_SLOTS = 4'd8;
+  localparam [5:0] LAST_LINE = 6'h3F;
 
   // Walk modes
   localparam [1:0] MODE_SINGLE = 2'd0;
@@ -67,8 +70,13 @@ module smb_dptr_walk #(
   localparam [1:0] SRC_PRP2 = 2'd1;
   localparam [1:0] SRC_LIST = 2'd2;
 
-  integer                     w;
-  integer                     l;
+  integer                     bw;
+  integer                     fw;
+  integer                     pw;
+  integer                     cw;
+  integer                     lw;
+  integer                     sl;
+  integer                     dl;
 
   // Walker state
   reg     [            N-1:0] active_reg;
@@ -113,12 +121,12 @@ module smb_dptr_walk #(
   reg     [    `SMB_PG_W-1:0] out_data_reg;
 
   always @(*) begin
-    for (w = 0; w < N; w = w + 1) begin
-      inflight[w] = (s1_valid_reg && (s1_idx_reg == w[IDX_W-1:0])) ||
-          (out_valid_reg && (out_idx_reg == w[IDX_W-1:0]));
-      line_pending[w] = (line_state_reg[2*w] == LINE_PENDING) ||
-          (line_state_reg[2*w+1] == LINE_PENDING);
-      busy[w] = active_reg[w] || init_reg[w] || line_pending[w] || inflight[w];
+    for (bw = 0; bw < N; bw = bw + 1) begin
+      inflight[bw] = (s1_valid_reg && (s1_idx_reg == bw[IDX_W-1:0])) ||
+          (out_valid_reg && (out_idx_reg == bw[IDX_W-1:0]));
+      line_pending[bw] = (line_state_reg[2*bw] == LINE_PENDING) ||
+          (line_state_reg[2*bw+1] == LINE_PENDING);
+      busy[bw] = active_reg[bw] || init_reg[bw] || line_pending[bw] || inflight[bw];
     end
   end
 
@@ -143,7 +151,7 @@ module smb_dptr_walk #(
   wire [7:0] setup_entries = setup_end[POS_W-1:12] - {7'd0, (setup_end[11:0] == 12'h000)};
   wire [7:0] setup_start_page = pos_reg[setup_idx_reg][POS_W-1:12];
   wire [7:0] setup_first_entry = (setup_start_page == 8'd0) ? 8'd0 : setup_start_page - 1'b1;
-  wire [9:0] setup_page_slots = 10'd512 - {1'b0, setup_prp2[11:3]};
+  wire [9:0] setup_page_slots = LIST_SLOTS - {1'b0, setup_prp2[11:3]};
   wire setup_chained = {2'b00, setup_entries} > setup_page_slots;
   wire setup_skip = setup_chained && ({2'b00, setup_first_entry} >= setup_page_slots - 1'b1);
   wire [8:0] setup_slot = setup_prp2[11:3] + {1'b0, setup_first_entry};
@@ -179,12 +187,12 @@ module smb_dptr_walk #(
   reg [N-1:0] retry_req;
 
   always @(*) begin
-    for (w = 0; w < N; w = w + 1) begin
-      retry_req[w] = active_reg[w] && !init_reg[w] &&
-          ((line_state_reg[2*w] == LINE_RETRY) || (line_state_reg[2*w+1] == LINE_RETRY));
-      fetch_req[w] = !qsc_stop && active_reg[w] && !init_reg[w] && (retry_req[w] ||
-          ((mode_reg[w] == MODE_LIST) && (fetch_left_reg[w] != 8'd0) && !wait_chain_reg[w] &&
-          !fetch_err_reg[w] && (line_state_reg[{w[IDX_W-1:0], tail_reg[w]}] == LINE_EMPTY)));
+    for (fw = 0; fw < N; fw = fw + 1) begin
+      retry_req[fw] = active_reg[fw] && !init_reg[fw] &&
+          ((line_state_reg[2*fw] == LINE_RETRY) || (line_state_reg[2*fw+1] == LINE_RETRY));
+      fetch_req[fw] = !qsc_stop && active_reg[fw] && !init_reg[fw] && (retry_req[fw] ||
+          ((mode_reg[fw] == MODE_LIST) && (fetch_left_reg[fw] != 8'd0) && !wait_chain_reg[fw] &&
+          !fetch_err_reg[fw] && (line_state_reg[{fw[IDX_W-1:0], tail_reg[fw]}] == LINE_EMPTY)));
     end
   end
 
@@ -213,8 +221,8 @@ module smb_dptr_walk #(
   wire [LADDR_W-1:0] fetch_new_addr = fetch_addr_reg[fetch_idx];
   wire [2:0] fetch_first = fetch_first_reg[fetch_idx];
   wire [7:0] fetch_left = fetch_left_reg[fetch_idx];
-  wire [3:0] fetch_room = 4'd8 - {1'b0, fetch_first};
-  wire fetch_page_end = (fetch_new_addr[5:0] == 6'h3F);
+  wire [3:0] fetch_room = LINE_SLOTS - {1'b0, fetch_first};
+  wire fetch_page_end = (fetch_new_addr[5:0] == LAST_LINE);
   wire fetch_force = force_chain_reg[fetch_idx];
   wire fetch_chain = fetch_page_end && (fetch_force || (fetch_left > {4'd0, fetch_room}));
   reg [3:0] fetch_count;
@@ -251,12 +259,12 @@ module smb_dptr_walk #(
   reg  [      N-1:0] page_req;
 
   always @(*) begin
-    for (w = 0; w < N; w = w + 1) begin
-      page_req[w] = active_reg[w] && !init_reg[w] && !inflight[w] && pg_room[w];
-      if ((mode_reg[w] == MODE_LIST) && (pos_reg[w][POS_W-1:12] != 8'd0)) begin
-        page_req[w] = page_req[w] &&
-            ((line_state_reg[{w[IDX_W-1:0], head_reg[w]}] == LINE_VALID) ||
-            ((line_state_reg[{w[IDX_W-1:0], head_reg[w]}] == LINE_EMPTY) && fetch_err_reg[w]));
+    for (pw = 0; pw < N; pw = pw + 1) begin
+      page_req[pw] = active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw];
+      if ((mode_reg[pw] == MODE_LIST) && (pos_reg[pw][POS_W-1:12] != 8'd0)) begin
+        page_req[pw] = page_req[pw] &&
+            ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_VALID) ||
+            ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_EMPTY) && fetch_err_reg[pw]));
       end
     end
   end
@@ -399,9 +407,9 @@ module smb_dptr_walk #(
       fetch_err_reg   <= {N{1'b0}};
       setup_valid_reg <= 1'b0;
       setup_idx_reg   <= {IDX_W{1'b0}};
-      for (w = 0; w < N; w = w + 1) begin
-        mode_reg[w]   <= MODE_SINGLE;
-        status_reg[w] <= `SMB_ST_SUCCESS;
+      for (cw = 0; cw < N; cw = cw + 1) begin
+        mode_reg[cw]   <= MODE_SINGLE;
+        status_reg[cw] <= `SMB_ST_SUCCESS;
       end
     end else begin
       setup_valid_reg <= walk_fire;
@@ -409,65 +417,65 @@ module smb_dptr_walk #(
         setup_idx_reg <= walk_idx;
       end
 
-      for (w = 0; w < N; w = w + 1) begin
+      for (cw = 0; cw < N; cw = cw + 1) begin
         // Take a new walk
-        if (walk_fire && (walk_idx == w[IDX_W-1:0])) begin
-          active_reg[w]      <= 1'b1;
-          init_reg[w]        <= 1'b1;
-          head_reg[w]        <= 1'b0;
-          tail_reg[w]        <= 1'b0;
-          wait_chain_reg[w]  <= 1'b0;
-          force_chain_reg[w] <= 1'b0;
-          fetch_err_reg[w]   <= 1'b0;
-          status_reg[w]      <= `SMB_ST_SUCCESS;
+        if (walk_fire && (walk_idx == cw[IDX_W-1:0])) begin
+          active_reg[cw]      <= 1'b1;
+          init_reg[cw]        <= 1'b1;
+          head_reg[cw]        <= 1'b0;
+          tail_reg[cw]        <= 1'b0;
+          wait_chain_reg[cw]  <= 1'b0;
+          force_chain_reg[cw] <= 1'b0;
+          fetch_err_reg[cw]   <= 1'b0;
+          status_reg[cw]      <= `SMB_ST_SUCCESS;
         end
 
         // Finish the setup
-        if (setup_valid_reg && (setup_idx_reg == w[IDX_W-1:0])) begin
-          init_reg[w]        <= 1'b0;
-          mode_reg[w]        <= setup_mode;
-          status_reg[w]      <= setup_status;
-          force_chain_reg[w] <= setup_skip;
+        if (setup_valid_reg && (setup_idx_reg == cw[IDX_W-1:0])) begin
+          init_reg[cw]        <= 1'b0;
+          mode_reg[cw]        <= setup_mode;
+          status_reg[cw]      <= setup_status;
+          force_chain_reg[cw] <= setup_skip;
         end
 
         // Issue a new line
-        if (fetch_fire && !fetch_retry && fetch_grant[w]) begin
-          tail_reg[w] <= ~tail_reg[w];
+        if (fetch_fire && !fetch_retry && fetch_grant[cw]) begin
+          tail_reg[cw] <= ~tail_reg[cw];
           if (fetch_chain) begin
-            wait_chain_reg[w] <= 1'b1;
+            wait_chain_reg[cw] <= 1'b1;
           end
         end
 
         // Follow the chain pointer
-        if (rw_chain && (rw_idx == w[IDX_W-1:0])) begin
-          wait_chain_reg[w]  <= 1'b0;
-          force_chain_reg[w] <= 1'b0;
+        if (rw_chain && (rw_idx == cw[IDX_W-1:0])) begin
+          wait_chain_reg[cw]  <= 1'b0;
+          force_chain_reg[cw] <= 1'b0;
         end
 
         // Skip a line that holds only the chain pointer
-        if (rw_good && line_zero_reg[rw_line] && (rw_idx == w[IDX_W-1:0])) begin
-          head_reg[w] <= ~head_reg[w];
+        if (rw_good && line_zero_reg[rw_line] && (rw_idx == cw[IDX_W-1:0])) begin
+          head_reg[cw] <= ~head_reg[cw];
         end
 
         // Note the first list error
-        if ((rw_fail || rw_chain_bad) && (rw_idx == w[IDX_W-1:0]) && !fetch_err_reg[w]) begin
-          fetch_err_reg[w] <= 1'b1;
-          status_reg[w]    <= rw_fail ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_PRP_OFFSET;
+        if ((rw_fail || rw_chain_bad) && (rw_idx == cw[IDX_W-1:0]) && !fetch_err_reg[cw]) begin
+          fetch_err_reg[cw] <= 1'b1;
+          status_reg[cw]    <= rw_fail ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_PRP_OFFSET;
         end
 
         // Send a page
-        if (page_fire && page_grant[w]) begin
+        if (page_fire && page_grant[cw]) begin
           if (page_final || page_err) begin
-            active_reg[w] <= 1'b0;
+            active_reg[cw] <= 1'b0;
           end
           if (page_line_done) begin
-            head_reg[w] <= ~head_reg[w];
+            head_reg[cw] <= ~head_reg[cw];
           end
         end
 
         // Stop at a bad list entry
-        if (s1_valid_reg && s1_offset_err && (s1_idx_reg == w[IDX_W-1:0])) begin
-          active_reg[w] <= 1'b0;
+        if (s1_valid_reg && s1_offset_err && (s1_idx_reg == cw[IDX_W-1:0])) begin
+          active_reg[cw] <= 1'b0;
         end
       end
     end
@@ -475,44 +483,44 @@ module smb_dptr_walk #(
 
   // Load walker fields, not reset
   always @(posedge clk) begin
-    for (w = 0; w < N; w = w + 1) begin
-      if (walk_fire && (walk_idx == w[IDX_W-1:0])) begin
-        psdt_reg[w] <= walk_xfer[`SMB_XF_PSDT];
-        prp1_reg[w] <= walk_prp1;
-        prp2_reg[w] <= walk_xfer[`SMB_XF_PRP2];
-        tag_reg[w]  <= walk_xfer[`SMB_XF_TAG];
-        qid_reg[w]  <= walk_xfer[`SMB_XF_QID];
-        pos_reg[w]  <= walk_start_pos;
-        end_reg[w]  <= walk_end_pos;
+    for (lw = 0; lw < N; lw = lw + 1) begin
+      if (walk_fire && (walk_idx == lw[IDX_W-1:0])) begin
+        psdt_reg[lw] <= walk_xfer[`SMB_XF_PSDT];
+        prp1_reg[lw] <= walk_prp1;
+        prp2_reg[lw] <= walk_xfer[`SMB_XF_PRP2];
+        tag_reg[lw]  <= walk_xfer[`SMB_XF_TAG];
+        qid_reg[lw]  <= walk_xfer[`SMB_XF_QID];
+        pos_reg[lw]  <= walk_start_pos;
+        end_reg[lw]  <= walk_end_pos;
       end
 
-      if (setup_valid_reg && (setup_idx_reg == w[IDX_W-1:0])) begin
-        fetch_left_reg[w] <= setup_entries - setup_first_entry;
-        chain_skip_reg[w] <= setup_skip ? setup_chain_skip : 9'd0;
+      if (setup_valid_reg && (setup_idx_reg == lw[IDX_W-1:0])) begin
+        fetch_left_reg[lw] <= setup_entries - setup_first_entry;
+        chain_skip_reg[lw] <= setup_skip ? setup_chain_skip : 9'd0;
         if (setup_skip) begin
-          fetch_addr_reg[w]  <= {setup_prp2[63:12], 6'h3F};
-          fetch_first_reg[w] <= 3'd7;
+          fetch_addr_reg[lw]  <= {setup_prp2[63:12], LAST_LINE};
+          fetch_first_reg[lw] <= 3'd7;
         end else begin
-          fetch_addr_reg[w]  <= {setup_prp2[63:12], setup_slot[8:3]};
-          fetch_first_reg[w] <= setup_slot[2:0];
+          fetch_addr_reg[lw]  <= {setup_prp2[63:12], setup_slot[8:3]};
+          fetch_first_reg[lw] <= setup_slot[2:0];
         end
       end
 
-      if (fetch_fire && !fetch_retry && fetch_grant[w]) begin
-        fetch_left_reg[w] <= fetch_left - {4'd0, fetch_count};
+      if (fetch_fire && !fetch_retry && fetch_grant[lw]) begin
+        fetch_left_reg[lw] <= fetch_left - {4'd0, fetch_count};
         if (!fetch_chain) begin
-          fetch_addr_reg[w]  <= fetch_new_addr + 1'b1;
-          fetch_first_reg[w] <= 3'd0;
+          fetch_addr_reg[lw]  <= fetch_new_addr + 1'b1;
+          fetch_first_reg[lw] <= 3'd0;
         end
       end
 
-      if (rw_chain && (rw_idx == w[IDX_W-1:0])) begin
-        fetch_addr_reg[w]  <= {rw_chain_entry[63:12], rw_skip[8:3]};
-        fetch_first_reg[w] <= rw_skip[2:0];
+      if (rw_chain && (rw_idx == lw[IDX_W-1:0])) begin
+        fetch_addr_reg[lw]  <= {rw_chain_entry[63:12], rw_skip[8:3]};
+        fetch_first_reg[lw] <= rw_skip[2:0];
       end
 
-      if (page_fire && page_grant[w]) begin
-        pos_reg[w] <= page_pos_next;
+      if (page_fire && page_grant[lw]) begin
+        pos_reg[lw] <= page_pos_next;
       end
     end
   end
@@ -521,32 +529,32 @@ module smb_dptr_walk #(
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       line_retried_reg <= {LINES{1'b0}};
-      for (l = 0; l < LINES; l = l + 1) begin
-        line_state_reg[l] <= LINE_EMPTY;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin
+        line_state_reg[sl] <= LINE_EMPTY;
       end
     end else begin
-      for (l = 0; l < LINES; l = l + 1) begin
-        if (walk_fire && (walk_idx == l[IDX_W:1])) begin
-          line_state_reg[l] <= LINE_EMPTY;
+      for (sl = 0; sl < LINES; sl = sl + 1) begin
+        if (walk_fire && (walk_idx == sl[IDX_W:1])) begin
+          line_state_reg[sl] <= LINE_EMPTY;
         end
-        if (fetch_fire && (fetch_line == l[IDX_W:0])) begin
-          line_state_reg[l] <= LINE_PENDING;
+        if (fetch_fire && (fetch_line == sl[IDX_W:0])) begin
+          line_state_reg[sl] <= LINE_PENDING;
           if (!fetch_retry) begin
-            line_retried_reg[l] <= 1'b0;
+            line_retried_reg[sl] <= 1'b0;
           end
         end
-        if (rw_taken && (rw_line == l[IDX_W:0])) begin
+        if (rw_taken && (rw_line == sl[IDX_W:0])) begin
           if (rw_retry) begin
-            line_state_reg[l]   <= LINE_RETRY;
-            line_retried_reg[l] <= 1'b1;
-          end else if (rw_fail || line_zero_reg[l]) begin
-            line_state_reg[l] <= LINE_EMPTY;
+            line_state_reg[sl]   <= LINE_RETRY;
+            line_retried_reg[sl] <= 1'b1;
+          end else if (rw_fail || line_zero_reg[sl]) begin
+            line_state_reg[sl] <= LINE_EMPTY;
           end else begin
-            line_state_reg[l] <= LINE_VALID;
+            line_state_reg[sl] <= LINE_VALID;
           end
         end
-        if (page_fire && page_line_done && (page_line == l[IDX_W:0])) begin
-          line_state_reg[l] <= LINE_EMPTY;
+        if (page_fire && page_line_done && (page_line == sl[IDX_W:0])) begin
+          line_state_reg[sl] <= LINE_EMPTY;
         end
       end
     end
@@ -554,16 +562,16 @@ module smb_dptr_walk #(
 
   // Load list line fields, not reset
   always @(posedge clk) begin
-    for (l = 0; l < LINES; l = l + 1) begin
-      if (fetch_fire && !fetch_retry && (fetch_line == l[IDX_W:0])) begin
-        line_addr_reg[l]  <= fetch_new_addr;
-        line_next_reg[l]  <= fetch_first;
-        line_last_reg[l]  <= fetch_last;
-        line_chain_reg[l] <= fetch_chain;
-        line_zero_reg[l]  <= (fetch_count == 4'd0);
+    for (dl = 0; dl < LINES; dl = dl + 1) begin
+      if (fetch_fire && !fetch_retry && (fetch_line == dl[IDX_W:0])) begin
+        line_addr_reg[dl]  <= fetch_new_addr;
+        line_next_reg[dl]  <= fetch_first;
+        line_last_reg[dl]  <= fetch_last;
+        line_chain_reg[dl] <= fetch_chain;
+        line_zero_reg[dl]  <= (fetch_count == 4'd0);
       end
-      if (page_fire && page_use_list && !page_err && (page_line == l[IDX_W:0])) begin
-        line_next_reg[l] <= line_next_reg[l] + 1'b1;
+      if (page_fire && page_use_list && !page_err && (page_line == dl[IDX_W:0])) begin
+        line_next_reg[dl] <= line_next_reg[dl] + 1'b1;
       end
     end
   end

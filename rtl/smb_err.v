@@ -78,6 +78,7 @@ module smb_err (
   reg     [ `SMB_EV_W-1:0] tev_data_reg;
   reg     [          31:0] lost_reg;
   reg     [          31:0] lost_next;
+  reg     [          32:0] lost_sum;
   reg     [           3:0] lost_count;
   wire    [      NREQ-1:0] log_req;
   wire                     log_grant_valid;
@@ -87,11 +88,14 @@ module smb_err (
   wire                     log_push;
   reg     [ `SMB_EV_W-1:0] log_in_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The fill level is not needed, the FIFO's own ready covers it
   wire    [   LOG_PTR_W:0] log_count;
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [ `SMB_NSRC-1:0] fatal;
-  integer                  s;
+  integer                  fs;
+  integer                  ds;
+  integer                  ls;
+  integer                  hs;
+  integer                  ws;
 
   reg     [          31:0] now_reg;
   reg     [ `SMB_NTAG-1:0] tag_valid_reg;
@@ -112,7 +116,7 @@ module smb_err (
   reg                      abt_valid_reg;
   reg     [`SMB_TAG_W-1:0] abt_tag_reg;
 
-  // Controller enable sequence
+  // Sequence enable, quiesce and shutdown
   assign all_idle = &unit_idle;
 
   always @(posedge clk) begin
@@ -203,11 +207,11 @@ module smb_err (
 
   // Set CFS on a fatal event
   always @(*) begin
-    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
-      fatal[s] = ev_valid[s] && (
-          (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_SQE_FATAL)
-          || (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_CQE_WRITE_ERR)
-          || (ev_data[s*`SMB_EV_W+:8] == `SMB_EVC_PARITY));
+    for (fs = 0; fs < `SMB_NSRC; fs = fs + 1) begin
+      fatal[fs] = ev_valid[fs] && (
+          (ev_data[fs*`SMB_EV_W+:8] == `SMB_EVC_SQE_FATAL)
+          || (ev_data[fs*`SMB_EV_W+:8] == `SMB_EVC_CQE_WRITE_ERR)
+          || (ev_data[fs*`SMB_EV_W+:8] == `SMB_EVC_PARITY));
     end
   end
 
@@ -240,6 +244,7 @@ module smb_err (
       .grant_idx  (log_grant_idx)
   );
 
+  // Select the granted record
   always @(*) begin
     if (log_grant_idx == REQ_LOST[REQ_W-1:0]) begin
       log_in_data = {`SMB_EV_W{1'b0}};
@@ -249,20 +254,23 @@ module smb_err (
       log_in_data = tev_data_reg;
     end else begin
       log_in_data = {`SMB_EV_W{1'b0}};
-      for (s = 0; s < `SMB_NSRC; s = s + 1) begin
-        log_in_data = log_in_data | (hold_data_reg[s] & {`SMB_EV_W{log_grant[s]}});
+      for (ds = 0; ds < `SMB_NSRC; ds = ds + 1) begin
+        log_in_data = log_in_data | (hold_data_reg[ds] & {`SMB_EV_W{log_grant[ds]}});
       end
     end
   end
 
+  // Count lost events
+  // The count saturates, because a wrap to zero would also drop its own record.
   always @(*) begin
     lost_count = 4'd0;
-    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
-      if (ev_valid[s] && hold_valid_reg[s] && !(log_push && log_grant[s])) begin
+    for (ls = 0; ls < `SMB_NSRC; ls = ls + 1) begin
+      if (ev_valid[ls] && hold_valid_reg[ls] && !(log_push && log_grant[ls])) begin
         lost_count = lost_count + 4'd1;
       end
     end
-    lost_next = ((log_push && log_grant[REQ_LOST]) ? 32'd0 : lost_reg) + {28'd0, lost_count};
+    lost_sum = {1'b0, ((log_push && log_grant[REQ_LOST]) ? 32'd0 : lost_reg)} + {29'd0, lost_count};
+    lost_next = lost_sum[32] ? 32'hFFFF_FFFF : lost_sum[31:0];
   end
 
   always @(posedge clk) begin
@@ -271,25 +279,25 @@ module smb_err (
       lost_reg       <= 32'd0;
     end else begin
       lost_reg <= lost_next;
-      for (s = 0; s < `SMB_NSRC; s = s + 1) begin
-        if (ev_valid[s] && (!hold_valid_reg[s] || (log_push && log_grant[s]))) begin
-          hold_valid_reg[s] <= 1'b1;
-        end else if (log_push && log_grant[s]) begin
-          hold_valid_reg[s] <= 1'b0;
+      for (hs = 0; hs < `SMB_NSRC; hs = hs + 1) begin
+        if (ev_valid[hs] && (!hold_valid_reg[hs] || (log_push && log_grant[hs]))) begin
+          hold_valid_reg[hs] <= 1'b1;
+        end else if (log_push && log_grant[hs]) begin
+          hold_valid_reg[hs] <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < `SMB_NSRC; s = s + 1) begin
-      if (ev_valid[s] && (!hold_valid_reg[s] || (log_push && log_grant[s]))) begin
-        hold_data_reg[s] <= ev_data[s*`SMB_EV_W+:`SMB_EV_W];
+    for (ws = 0; ws < `SMB_NSRC; ws = ws + 1) begin
+      if (ev_valid[ws] && (!hold_valid_reg[ws] || (log_push && log_grant[ws]))) begin
+        hold_data_reg[ws] <= ev_data[ws*`SMB_EV_W+:`SMB_EV_W];
       end
     end
   end
 
-  // Error-log FIFO
+  // Queue the log for firmware
   smb_fifo #(
       .WIDTH(`SMB_EV_W),
       .DEPTH(LOG_DEPTH),
@@ -307,7 +315,7 @@ module smb_err (
       .count    (log_count)
   );
 
-  // Free-running time base
+  // Count time
   always @(posedge clk) begin
     if (!rst_n) begin
       now_reg <= 32'd0;
@@ -316,7 +324,7 @@ module smb_err (
     end
   end
 
-  // Issue times per tag
+  // Store issue times per tag
   smb_ram_1r1w #(
       .DEPTH (`SMB_NTAG),
       .WIDTH (32),
@@ -368,7 +376,7 @@ module smb_err (
     end
   end
 
-  // Read stage
+  // Read an issue time
   // An issue to the tag being read returns the old time, and an issue or free in the
   // following cycle is not yet in the valid bits, so either one skips the tag this round.
   assign check_touched = (cmd_issue_valid && (cmd_issue_tag == read_tag_reg))
@@ -395,11 +403,12 @@ module smb_err (
     elapsed_reg    <= now_reg - issue_time;
   end
 
-  // Compare stage
+  // Compare with the timeout
   assign timed_out = check_valid_reg && check_live_reg && (cmd_timeout != 32'd0)
       && (elapsed_reg >= cmd_timeout) && !qsc_stop_reg
       && !(tag_free_valid && (tag_free_tag == check_tag_reg));
 
+  // Request the abort and its log entry
   always @(posedge clk) begin
     if (!rst_n) begin
       abt_valid_reg <= 1'b0;

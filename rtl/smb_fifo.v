@@ -30,14 +30,14 @@ module smb_fifo #(
   assign out_data  = mem_reg[rd_ptr_reg];
   assign count     = count_reg;
 
-  // Storage, not reset
+  // Write entries, not reset
   always @(posedge clk) begin
     if (push) begin
       mem_reg[wr_ptr_reg] <= in_data;
     end
   end
 
-  // Pointers
+  // Move pointers and count
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       wr_ptr_reg <= {PTR_W{1'b0}};

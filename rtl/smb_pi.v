@@ -58,7 +58,7 @@ module smb_pi #(
       data_row = {BEAT_BITS{1'b0}};
       column   = CRC_POLY;
       for (position = BEAT_BITS - 1; position >= 0; position = position - 1) begin
-        data_row[8*(position/8)+7-(position%8)] = column[guard_bit];
+        data_row[8*(position>>>3)+7-(position&7)] = column[guard_bit];
         column = {column[GUARD_W-2:0], 1'b0} ^ (column[GUARD_W-1] ? CRC_POLY : {GUARD_W{1'b0}});
       end
     end

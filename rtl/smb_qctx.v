@@ -117,14 +117,18 @@ module smb_qctx (
   localparam [QW-1:0] LAST_QID = NQ - 1;
   localparam [`SMB_TAGCNT_W-1:0] MBX_DEPTH = `SMB_MBX_DEPTH;
 
-  // Event sources
+  // Error-log sources
   localparam EV_DB = 0;
   localparam EV_PICK = 1;
   localparam EV_SQHD = 2;
   localparam EV_CQCTX = 3;
   localparam NEV = 4;
 
-  integer q;
+  integer fq;
+  integer wq;
+  integer sq;
+  integer cq;
+  integer hq;
 
   // Pack an error-log record
   function [EW-1:0] event_record;
@@ -150,7 +154,7 @@ module smb_qctx (
     end
   endfunction
 
-  // Queue bases are 4 KiB aligned and the drop count is kept by smb_ctag
+  // Ignore the aligned base bits and the drop SQ
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   unused_inputs = ^{asq_base[11:0], acq_base[11:0], fetch_drop_qid};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -176,7 +180,6 @@ module smb_qctx (
   reg  [       NIOQ-1:0] sq_written_reg;
   reg  [       NIOQ-1:0] cq_written_reg;
 
-  // Admin pair
   reg  [     BASE_W-1:0] admin_sq_base_reg;
   reg  [         SW-1:0] admin_sq_size_reg;
   reg  [     BASE_W-1:0] admin_cq_base_reg;
@@ -184,10 +187,7 @@ module smb_qctx (
   reg                    urgent_active_reg;
   reg                    halt_reg;
 
-  //--------------------------------------------------------------------------
-  // Queue operations
-  //--------------------------------------------------------------------------
-
+  // Run queue operations
   wire                   op_create_sq;
   wire                   op_create_cq;
   wire                   op_delete_sq;
@@ -202,9 +202,10 @@ module smb_qctx (
   wire                   op_ien;
   reg  [      NQ*QW-1:0] sq_cqid_flat;
 
+  // Flatten the CQ bindings
   always @(*) begin
-    for (q = 0; q < NQ; q = q + 1) begin
-      sq_cqid_flat[q*QW+:QW] = sq_cqid_reg[q];
+    for (fq = 0; fq < NQ; fq = fq + 1) begin
+      sq_cqid_flat[fq*QW+:QW] = sq_cqid_reg[fq];
     end
   end
 
@@ -248,10 +249,7 @@ module smb_qctx (
       .cq_create_qid  (cq_create_qid)
   );
 
-  //--------------------------------------------------------------------------
-  // Pick pipeline
-  //--------------------------------------------------------------------------
-
+  // Size each pick
   wire          pick_in_range = (pick_qid <= LAST_QID);
   wire [QW-1:0] pick_row = pick_in_range ? pick_qid : {QW{1'b0}};
   wire [QW-1:0] check_qid;
@@ -306,15 +304,12 @@ module smb_qctx (
       .fr_urgent         (fr_urgent)
   );
 
-  // Every fetch request reserves its tags and CQ entries
+  // Reserve tags with every fetch request
   assign tag_rsv_valid = fr_valid;
   assign tag_rsv_qid   = fr_qid;
   assign tag_rsv_count = fr_count;
 
-  //--------------------------------------------------------------------------
-  // Doorbells
-  //--------------------------------------------------------------------------
-
+  // Check doorbells
   reg                   db1_valid_reg;
   reg                   db1_cq_reg;
   reg  [        QW-1:0] db1_qid_reg;
@@ -334,7 +329,7 @@ module smb_qctx (
   reg                   db_last_accept_reg;
   wire [SIZE_RAM_W-1:0] size_ram_rd_data;
 
-  // Queue sizes for the checks, SQs in the lower half and CQs in the upper half
+  // Store queue sizes, SQs in the lower half and CQs in the upper half
   smb_ram_1r1w #(
       .DEPTH (2 * NIOQ),
       .WIDTH (SIZE_RAM_W),
@@ -412,7 +407,7 @@ module smb_qctx (
     end
   end
 
-  // Check and apply
+  // Check and apply the doorbell
   wire [SW-1:0] db2_step = (db2_bypass_reg && db_last_accept_reg) ? db2_step_bypass_reg :
       db2_step_reg;
   wire db2_found = db2_qid_ok_reg && db2_created_reg;
@@ -433,10 +428,7 @@ module smb_qctx (
     end
   end
 
-  //--------------------------------------------------------------------------
-  // SQ head reported in CQEs
-  //--------------------------------------------------------------------------
-
+  // Track the SQ head reported in CQEs
   reg                   hd1_valid_reg;
   reg  [        QW-1:0] hd1_qid_reg;
   reg  [        PW-1:0] hd1_index_reg;
@@ -486,10 +478,7 @@ module smb_qctx (
 
   assign sqhd_rd_value = sqhd_rd_value_reg;
 
-  //--------------------------------------------------------------------------
-  // CQ context read port
-  //--------------------------------------------------------------------------
-
+  // Read CQ contexts for smb_cq
   reg                 rd1_valid_reg;
   reg                 rd1_admin_reg;
   reg                 rd1_written_reg;
@@ -540,20 +529,16 @@ module smb_qctx (
   assign cqctx_vector = rd1_admin_reg ? {VW{1'b0}} : rd1_word[1+:VW];
   assign cqctx_ien = rd1_admin_reg ? 1'b1 : rd1_word[0];
 
-  //--------------------------------------------------------------------------
-  // Per-queue state
-  //--------------------------------------------------------------------------
-
-  // CQs that gain room in this cycle wake the SQs blocked on them
+  // Wake the SQs of CQs that gain room
   reg [NQ-1:0] sq_wake;
   always @(*) begin
-    for (q = 0; q < NQ; q = q + 1) begin
-      sq_wake[q] = (fetch_drop_valid && (sq_cqid_reg[q] == fetch_drop_cqid)) ||
-          (db_cq_wake && (sq_cqid_reg[q] == db2_qid_reg));
+    for (wq = 0; wq < NQ; wq = wq + 1) begin
+      sq_wake[wq] = (fetch_drop_valid && (sq_cqid_reg[wq] == fetch_drop_cqid)) ||
+          (db_cq_wake && (sq_cqid_reg[wq] == db2_qid_reg));
     end
   end
 
-  // SQ pointers and flags
+  // Update SQ pointers and flags
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       sq_created_reg  <= {NQ{1'b0}};
@@ -564,11 +549,11 @@ module smb_qctx (
       sq_high_reg     <= {NQ{1'b0}};
       sq_medium_reg   <= {NQ{1'b0}};
       sq_written_reg  <= {NIOQ{1'b0}};
-      for (q = 0; q < NQ; q = q + 1) begin
-        sq_tail_reg[q]       <= {PW{1'b0}};
-        sq_fetch_head_reg[q] <= {PW{1'b0}};
-        sq_cqe_head_reg[q]   <= {PW{1'b0}};
-        sq_cqid_reg[q]       <= {QW{1'b0}};
+      for (sq = 0; sq < NQ; sq = sq + 1) begin
+        sq_tail_reg[sq]       <= {PW{1'b0}};
+        sq_fetch_head_reg[sq] <= {PW{1'b0}};
+        sq_cqe_head_reg[sq]   <= {PW{1'b0}};
+        sq_cqid_reg[sq]       <= {QW{1'b0}};
       end
     end else begin
       sq_blocked_reg <= sq_blocked_reg & ~sq_wake;
@@ -639,27 +624,27 @@ module smb_qctx (
     end
   end
 
-  // CQ counters
+  // Count CQ entries
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       cq_created_reg <= {NQ{1'b0}};
       cq_written_reg <= {NIOQ{1'b0}};
-      for (q = 0; q < NQ; q = q + 1) begin
-        cq_head_reg[q]   <= {PW{1'b0}};
-        cq_posted_reg[q] <= {SW{1'b0}};
-        cq_free_reg[q]   <= {SW{1'b0}};
+      for (cq = 0; cq < NQ; cq = cq + 1) begin
+        cq_head_reg[cq]   <= {PW{1'b0}};
+        cq_posted_reg[cq] <= {SW{1'b0}};
+        cq_free_reg[cq]   <= {SW{1'b0}};
       end
     end else begin
-      for (q = 0; q < NQ; q = q + 1) begin
-        cq_free_reg[q] <= cq_free_reg[q] +
-            ((fetch_drop_valid && (fetch_drop_cqid == q[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
+      for (cq = 0; cq < NQ; cq = cq + 1) begin
+        cq_free_reg[cq] <= cq_free_reg[cq] +
+            ((fetch_drop_valid && (fetch_drop_cqid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
             {SW{1'b0}}) +
-            ((db_cq_apply && (db2_qid_reg == q[QW-1:0])) ? db2_step : {SW{1'b0}}) -
-            ((fr_valid && (fr_cqid == q[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
-        cq_posted_reg[q] <= cq_posted_reg[q] +
-            ((cq_post_valid && (cq_post_qid == q[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
+            ((db_cq_apply && (db2_qid_reg == cq[QW-1:0])) ? db2_step : {SW{1'b0}}) -
+            ((fr_valid && (fr_cqid == cq[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
+        cq_posted_reg[cq] <= cq_posted_reg[cq] +
+            ((cq_post_valid && (cq_post_qid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
             {SW{1'b0}}) -
-            ((db_cq_apply && (db2_qid_reg == q[QW-1:0])) ? db2_step : {SW{1'b0}});
+            ((db_cq_apply && (db2_qid_reg == cq[QW-1:0])) ? db2_step : {SW{1'b0}});
       end
 
       // Host head doorbell
@@ -689,7 +674,7 @@ module smb_qctx (
     end
   end
 
-  // Admin pair and urgent class
+  // Load the admin pair and track the urgent class
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       admin_sq_base_reg <= {BASE_W{1'b0}};
@@ -708,19 +693,16 @@ module smb_qctx (
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Eligibility
-  //--------------------------------------------------------------------------
-
   // Compare tail and fetch head in every cycle. A doorbell and a write-back of
   // the same SQ in one cycle then both land before the next compare.
   reg [NQ-1:0] sq_has_work;
   always @(*) begin
-    for (q = 0; q < NQ; q = q + 1) begin
-      sq_has_work[q] = (sq_tail_reg[q] != sq_fetch_head_reg[q]);
+    for (hq = 0; hq < NQ; hq = hq + 1) begin
+      sq_has_work[hq] = (sq_tail_reg[hq] != sq_fetch_head_reg[hq]);
     end
   end
 
+  // Offer eligible SQs to the arbiter
   wire admin_room_ok = (admin_inflight < MBX_DEPTH);
   wire [NQ-1:0] sq_ready = sq_created_reg & ~sq_deleting_reg & sq_has_work & ~sq_masked_reg &
       ~sq_blocked_reg & {NQ{!halt_reg}};
@@ -732,10 +714,7 @@ module smb_qctx (
   assign sq_deleting   = sq_deleting_reg;
   assign urgent_active = urgent_active_reg;
 
-  //--------------------------------------------------------------------------
-  // Error log
-  //--------------------------------------------------------------------------
-
+  // Report doorbell and parity errors
   wire [   NEV-1:0] ev_src_valid;
   wire [NEV*EW-1:0] ev_src_data;
 

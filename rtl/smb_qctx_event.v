@@ -21,23 +21,24 @@ module smb_qctx_event #(
   reg     [  EW-1:0] ev_data_reg;
   reg     [NSRC-1:0] grant;
   reg     [  EW-1:0] grant_data;
-  integer            i;
+  integer            gi;
+  integer            di;
 
   // Send the lowest pending source first
   always @(*) begin
     grant      = {NSRC{1'b0}};
     grant_data = pend_data_reg[0];
-    for (i = NSRC - 1; i >= 0; i = i - 1) begin
-      if (pend_reg[i]) begin
+    for (gi = NSRC - 1; gi >= 0; gi = gi - 1) begin
+      if (pend_reg[gi]) begin
         grant      = {NSRC{1'b0}};
-        grant[i]   = 1'b1;
-        grant_data = pend_data_reg[i];
+        grant[gi]  = 1'b1;
+        grant_data = pend_data_reg[gi];
       end
     end
   end
 
   // Hold one event per source. A second event from a source whose first is
-  // still waiting is dropped, as the error log would count an overflow.
+  // still waiting is dropped.
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_reg     <= {NSRC{1'b0}};
@@ -49,9 +50,9 @@ module smb_qctx_event #(
     if (|pend_reg) begin
       ev_data_reg <= grant_data;
     end
-    for (i = 0; i < NSRC; i = i + 1) begin
-      if (src_valid[i] && !(pend_reg[i] && !grant[i])) begin
-        pend_data_reg[i] <= src_data[i*EW+:EW];
+    for (di = 0; di < NSRC; di = di + 1) begin
+      if (src_valid[di] && !(pend_reg[di] && !grant[di])) begin
+        pend_data_reg[di] <= src_data[di*EW+:EW];
       end
     end
   end

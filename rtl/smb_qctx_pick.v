@@ -70,15 +70,19 @@ module smb_qctx_pick (
   localparam [TW-1:0] URGENT_HOLD = 8;
   localparam [TW-1:0] MBX_DEPTH = `SMB_MBX_DEPTH;
   localparam [CW-1:0] MAX_COUNT = 8;
+  localparam PAGE_ENTRY_W = 6;
+  localparam SQE_SHIFT = 6;
+  localparam [PAGE_ENTRY_W:0] PAGE_ENTRIES = 64;
 
   // Limit a count to the largest fetch
   function [CW-1:0] cap8;
     input [15:0] value;
     begin
-      cap8 = (value > 16'd8) ? MAX_COUNT : value[CW-1:0];
+      cap8 = (value > {{(16 - CW) {1'b0}}, MAX_COUNT}) ? MAX_COUNT : value[CW-1:0];
     end
   endfunction
 
+  // Take the smaller count
   function [CW-1:0] min_count;
     input [CW-1:0] a;
     input [CW-1:0] b;
@@ -121,7 +125,7 @@ module smb_qctx_pick (
   wire             pick_take = pick_valid && (pick_qid <= LAST_QID);
   wire [      6:0] pick_index = pick_qid[6:0] - 7'd1;
 
-  // Base and size of the I/O SQs
+  // Store base and size of the I/O SQs
   smb_ram_1r1w #(
       .DEPTH (`SMB_NIOQ),
       .WIDTH (RAM_W),
@@ -136,7 +140,7 @@ module smb_qctx_pick (
       .rd_data(ram_rd_data)
   );
 
-  // Stage 1: pointers from flops, context from RAM
+  // Register the pick and read its context
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       p1_valid_reg <= 1'b0;
@@ -154,7 +158,7 @@ module smb_qctx_pick (
     end
   end
 
-  // Stage 2: entries to the tail, the queue end and the 4 KiB boundary
+  // Count entries to the tail, the queue end and the 4 KiB boundary
   wire p1_admin = (p1_qid_reg == {QW{1'b0}});
   wire [BASE_W-1:0] p1_base = p1_admin ? admin_sq_base : ram_rd_data[SW+:BASE_W];
   wire [SW-1:0] p1_size = p1_admin ? admin_sq_size : ram_rd_data[SW-1:0];
@@ -163,11 +167,16 @@ module smb_qctx_pick (
   wire [SW:0] p1_to_end = p1_entries - {1'b0, p1_head_reg};
   wire [SW:0] p1_to_tail_direct = {1'b0, p1_tail_reg} - {1'b0, p1_head_reg};
   wire [SW:0] p1_to_tail = (p1_tail_reg >= p1_head_reg) ? p1_to_tail_direct : p1_to_end;
-  wire [6:0] p1_to_page = 7'd64 - {1'b0, p1_head_reg[5:0]};
+  wire [PAGE_ENTRY_W:0] p1_to_page = PAGE_ENTRIES - {1'b0, p1_head_reg[PAGE_ENTRY_W-1:0]};
   wire [CW-1:0] p1_sq_count = min_count(
-      min_count(p1_max_reg, cap8({1'b0, p1_to_tail})), cap8({9'd0, p1_to_page})
+      min_count(
+          p1_max_reg, cap8({1'b0, p1_to_tail})
+      ),
+      cap8(
+          {{(15 - PAGE_ENTRY_W) {1'b0}}, p1_to_page})
   );
-  wire [BASE_W-1:0] p1_page = p1_base + {{(BASE_W - 8) {1'b0}}, p1_head_reg[PW-1:6]};
+  wire [BASE_W-1:0] p1_page = p1_base +
+      {{(BASE_W - PW + PAGE_ENTRY_W) {1'b0}}, p1_head_reg[PW-1:PAGE_ENTRY_W]};
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
@@ -181,22 +190,22 @@ module smb_qctx_pick (
       p2_head_reg      <= p1_head_reg;
       p2_cqid_reg      <= p1_cqid_reg;
       p2_sq_count_reg  <= p1_sq_count;
-      p2_end_near_reg  <= (p1_to_end <= 15'd8);
+      p2_end_near_reg  <= (p1_to_end <= {{(SW + 1 - CW) {1'b0}}, MAX_COUNT});
       p2_end_count_reg <= p1_to_end[CW-1:0];
-      p2_addr_reg      <= {p1_page, p1_head_reg[5:0], 6'd0};
+      p2_addr_reg      <= {p1_page, p1_head_reg[PAGE_ENTRY_W-1:0], {SQE_SHIFT{1'b0}}};
       p2_parity_reg    <= p1_parity;
     end
   end
 
-  // Stage 3: limit by CQ room and tags, reserve, write the head back.
-  // The reservation of the previous pick reaches the CQ counter and smb_ctag
-  // only at the end of this cycle, so it is taken off here.
+  // Limit by CQ room, reserve and write the head back. The reservation of the
+  // previous pick reaches the CQ counter and smb_ctag only at the end of this
+  // cycle, so it is taken off here.
   wire rsv_same_cq = fr_valid_reg && (fr_cqid_reg == p2_cqid_reg);
   wire [SW:0] cq_free = {1'b0, check_cq_free} -
       {{(SW + 1 - CW) {1'b0}}, (rsv_same_cq ? fr_count_reg : {CW{1'b0}})};
   wire [CW-1:0] cq_count = cq_free[SW] ? {CW{1'b0}} : cap8({1'b0, cq_free});
 
-  // Take the tags of the previous pick and, for normal picks, the urgent hold-back
+  // Subtract the previous pick and, for normal picks, the urgent hold-back
   wire [TW:0] pending_tags = {{(TW + 1 - CW) {1'b0}}, (fr_valid_reg ? fr_count_reg : {CW{1'b0}})};
   wire [TW:0] tags_free = {1'b0, tag_avail} - pending_tags;
   wire [TW:0] hold_tags = {1'b0, (urgent_active ? URGENT_HOLD : {TW{1'b0}})};
@@ -216,6 +225,7 @@ module smb_qctx_pick (
       {{(16 - TW) {1'b0}}, admin_room[TW-1:0]}
   );
 
+  // Size the fetch
   wire p2_admin = (p2_qid_reg == {QW{1'b0}});
   wire [CW-1:0] tag_count = p2_urgent_reg ? tags_count_urgent : tags_count_normal;
   wire [CW-1:0] count = min_count(
@@ -225,9 +235,10 @@ module smb_qctx_pick (
   wire go = p2_valid_reg && !stopped && (count != {CW{1'b0}});
   wire cancel = p2_valid_reg && !go;
 
-  // The fetch ends exactly at the queue end when the count meets it
+  // Wrap the head when the fetch meets the queue end
   wire wrap = p2_end_near_reg && (count == p2_end_count_reg);
 
+  // Issue the fetch request or cancel
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       fr_valid_reg      <= 1'b0;

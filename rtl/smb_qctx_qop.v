@@ -158,6 +158,7 @@ module smb_qctx_qop (
   wire free_sq = (state_reg == QOP_DEL_WAIT) && (settle_reg == 3'd0) && !sq_inflight_nz[qid_reg] &&
       !sq_masked[qid_reg];
 
+  // Step through the operation
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= QOP_IDLE;

@@ -160,7 +160,7 @@ module smb_regs (
   wire [           1:0] tr_word;
   wire [          31:0] tr_data;
 
-  // Host BAR0
+  // Serve BAR0
   smb_regs_bar u_bar (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -226,7 +226,7 @@ module smb_regs (
       .msix_pba     (msix_pba)
   );
 
-  // MSI-X table and PBA
+  // Hold the MSI-X table and PBA
   smb_regs_msix u_msix (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -256,7 +256,7 @@ module smb_regs (
       .tr_data      (tr_data)
   );
 
-  // Firmware port
+  // Serve the firmware port
   smb_regs_apb u_apb (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -100,9 +100,32 @@ module smb_regs_apb (
   localparam MVD_DEPTH = 16;
   localparam MVD_PTR_W = 4;
   localparam QOP_DONE_BIT = 1;
+  localparam ATTR_CQID_LSB = 0;
+  localparam ATTR_PRIO_LSB = 8;
+  localparam ATTR_VECTOR_LSB = 16;
+  localparam ATTR_IEN_BIT = 24;
+  localparam CMD_CODE_LSB = 0;
+  localparam CMD_QID_LSB = 8;
+  localparam COAL_FIELD_W = 8;
+  localparam COAL_THRESHOLD_LSB = 0;
+  localparam COAL_TIME_LSB = 8;
+  localparam ARB_BURST_W = 3;
+  localparam ARB_WEIGHT_W = 8;
+  localparam ARB_BURST_LSB = 0;
+  localparam ARB_LPW_LSB = 8;
+  localparam ARB_MPW_LSB = 16;
+  localparam ARB_HPW_LSB = 24;
+  localparam SC_W = 8;
+  localparam SCT_W = 3;
+  localparam CPL_SC_LSB = 0;
+  localparam CPL_SCT_LSB = 8;
+  localparam ABORT_SQID_LSB = 0;
+  localparam ABORT_CID_LSB = 16;
+  localparam PENDING_BIT = 15;
+  localparam MOVE_DIR_BIT = 0;
   localparam SWEEP_INTERVAL_RESET = 16'd1024;
 
-  // Transfer decode
+  // Decode the transfer
   wire [`SMB_PADDR_W-1:0] apb_word = {s_apb_paddr[15:2], 2'b00};
   wire access = s_apb_psel && s_apb_penable;
 
@@ -128,6 +151,7 @@ module smb_regs_apb (
   wire mbx_sqe_hit = ({apb_word[15:6], 6'd0} == `SMB_APB_MBX_SQE);
   wire coal_disable_hit = ({apb_word[15:4], 4'd0} == `SMB_APB_COAL_DISABLE);
 
+  // Match a completed access to one register
   function access_to;
     input [`SMB_PADDR_W-1:0] word;
     input [`SMB_PADDR_W-1:0] offset;
@@ -186,8 +210,8 @@ module smb_regs_apb (
 
   assign fw_irq = fw_irq_reg;
 
-  // Admin mailbox
-  // Count an entry one cycle after its RAM write, so the head read has caught up.
+  // Queue admin commands for firmware. An entry is counted one cycle after its
+  // RAM write, so the head read has caught up.
   reg  [MBX_PTR_W-1:0] mbx_wr_ptr_reg;
   reg  [MBX_PTR_W-1:0] mbx_rd_ptr_reg;
   reg                  mbx_push_reg;
@@ -230,7 +254,7 @@ module smb_regs_apb (
   wire [`SMB_TAG_W-1:0] mbx_head_tag = mbx_live ? mbx_head[MBX_W-1:`SMB_SQE_W] : {`SMB_TAG_W{1'b0}};
   wire [31:0] mbx_head_word = mbx_live ? mbx_head[{1'b0, s_apb_paddr[5:2], 5'd0}+:32] : 32'd0;
 
-  // Queue operations
+  // Stage queue operations
   reg [63:0] qop_base_reg;
   reg [`SMB_QSIZE_W-1:0] qop_size_reg;
   reg [`SMB_QID_W-1:0] qop_cqid_reg;
@@ -268,15 +292,15 @@ module smb_regs_apb (
         `SMB_APB_QOP_BASE_HI: qop_base_reg[63:32] <= wdata;
         `SMB_APB_QOP_SIZE:    qop_size_reg <= wdata[`SMB_QSIZE_W-1:0];
         `SMB_APB_QOP_ATTR: begin
-          qop_cqid_reg   <= wdata[7:0];
-          qop_prio_reg   <= wdata[9:8];
-          qop_vector_reg <= wdata[22:16];
-          qop_ien_reg    <= wdata[24];
+          qop_cqid_reg   <= wdata[ATTR_CQID_LSB+:`SMB_QID_W];
+          qop_prio_reg   <= wdata[ATTR_PRIO_LSB+:`SMB_PRIO_W];
+          qop_vector_reg <= wdata[ATTR_VECTOR_LSB+:`SMB_VEC_W];
+          qop_ien_reg    <= wdata[ATTR_IEN_BIT];
         end
         `SMB_APB_QOP_CMD: begin
           if (!qop_busy) begin
-            qop_code_reg <= wdata[2:0];
-            qop_qid_reg  <= wdata[15:8];
+            qop_code_reg <= wdata[CMD_CODE_LSB+:`SMB_QOP_W];
+            qop_qid_reg  <= wdata[CMD_QID_LSB+:`SMB_QID_W];
           end
         end
         default: begin
@@ -297,6 +321,7 @@ module smb_regs_apb (
     end
   end
 
+  // Hand the operation over and wait for its done pulse
   always @(posedge clk) begin
     if (!rst_n) begin
       qop_valid_reg  <= 1'b0;
@@ -325,7 +350,7 @@ module smb_regs_apb (
   assign qop_vector = req_vector_reg;
   assign qop_ien    = req_ien_reg;
 
-  // Namespace table
+  // Hold the namespace table
   reg [63:0] ns_size_reg[0:`SMB_NNS-1];
   reg [4:0] ns_format_reg[0:`SMB_NNS-1];
   integer n;
@@ -347,6 +372,7 @@ module smb_regs_apb (
     end
   end
 
+  // Flatten the namespace table
   genvar g;
   generate
     for (g = 0; g < `SMB_NNS; g = g + 1) begin : g_ns
@@ -354,7 +380,7 @@ module smb_regs_apb (
     end
   endgenerate
 
-  // Firmware settings
+  // Hold firmware settings
   reg [`SMB_DADDR_W-1:`SMB_SLOT_SHIFT] data_base_reg;
   reg [`SMB_DADDR_W-1:`SMB_MSLOT_SHIFT] meta_base_reg;
   reg [15:0] pace_depth_reg;
@@ -400,14 +426,14 @@ module smb_regs_apb (
         `SMB_APB_CMD_TIMEOUT: cmd_timeout_reg <= wdata;
         `SMB_APB_SWEEP_INTERVAL: sweep_interval_reg <= wdata[15:0];
         `SMB_APB_COAL: begin
-          coal_threshold_reg <= wdata[7:0];
-          coal_time_reg      <= wdata[15:8];
+          coal_threshold_reg <= wdata[COAL_THRESHOLD_LSB+:COAL_FIELD_W];
+          coal_time_reg      <= wdata[COAL_TIME_LSB+:COAL_FIELD_W];
         end
         `SMB_APB_ARB: begin
-          arb_burst_reg <= wdata[2:0];
-          arb_lpw_reg   <= wdata[15:8];
-          arb_mpw_reg   <= wdata[23:16];
-          arb_hpw_reg   <= wdata[31:24];
+          arb_burst_reg <= wdata[ARB_BURST_LSB+:ARB_BURST_W];
+          arb_lpw_reg   <= wdata[ARB_LPW_LSB+:ARB_WEIGHT_W];
+          arb_mpw_reg   <= wdata[ARB_MPW_LSB+:ARB_WEIGHT_W];
+          arb_hpw_reg   <= wdata[ARB_HPW_LSB+:ARB_WEIGHT_W];
         end
         default: begin
         end
@@ -428,7 +454,7 @@ module smb_regs_apb (
   assign arb_mpw        = arb_mpw_reg;
   assign arb_hpw        = arb_hpw_reg;
 
-  // Firmware data moves
+  // Start firmware data moves
   reg  [  `SMB_TAG_W-1:0] move_tag_reg;
   reg  [`SMB_BYTES_W-1:0] move_offset_reg;
   reg  [`SMB_BYTES_W-1:0] move_len_reg;
@@ -458,7 +484,7 @@ module smb_regs_apb (
       end
       if (move_start) begin
         fwm_valid_reg <= 1'b1;
-        fwm_dir_reg   <= wdata[0];
+        fwm_dir_reg   <= wdata[MOVE_DIR_BIT];
       end else if (fwm_ready) begin
         fwm_valid_reg <= 1'b0;
       end
@@ -479,7 +505,7 @@ module smb_regs_apb (
   assign fwm_offset = fwm_offset_reg;
   assign fwm_len    = fwm_len_reg;
 
-  // Move-done entries
+  // Queue move results
   wire               mvd_out_valid;
   wire [  MVD_W-1:0] mvd_out_data;
   wire               mvd_pop = access_to(apb_word, `SMB_APB_MOVE_DONE, read_done) && mvd_out_valid;
@@ -506,7 +532,7 @@ module smb_regs_apb (
       .count    (mvd_count)
   );
 
-  // Firmware completions
+  // Submit firmware completions
   reg  [`SMB_TAG_W-1:0] cpl_tag_reg;
   reg  [          31:0] cpl_dw0_reg;
   reg  [           7:0] cpl_sc_reg;
@@ -531,8 +557,8 @@ module smb_regs_apb (
         cpl_dw0_reg <= wdata;
       end
       if (cpl_start) begin
-        cpl_sc_reg    <= wdata[7:0];
-        cpl_sct_reg   <= wdata[10:8];
+        cpl_sc_reg    <= wdata[CPL_SC_LSB+:SC_W];
+        cpl_sct_reg   <= wdata[CPL_SCT_LSB+:SCT_W];
         fwc_valid_reg <= 1'b1;
       end else if (fwc_ready) begin
         fwc_valid_reg <= 1'b0;
@@ -552,7 +578,7 @@ module smb_regs_apb (
   assign fwc_dw0    = fwc_dw0_reg;
   assign fwc_status = {cpl_sct_reg, cpl_sc_reg};
 
-  // Abort requests and answers
+  // Pass Abort requests and answers
   reg  [`SMB_QID_W-1:0] abr_sqid_reg;
   reg  [`SMB_CID_W-1:0] abr_cid_reg;
   reg                   answer_valid_reg;
@@ -571,8 +597,8 @@ module smb_regs_apb (
     end else begin
       if (abort_start) begin
         abr_valid_reg <= 1'b1;
-        abr_sqid_reg  <= wdata[7:0];
-        abr_cid_reg   <= wdata[31:16];
+        abr_sqid_reg  <= wdata[ABORT_SQID_LSB+:`SMB_QID_W];
+        abr_cid_reg   <= wdata[ABORT_CID_LSB+:`SMB_CID_W];
       end else if (abr_ready) begin
         abr_valid_reg <= 1'b0;
       end
@@ -589,8 +615,8 @@ module smb_regs_apb (
   assign abr_sqid  = abr_sqid_reg;
   assign abr_cid   = abr_cid_reg;
 
-  // Pop the error log
-  // Pop only a present entry, so an event arriving after the write is not lost.
+  // Pop the error log. Only a present entry is popped, so an event arriving
+  // after the write is not lost.
   reg elog_pop_reg;
 
   always @(posedge clk) begin
@@ -603,7 +629,7 @@ module smb_regs_apb (
 
   assign elog_ready = rst_n && elog_pop_reg;
 
-  // Read data
+  // Select read data
   reg [31:0] read_value;
 
   always @(*) begin
@@ -637,9 +663,16 @@ module smb_regs_apb (
         `SMB_APB_QOP_BASE_LO: read_value = qop_base_reg[31:0];
         `SMB_APB_QOP_BASE_HI: read_value = qop_base_reg[63:32];
         `SMB_APB_QOP_SIZE: read_value = {{(32 - `SMB_QSIZE_W) {1'b0}}, qop_size_reg};
-        `SMB_APB_QOP_ATTR:
-        read_value = {7'd0, qop_ien_reg, 1'b0, qop_vector_reg, 6'd0, qop_prio_reg, qop_cqid_reg};
-        `SMB_APB_QOP_CMD: read_value = {16'd0, qop_qid_reg, 5'd0, qop_code_reg};
+        `SMB_APB_QOP_ATTR: begin
+          read_value[ATTR_CQID_LSB+:`SMB_QID_W]   = qop_cqid_reg;
+          read_value[ATTR_PRIO_LSB+:`SMB_PRIO_W]  = qop_prio_reg;
+          read_value[ATTR_VECTOR_LSB+:`SMB_VEC_W] = qop_vector_reg;
+          read_value[ATTR_IEN_BIT]                = qop_ien_reg;
+        end
+        `SMB_APB_QOP_CMD: begin
+          read_value[CMD_CODE_LSB+:`SMB_QOP_W] = qop_code_reg;
+          read_value[CMD_QID_LSB+:`SMB_QID_W]  = qop_qid_reg;
+        end
         `SMB_APB_QOP_STATUS: read_value = {25'd0, qop_status_reg, 2'd0, irq_qop_reg, qop_busy};
         `SMB_APB_DATA_BASE_LO:
         read_value = {data_base_reg[31:`SMB_SLOT_SHIFT], {`SMB_SLOT_SHIFT{1'b0}}};
@@ -650,19 +683,38 @@ module smb_regs_apb (
         `SMB_APB_PACE_DEPTH: read_value = {16'd0, pace_depth_reg};
         `SMB_APB_CMD_TIMEOUT: read_value = cmd_timeout_reg;
         `SMB_APB_SWEEP_INTERVAL: read_value = {16'd0, sweep_interval_reg};
-        `SMB_APB_COAL: read_value = {16'd0, coal_time_reg, coal_threshold_reg};
-        `SMB_APB_ARB: read_value = {arb_hpw_reg, arb_mpw_reg, arb_lpw_reg, 5'd0, arb_burst_reg};
+        `SMB_APB_COAL: begin
+          read_value[COAL_THRESHOLD_LSB+:COAL_FIELD_W] = coal_threshold_reg;
+          read_value[COAL_TIME_LSB+:COAL_FIELD_W]      = coal_time_reg;
+        end
+        `SMB_APB_ARB: begin
+          read_value[ARB_BURST_LSB+:ARB_BURST_W] = arb_burst_reg;
+          read_value[ARB_LPW_LSB+:ARB_WEIGHT_W]  = arb_lpw_reg;
+          read_value[ARB_MPW_LSB+:ARB_WEIGHT_W]  = arb_mpw_reg;
+          read_value[ARB_HPW_LSB+:ARB_WEIGHT_W]  = arb_hpw_reg;
+        end
         `SMB_APB_MOVE_TAG: read_value = {{(32 - `SMB_TAG_W) {1'b0}}, move_tag_reg};
         `SMB_APB_MOVE_OFFSET: read_value = {{(32 - `SMB_BYTES_W) {1'b0}}, move_offset_reg};
         `SMB_APB_MOVE_LEN: read_value = {{(32 - `SMB_BYTES_W) {1'b0}}, move_len_reg};
-        `SMB_APB_MOVE_CMD: read_value = {16'd0, fwm_valid_reg, 14'd0, fwm_dir_reg};
+        `SMB_APB_MOVE_CMD: begin
+          read_value[MOVE_DIR_BIT] = fwm_dir_reg;
+          read_value[PENDING_BIT]  = fwm_valid_reg;
+        end
         `SMB_APB_MOVE_DONE:
         read_value = mvd_out_valid ? {1'b1, 4'd0, mvd_out_data[MVD_W-1:`SMB_TAG_W], 6'd0,
                                       mvd_out_data[`SMB_TAG_W-1:0]} : 32'd0;
         `SMB_APB_CPL_TAG: read_value = {{(32 - `SMB_TAG_W) {1'b0}}, cpl_tag_reg};
         `SMB_APB_CPL_DW0: read_value = cpl_dw0_reg;
-        `SMB_APB_CPL_STATUS: read_value = {16'd0, fwc_valid_reg, 4'd0, cpl_sct_reg, cpl_sc_reg};
-        `SMB_APB_ABORT_REQ: read_value = {abr_cid_reg, abr_valid_reg, 7'd0, abr_sqid_reg};
+        `SMB_APB_CPL_STATUS: begin
+          read_value[CPL_SC_LSB+:SC_W]   = cpl_sc_reg;
+          read_value[CPL_SCT_LSB+:SCT_W] = cpl_sct_reg;
+          read_value[PENDING_BIT]        = fwc_valid_reg;
+        end
+        `SMB_APB_ABORT_REQ: begin
+          read_value[ABORT_SQID_LSB+:`SMB_QID_W] = abr_sqid_reg;
+          read_value[PENDING_BIT]                = abr_valid_reg;
+          read_value[ABORT_CID_LSB+:`SMB_CID_W]  = abr_cid_reg;
+        end
         `SMB_APB_ABORT_ANS: read_value = {answer_valid_reg, 30'd0, answer_found_reg};
         `SMB_APB_ELOG_STATUS: read_value = {31'd0, elog_valid};
         `SMB_APB_ELOG_DATA0: read_value = elog_valid ? elog_data[31:0] : 32'd0;

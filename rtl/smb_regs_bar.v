@@ -90,7 +90,7 @@ module smb_regs_bar (
   localparam [4:0] PAGE_DOORBELL = 5'b00010;
   localparam [4:0] PAGE_TABLE = 5'b00100;
 
-  // Address arithmetic and byte lanes
+  // Step the burst address
   function [`SMB_SADDR_W-1:0] next_addr;
     input [`SMB_SADDR_W-1:0] addr;
     input [2:0] size;
@@ -106,6 +106,7 @@ module smb_regs_bar (
     end
   endfunction
 
+  // Merge written bytes
   function [31:0] byte_merge;
     input [31:0] old_value;
     input [31:0] new_value;
@@ -281,7 +282,7 @@ module smb_regs_bar (
     end
   end
 
-  // Admin queue attributes
+  // Apply admin queue attributes
   always @(posedge clk) begin
     if (!rst_n) begin
       aqa_reg    <= 32'd0;

@@ -149,7 +149,7 @@ module smb_regs_msix (
     end
   end
 
-  // Update mask and pending bits
+  // Update mask bits
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_reg <= {`SMB_NVEC{1'b1}};
@@ -158,7 +158,8 @@ module smb_regs_msix (
     end
   end
 
-  // A clear and a set of one vector in the same cycle leave the bit set
+  // Update pending bits. A clear and a set of one vector in the same cycle
+  // leave the bit set.
   always @(posedge clk) begin
     if (!rst_n) begin
       pba_reg <= {`SMB_NVEC{1'b0}};

@@ -41,6 +41,7 @@ module smb_rr_pick #(
 
   assign grant_idx = idx;
 
+  // Remember the last grant
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg <= {{(N - 1) {1'b0}}, 1'b1};
