@@ -1,0 +1,272 @@
+// Back-end agent
+
+
+// Namespace contents as the back end stores them
+function automatic bit [511:0] tb_ns_line(int nsidx, bit [63:0] lba, int line);
+  return tb_pattern_line(64'h5A00_0000_0000_0000 ^ (64'(nsidx) << 52) ^ (lba << 8) ^ 64'(line));
+endfunction
+
+class tb_ns_cfg;
+  bit valid;
+  bit [63:0] size;
+  bit lba4k;
+  bit ms8;
+  int pitype;
+
+  function int sector_bytes();
+    return lba4k ? 4096 : 512;
+  endfunction
+endclass
+
+class tb_be_job;
+  int tag;
+  int dtype;
+  bit [7:0] opc;
+  int nsidx;
+  bit [63:0] slba;
+  int nlb;
+  bit lba4k;
+  int pitype;
+  longint due;
+  bit [10:0] status;
+  bit wait_dd;
+  bit dd_seen;
+  bit quiesce;
+  bit corrupt_guard;
+endclass
+
+class tb_be_observer;
+  virtual function void on_desc(bit [127:0] desc, longint now);
+  endfunction
+  virtual function void on_cpl(bit [31:0] cpl, longint now);
+  endfunction
+  virtual function void on_limit(bit [31:0] limit, longint now);
+  endfunction
+endclass
+
+class tb_be_agent;
+  virtual tb_be_if vif;
+  virtual tb_ctl_if ctl;
+  tb_mem dram_mem;
+  tb_ns_cfg ns[16];
+  bit [39:0] data_base;
+  bit [39:0] meta_base;
+
+  // Knobs
+  int desc_ready_pct = 80;
+  int lat_min = 5;
+  int lat_max = 150;
+  bit at_once = 0;
+  int abort_pct = 0;
+  int cpl_valid_pct = 90;
+  int corrupt_guard_pct = 0;
+
+  // Credit driver
+  longint credit_window = 64'd1 << 30;
+  bit credit_from_beats = 0;
+  int credit_lost_pct = 0;
+  int credit_period = 8;
+  longint seen_blocks;
+  longint seen_beats;
+  bit [31:0] limit;
+
+  bit hold;
+  bit corrupted[int];
+  bit admin_slots[int];
+  longint open_cmds;
+  longint open_cmds_max;
+
+  tb_be_observer observers[$];
+  tb_be_job jobs[$];
+  tb_be_job cur;
+  bit cpl_pending;
+  longint desc_count;
+  longint cpl_count;
+
+  function new(virtual tb_be_if vif, virtual tb_ctl_if ctl, tb_mem dram_mem);
+    this.vif = vif;
+    this.ctl = ctl;
+    this.dram_mem = dram_mem;
+    foreach (ns[i]) ns[i] = new();
+  endfunction
+
+  function void set_at_once();
+    at_once = 1;
+    desc_ready_pct = 100;
+    cpl_valid_pct = 100;
+    lat_min = 0;
+    lat_max = 0;
+  endfunction
+
+  function void hw_reset();
+    jobs.delete();
+    open_cmds = 0;
+    cur = null;
+    cpl_pending = 0;
+    seen_blocks = 0;
+    seen_beats = 0;
+    limit = 32'(credit_window);
+  endfunction
+
+  task run();
+    hw_reset();
+    forever begin
+      @(posedge vif.clk);
+      if (ctl.rst_n !== 1'b1) begin
+        hw_reset();
+        vif.desc_ready <= 1'b0;
+        vif.cpl_valid <= 1'b0;
+        vif.cpl_data <= '0;
+        ctl.be_credit_limit <= limit;
+        continue;
+      end
+      step();
+    end
+  endtask
+
+  function void step();
+    longint now = ctl.cycle;
+
+    if (vif.desc_valid === 1'b1 && vif.desc_ready === 1'b1) take_desc(vif.desc_data, now);
+    if (cpl_pending && vif.cpl_ready === 1'b1) begin
+      cpl_pending = 0;
+      cpl_count++;
+      if (!cur.quiesce) open_cmds--;
+      foreach (observers[i]) observers[i].on_cpl(cpl_word(cur), now);
+      cur = null;
+    end
+
+    drive_cpl(now);
+    vif.desc_ready <= tb_chance(desc_ready_pct);
+
+    // Update the credit limit, losing some updates
+    if (now % credit_period == 0 && !tb_chance(credit_lost_pct)) begin
+      limit = 32'((credit_from_beats ? seen_beats : seen_blocks) + credit_window);
+      void'(tb_fault::fire(tb_fault::CREDIT));
+      foreach (observers[i]) observers[i].on_limit(tb_fault::active(tb_fault::CREDIT) ? 32'd0 : limit, now);
+    end
+    ctl.be_credit_limit <= limit;
+  endfunction
+
+  function bit [31:0] cpl_word(tb_be_job j);
+    bit [31:0] w = '0;
+    w[`SMB_CPL_TAG] = 10'(j.tag);
+    w[`SMB_CPL_QUIESCE] = j.quiesce;
+    w[`SMB_CPL_STATUS] = j.status;
+    return w;
+  endfunction
+
+  function longint latency();
+    return at_once ? 0 : tb_urand_range(lat_min, lat_max);
+  endfunction
+
+  function void take_desc(bit [127:0] d, longint now);
+    int dtype = d[`SMB_DESC_TYPE];
+    bit [127:0] seen = d;
+    desc_count++;
+    if (dtype == `SMB_DT_CMD && d[`SMB_DESC_OPC] != `SMB_OPC_FLUSH && tb_fault::fire(tb_fault::DESC_NLB))
+      seen[`SMB_DESC_NLB] = seen[`SMB_DESC_NLB] ^ 16'h1;
+    foreach (observers[i]) observers[i].on_desc(seen, now);
+    case (dtype)
+      `SMB_DT_CMD: begin
+        tb_be_job j = new();
+        j.tag = d[`SMB_DESC_TAG];
+        j.dtype = dtype;
+        j.opc = d[`SMB_DESC_OPC];
+        j.nsidx = d[`SMB_DESC_NSID];
+        j.slba = d[`SMB_DESC_SLBA];
+        j.nlb = d[`SMB_DESC_NLB];
+        j.lba4k = d[`SMB_DESC_LBA4K];
+        j.pitype = d[`SMB_DESC_PITYPE];
+        j.status = `SMB_ST_SUCCESS;
+        j.due = now + latency();
+        j.wait_dd = (j.opc == `SMB_OPC_WRITE);
+        if (tb_chance(abort_pct)) begin
+          j.status = (j.opc == `SMB_OPC_READ) ? `SMB_ST_READ_ERROR :
+              (j.opc == `SMB_OPC_WRITE) ? `SMB_ST_WRITE_FAULT : `SMB_ST_INTERNAL_ERROR;
+          j.wait_dd = 0;
+        end
+        if (j.opc == `SMB_OPC_READ && j.pitype != 0 && tb_chance(corrupt_guard_pct))
+          j.corrupt_guard = 1;
+        jobs.push_back(j);
+        open_cmds++;
+        if (open_cmds > open_cmds_max) open_cmds_max = open_cmds;
+      end
+      `SMB_DT_DATA_DONE: begin
+        int tag = d[`SMB_DESC_TAG];
+        seen_blocks += d[`SMB_DESC_BLOCKS];
+        foreach (jobs[i]) begin
+          if (jobs[i].tag == tag && jobs[i].opc == `SMB_OPC_WRITE && !jobs[i].quiesce) begin
+            jobs[i].dd_seen = 1;
+            if (jobs[i].wait_dd) begin
+              jobs[i].wait_dd = 0;
+              jobs[i].due = now + latency();
+            end
+          end
+        end
+      end
+      `SMB_DT_ABORT_TAG: begin
+        int tag = d[`SMB_DESC_TAG];
+        foreach (jobs[i]) if (jobs[i].tag == tag) jobs[i].due = now + latency();
+      end
+      `SMB_DT_QUIESCE: begin
+        tb_be_job j = new();
+        if (d[`SMB_DESC_CONSUMED] > seen_blocks) seen_blocks = d[`SMB_DESC_CONSUMED];
+        // Drop every open tag, keeping a completion already on the bus
+        jobs.delete();
+        open_cmds = 0;
+        j.quiesce = 1;
+        j.status = `SMB_ST_SUCCESS;
+        j.due = now + latency();
+        jobs.push_back(j);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void drive_cpl(longint now);
+    int pick = -1;
+    if (cpl_pending) return;
+    vif.cpl_valid <= 1'b0;
+    if (jobs.size() == 0 || !tb_chance(cpl_valid_pct)) return;
+    foreach (jobs[i]) begin
+      if (jobs[i].wait_dd || jobs[i].due > now || (hold && !jobs[i].quiesce)) continue;
+      if (pick < 0 || (!at_once && tb_chance(30))) pick = i;
+      if (at_once) break;
+    end
+    if (pick < 0) return;
+    cur = jobs[pick];
+    jobs.delete(pick);
+    if (!cur.quiesce && cur.opc == `SMB_OPC_READ && cur.status == `SMB_ST_SUCCESS) place_read(cur);
+    if (!cur.quiesce && cur.corrupt_guard) corrupted[cur.tag] = 1;
+    else if (!cur.quiesce) corrupted.delete(cur.tag);
+    vif.cpl_valid <= 1'b1;
+    vif.cpl_data <= cpl_word(cur);
+    cpl_pending = 1;
+  endfunction
+
+  // Put a Read's data and tuples into the tag's slots
+  function void place_read(tb_be_job j);
+    int sector = j.lba4k ? 4096 : 512;
+    int lines_per = sector / 64;
+    bit [39:0] slot = data_base + (40'(j.tag) << `SMB_SLOT_SHIFT);
+    bit [39:0] mslot = meta_base + (40'(j.tag) << `SMB_MSLOT_SHIFT);
+    for (int s = 0; s <= j.nlb; s++) begin
+      bit [15:0] guard = 16'h0000;
+      for (int l = 0; l < lines_per; l++) begin
+        bit [511:0] line = tb_ns_line(j.nsidx, j.slba + s, l);
+        dram_mem.write_line(64'(slot) + 64'(s * sector + l * 64), line, '1);
+        if (j.pitype != 0) for (int b = 0; b < 64; b++) guard = tb_crc16::update(guard, line[8*b+:8]);
+      end
+      if (j.pitype != 0) begin
+        bit [63:0] tuple;
+        bit [31:0] reftag = 32'(j.slba + s);
+        if (j.corrupt_guard && s == j.nlb) guard = ~guard;
+        // Store the tuple big-endian
+        tuple = {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24], 8'h00, 8'h00,
+                 guard[7:0], guard[15:8]};
+        dram_mem.write64(64'(mslot) + 64'(8 * s), tuple);
+      end
+    end
+  endfunction
+endclass

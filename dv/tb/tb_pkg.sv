@@ -1,0 +1,16 @@
+// Testbench package
+
+`include "smb_defs.vh"
+
+package tb_pkg;
+`include "tb_regs.svh"
+`include "tb_base.svh"
+`include "tb_axi_slave.svh"
+`include "tb_be_agent.svh"
+`include "tb_cmd.svh"
+`include "tb_ref.svh"
+`include "tb_host_driver.svh"
+`include "tb_fw_model.svh"
+`include "tb_env.svh"
+`include "tb_tests.svh"
+endpackage

@@ -1,0 +1,899 @@
+// Reference model and scoreboard
+
+class tb_cq_model;
+  bit created;
+  bit [63:0] base;
+  int size;
+  int tail;
+  bit phase;
+  int vector;
+  bit ien;
+  int host_head;
+endclass
+
+class tb_sq_model;
+  bit created;
+  bit [63:0] base;
+  int size;
+  int cqid;
+  int prio;
+  int host_tail;
+  longint rung_total;
+endclass
+
+class tb_ref_model;
+  tb_ns_cfg ns[16];
+  tb_cq_model cq[129];
+  tb_sq_model sq[129];
+  tb_mem hmem;
+  bit wrr;
+
+  // Read data cache
+  bit [63:0] cache_key;
+  bit [511:0] cache_line;
+  bit cache_valid;
+
+  function new(tb_mem hmem);
+    this.hmem = hmem;
+    foreach (ns[i]) ns[i] = new();
+    foreach (cq[i]) cq[i] = new();
+    foreach (sq[i]) sq[i] = new();
+  endfunction
+
+  function void reset_queues();
+    foreach (cq[i]) cq[i] = new();
+    foreach (sq[i]) sq[i] = new();
+  endfunction
+
+  function int lbads(tb_cmd c);
+    if (c.nsid >= 1 && c.nsid <= 16 && ns[c.nsid-1].lba4k) return 12;
+    return 9;
+  endfunction
+
+  // Admission status in the order the specification checks
+  function bit [10:0] admission(tb_cmd c);
+    tb_ns_cfg n;
+    longint bytes;
+    if (c.admin) return `SMB_ST_SUCCESS;
+    if (!(c.opc inside {`SMB_OPC_READ, `SMB_OPC_WRITE, `SMB_OPC_FLUSH})) return `SMB_ST_INVALID_OPCODE;
+    if (c.fuse != 0) return `SMB_ST_INVALID_FIELD;
+    if (c.nsid < 1 || c.nsid > 16 || !ns[c.nsid-1].valid) return `SMB_ST_INVALID_NS;
+    if (c.opc == `SMB_OPC_FLUSH) return `SMB_ST_SUCCESS;
+    n = ns[c.nsid-1];
+    if (c.slba + c.nlb + 1 > n.size) return `SMB_ST_LBA_RANGE;
+    bytes = longint'(c.nlb + 1) << lbads(c);
+    if (bytes > `SMB_MDTS_BYTES) return `SMB_ST_INVALID_FIELD;
+    if (c.psdt != 0) return `SMB_ST_INVALID_FIELD;
+    if (c.prp1[1:0] != 0) return `SMB_ST_PRP_OFFSET;
+    if (c.prp1[11:0] + bytes > 4096) begin
+      if (c.prp2[1:0] != 0) return `SMB_ST_PRP_OFFSET;
+      if (c.prp1[11:0] + bytes <= 8192 && c.prp2[11:0] != 0) return `SMB_ST_PRP_OFFSET;
+    end
+    if (n.pitype != 0 && n.ms8 && !c.prinfo[3]) return `SMB_ST_INVALID_FIELD;
+    return `SMB_ST_SUCCESS;
+  endfunction
+
+  function void predict(tb_cmd c);
+    bit [10:0] st = admission(c);
+    c.exp_status.delete();
+    c.exp_status.push_back(st);
+    c.reaches_be = !c.admin && st == `SMB_ST_SUCCESS;
+    if (!c.admin && c.opc != `SMB_OPC_FLUSH) c.bytes = (c.nlb + 1) << lbads(c);
+  endfunction
+
+  // Expected byte of a Read at command offset x, from the back end's namespace
+  function bit [7:0] read_byte(tb_cmd c, int x);
+    int sector = 1 << lbads(c);
+    bit [63:0] key;
+    if (c.admin) key = c.data_key + 64'(x / 64);
+    else key = {c.slba + 64'(x / sector), 8'(c.nsid), 8'((x % sector) / 64)};
+    if (!cache_valid || key != cache_key) begin
+      cache_key = key;
+      cache_valid = 1;
+      if (c.admin) cache_line = tb_pattern_line(key);
+      else cache_line = tb_ns_line(c.nsid - 1, c.slba + 64'(x / sector), (x % sector) / 64);
+    end
+    return cache_line[8*(x%64)+:8];
+  endfunction
+
+  // Expected DRAM line of a Write at command offset x
+  function bit [511:0] write_line(tb_cmd c, int x);
+    bit [511:0] line;
+    for (int i = 0; i < 64; i++) line[8*i+:8] = hmem.read_byte(c.host_addr(x + i));
+    return line;
+  endfunction
+
+  function int meta_blocks(tb_cmd c);
+    int sectors;
+    if (c.nsid < 1 || c.nsid > 16) return 0;
+    if (ns[c.nsid-1].pitype == 0 || !c.prinfo[3]) return 0;
+    sectors = c.nlb + 1;
+    return (8 * sectors + 63) / 64;
+  endfunction
+
+  // Expected tuple of sector i of a Write with PRACT set
+  function bit [63:0] write_tuple(tb_cmd c, int i);
+    int sector = 1 << lbads(c);
+    bit [15:0] guard = 0;
+    bit [31:0] reftag;
+    for (int b = 0; b < sector; b++) guard = tb_crc16::update(guard, hmem.read_byte(c.host_addr(i * sector + b)));
+    reftag = (ns[c.nsid-1].pitype == 3) ? c.eilbrt : c.eilbrt + 32'(i);
+    return {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24], c.elbat[7:0], c.elbat[15:8],
+            guard[7:0], guard[15:8]};
+  endfunction
+endclass
+
+// Forward agent events to the scoreboard
+typedef class tb_scoreboard;
+
+class tb_host_watch extends tb_axi_observer;
+  tb_scoreboard sb;
+  function new(tb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+  virtual function void on_aw(string name, tb_wr_rec w);
+    sb.host_aw(w);
+  endfunction
+  virtual function void on_write(string name, tb_wr_rec w);
+    sb.host_write(w);
+  endfunction
+  virtual function void on_bresp(string name, tb_wr_rec w);
+    sb.host_bresp(w);
+  endfunction
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    sb.host_rbeat(r, resp, poison);
+  endfunction
+  virtual function void on_ar(string name, tb_rd_req r);
+    sb.host_ar(r);
+  endfunction
+endclass
+
+class tb_dram_watch extends tb_axi_observer;
+  tb_scoreboard sb;
+  function new(tb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+  virtual function void on_write(string name, tb_wr_rec w);
+    sb.dram_write(w);
+  endfunction
+  virtual function void on_bresp(string name, tb_wr_rec w);
+    sb.dram_bresp(w);
+  endfunction
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    sb.dram_rbeat(r, resp);
+  endfunction
+endclass
+
+class tb_be_watch extends tb_be_observer;
+  tb_scoreboard sb;
+  function new(tb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+  virtual function void on_desc(bit [127:0] desc, longint now);
+    sb.desc(desc, now);
+  endfunction
+  virtual function void on_cpl(bit [31:0] cpl, longint now);
+    sb.cpl(cpl, now);
+  endfunction
+  virtual function void on_limit(bit [31:0] limit, longint now);
+    sb.limit = limit;
+  endfunction
+endclass
+
+class tb_scoreboard;
+  tb_ref_model ref_model;
+  tb_mem hmem;
+  tb_mem dmem;
+  virtual tb_ctl_if ctl;
+  tb_be_agent be;
+
+  // Live commands
+  tb_cmd live[int];
+  tb_cmd by_slba[bit [63:0]];
+  tb_cmd flushes[$];
+  int flush_descs[int];
+  int flush_tags[int];
+  bit [10:0] flush_errs[int][$];
+  tb_cmd by_tag[int];
+  tb_cmd all_cmds[$];
+
+  // Host address ownership
+  tb_cmd page_cmd[bit [63:0]];
+  tb_cmd page_any[bit [63:0]];
+  int abort_sq_descs;
+  longint sqe_fetch_t[int];
+  int abort_tag_descs;
+  int page_lo[bit [63:0]];
+  int page_delta[bit [63:0]];
+  int cq_page[bit [63:0]];
+  int msix_vec[bit [63:0]];
+  bit [31:0] msix_data[128];
+  bit msix_masked[128];
+  bit msix_masked_ever[128];
+  int msix_count[128];
+  int pending[128];
+  bit coal_vec[128];
+  int coal_thr;
+  int cqe_count[128];
+  longint last_cqe_t[128];
+  longint last_msix_t[128];
+
+  // DRAM accounting
+  int dram_lines[int][int];
+  int meta_lines[int][int];
+  longint dram_beats;
+  bit [31:0] limit;
+
+  longint bme_fall;
+  bit infer_read_errors;
+
+  // Quiesce window
+  bit writes_forbidden;
+  bit reads_forbidden;
+  longint reads_forbid_from;
+  longint forbid_from;
+  longint quiesce_count;
+  mailbox #(int) cq_notify;
+
+  // Counters
+  longint cqes;
+  longint descs;
+  longint dds;
+  longint msix_total;
+  bit check_msix_each = 1;
+
+  function new(tb_ref_model ref_model, tb_mem hmem, tb_mem dmem, virtual tb_ctl_if ctl,
+               tb_be_agent be);
+    this.ref_model = ref_model;
+    this.hmem = hmem;
+    this.dmem = dmem;
+    this.ctl = ctl;
+    this.be = be;
+    cq_notify = new();
+  endfunction
+
+  function longint now();
+    return ctl.cycle;
+  endfunction
+
+  // Register a submitted command and its buffers
+  function void submitted(tb_cmd c);
+    int key = c.sqid * 65536 + c.cid;
+    if (live.exists(key)) tb_log::error($sformatf("%s: CID already live on SQ %0d", c.name(), c.sqid));
+    live[key] = c;
+    all_cmds.push_back(c);
+    if (c.reaches_be) begin
+      if (c.opc == `SMB_OPC_FLUSH) flushes.push_back(c);
+      else by_slba[c.slba] = c;
+    end
+    if ((c.opc == `SMB_OPC_READ && !c.admin) || (c.admin && c.to_host)) own_pages(c);
+    foreach (c.pages[k]) page_any[c.pages[k] >> 12] = c;
+    foreach (c.list_pages[k]) page_any[c.list_pages[k] >> 12] = c;
+  endfunction
+
+  function void own_pages(tb_cmd c);
+    int start = 0;
+    foreach (c.pages[k]) begin
+      bit [63:0] pfn = c.pages[k] >> 12;
+      int first = (k == 0) ? c.prp1_off : 0;
+      page_cmd[pfn] = c;
+      page_lo[pfn] = first;
+      page_delta[pfn] = start - first;
+      start += 4096 - first;
+    end
+  endfunction
+
+  function void add_cq(int qid);
+    tb_cq_model q = ref_model.cq[qid];
+    for (int p = 0; p < (16 * q.size + 4095) / 4096; p++) cq_page[(q.base >> 12) + p] = qid;
+  endfunction
+
+  function void remove_cq(int qid);
+    tb_cq_model q = ref_model.cq[qid];
+    for (int p = 0; p < (16 * q.size + 4095) / 4096; p++) cq_page.delete((q.base >> 12) + p);
+  endfunction
+
+  function void set_msix(int v, bit [63:0] addr, bit [31:0] data);
+    msix_vec[addr] = v;
+    msix_data[v] = data;
+  endfunction
+
+  // Bus master enable must hold back every new request
+  function void check_bme(string what, bit [63:0] addr);
+    if (ctl.cfg_bus_master_en !== 1'b1 && now() - bme_fall > 2)
+      tb_log::error($sformatf("%s at %h while bus master enable is low", what, addr));
+  endfunction
+
+  // Remember when each SQ entry was returned to the controller
+  function void note_sqe_fetch(bit [63:0] a);
+    foreach (ref_model.sq[q]) begin
+      tb_sq_model s = ref_model.sq[q];
+      if (s.created && a >= s.base && a < s.base + 64 * s.size) begin
+        sqe_fetch_t[q*65536+int'((a-s.base)/64)] = now();
+        return;
+      end
+    end
+  endfunction
+
+  function longint fetched_at(tb_cmd c);
+    int key = c.sqid * 65536 + c.slot;
+    if (!sqe_fetch_t.exists(key) || sqe_fetch_t[key] < c.t_submit) return -1;
+    return sqe_fetch_t[key];
+  endfunction
+
+  // Check each read against what its ID may fetch
+  function void host_ar(tb_rd_req r);
+    bit [63:0] pfn = r.addr >> 12;
+    check_bme("host AR", r.addr);
+    if (reads_forbidden && r.t_ar > reads_forbid_from)
+      tb_log::error($sformatf("host AR at %h id %0d after CSTS.RDY fell", r.addr, r.id));
+    if (r.id <= 7) begin
+      bit found = 0;
+      foreach (ref_model.sq[q]) begin
+        tb_sq_model s = ref_model.sq[q];
+        if (s.created && r.addr >= s.base && r.addr < s.base + 64 * s.size) begin
+          found = 1;
+          if (r.addr[5:0] != 0 || r.len > 8 || r.addr + 64 * r.len > s.base + 64 * s.size)
+            tb_log::error($sformatf("SQE read of SQ %0d at %h, %0d entries, passes the queue end or 8 entries",
+                                    q, r.addr, r.len));
+        end
+      end
+      if (!found) tb_log::error($sformatf("SQE read at %h id %0d outside every SQ", r.addr, r.id));
+    end else if (r.id <= 15) begin
+      if (r.len > 8) tb_log::error($sformatf("data read at %h id %0d of %0d beats", r.addr, r.id, r.len));
+      if (!page_any.exists(pfn) || (page_any[pfn].opc != `SMB_OPC_WRITE && !page_any[pfn].admin) ||
+          page_any[pfn].to_host)
+        tb_log::error($sformatf("data read at %h id %0d outside every Write buffer", r.addr, r.id));
+    end else if (r.id == `SMB_ID_LIST) begin
+      if (!page_any.exists(pfn))
+        tb_log::error($sformatf("list read at %h outside every command's pages", r.addr));
+    end else begin
+      tb_log::error($sformatf("host read at %h with id %0d", r.addr, r.id));
+    end
+  endfunction
+
+  // Host writes
+  function void host_aw(tb_wr_rec w);
+    bit [63:0] pfn = w.addr >> 12;
+    check_bme("host AW", w.addr);
+    if (writes_forbidden && w.t_aw > forbid_from)
+      tb_log::error($sformatf("host AW at %h id %0d after the controller stopped (from cycle %0d)",
+                              w.addr, w.id, forbid_from));
+    if (page_cmd.exists(pfn)) begin
+      tb_cmd c = page_cmd[pfn];
+      w.kind = 1;
+      c.open_bursts++;
+      if (!c.admin && !c.reaches_be)
+        tb_log::error($sformatf("%s: data write at %h for a command that failed admission", c.name(), w.addr));
+      else if (!c.admin && !c.bec_seen)
+        tb_log::error($sformatf("%s: data write at %h before the back end completed tag %0d",
+                                c.name(), w.addr, c.tag));
+      else if (!c.admin && c.bec_status != `SMB_ST_SUCCESS)
+        tb_log::error($sformatf("%s: data write at %h after the back end failed the Read", c.name(),
+                                w.addr));
+    end
+  endfunction
+
+  function void host_write(tb_wr_rec w);
+    bit [63:0] pfn = w.addr >> 12;
+    if (cq_page.exists(pfn)) check_cqe(w, cq_page[pfn]);
+    else if (msix_vec.exists(w.addr & ~64'h3F) || msix_vec.exists(w.addr)) check_msix(w);
+    else if (page_cmd.exists(pfn)) check_data(w, page_cmd[pfn]);
+    else begin
+      bit [63:0] first = w.addr;
+      foreach (w.strb[b]) if (w.strb[b] != 0) begin
+        first = {w.addr[63:6], 6'd0} + 64 * b;
+        break;
+      end
+      if (msix_vec.exists(first + 64'(find_first_lane(w.strb[0])))) check_msix(w);
+      else tb_log::error($sformatf("stray host write at %h len %0d id %0d", w.addr, w.len, w.id));
+    end
+  endfunction
+
+  function int find_first_lane(bit [63:0] strb);
+    for (int i = 0; i < 64; i++) if (strb[i]) return i;
+    return 0;
+  endfunction
+
+  function void check_data(tb_wr_rec w, tb_cmd c);
+    bit [63:0] pfn = w.addr >> 12;
+    int lo = page_lo[pfn];
+    int delta = page_delta[pfn];
+    int errors = 0;
+    if (w.id < 16 || w.id > 19)
+      tb_log::error($sformatf("%s: data write with AWID %0d", c.name(), w.id));
+    if (c.cqe_seen) tb_log::error($sformatf("%s: data write at %h after its CQE", c.name(), w.addr));
+    foreach (w.data[b]) begin
+      bit [63:0] line = {w.addr[63:6], 6'd0} + 64 * b;
+      for (int i = 0; i < 64; i++) begin
+        if (w.strb[b][i]) begin
+          int in_page = int'(line[11:0]) + i;
+          int x = in_page + delta;
+          if (in_page < lo || x >= c.bytes) begin
+            if (errors++ < 3)
+              tb_log::error($sformatf("%s: write at %h outside its buffer", c.name(), line + i));
+            continue;
+          end
+          c.bytes_written++;
+          // Data of a Read that failed in DRAM is undefined
+          if (c.status_ok(`SMB_ST_DATA_XFER_ERROR)) continue;
+          if (w.data[b][8*i+:8] != ref_model.read_byte(c, x)) begin
+            if (errors++ < 3)
+              tb_log::error($sformatf("%s: host byte %h (offset %0d) is %02h, expected %02h", c.name(),
+                                      line + i, x, w.data[b][8*i+:8], ref_model.read_byte(c, x)));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function void host_bresp(tb_wr_rec w);
+    bit [63:0] pfn = w.addr >> 12;
+    if (w.kind == 1 && page_cmd.exists(pfn)) begin
+      tb_cmd c = page_cmd[pfn];
+      c.open_bursts--;
+      if (w.t_b > c.last_b) c.last_b = w.t_b;
+      if (w.resp != 0) begin
+        if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();
+        c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
+      end
+    end
+  endfunction
+
+  // A failed read of a command's data or list may end it with Data Transfer Error
+  function void host_rbeat(tb_rd_req r, bit [1:0] resp, bit poison);
+    bit [63:0] pfn = (r.addr + 64 * r.beat) >> 12;
+    if (r.id <= 7 && resp == 0 && !poison) note_sqe_fetch({r.addr[63:6], 6'd0} + 64 * r.beat);
+    if (!infer_read_errors || (resp == 0 && !poison)) return;
+    if (page_any.exists(pfn)) begin
+      tb_cmd c = page_any[pfn];
+      c.err_hits++;
+      if (!c.status_ok(`SMB_ST_DATA_XFER_ERROR) && c.fail_page < 0) c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
+    end
+  endfunction
+
+  function void check_cqe(tb_wr_rec w, int qid);
+    tb_cq_model q = ref_model.cq[qid];
+    bit [63:0] entry_addr;
+    bit [127:0] e;
+    int lane = -1;
+    int slot;
+    int key;
+    tb_cmd c;
+    tb_sq_model s;
+    bit [10:0] status;
+
+    if (w.len != 1 || w.id != `SMB_ID_CQ)
+      tb_log::error($sformatf("CQ %0d: CQE write len %0d id %0d", qid, w.len, w.id));
+    for (int k = 0; k < 4; k++) if (w.strb[0][16*k+:16] == 16'hFFFF) lane = k;
+    if (lane < 0 || $countones(w.strb[0]) != 16) begin
+      tb_log::error($sformatf("CQ %0d: CQE strobe %h", qid, w.strb[0]));
+      return;
+    end
+    entry_addr = {w.addr[63:6], 6'd0} + 64'(16 * lane);
+    e = w.data[0][128*lane+:128];
+    slot = int'((entry_addr - q.base) / 16);
+    if (!q.created) begin
+      tb_log::error($sformatf("CQE at %h for CQ %0d that does not exist", entry_addr, qid));
+      return;
+    end
+    if (slot != q.tail)
+      tb_log::error($sformatf("CQ %0d: CQE in slot %0d, expected tail %0d", qid, slot, q.tail));
+    if (e[`SMB_CQE_PHASE] != q.phase)
+      tb_log::error($sformatf("CQ %0d slot %0d: phase %0d, expected %0d", qid, slot,
+                              e[`SMB_CQE_PHASE], q.phase));
+    if ((q.tail - q.host_head + q.size) % q.size >= q.size - 1)
+      tb_log::error($sformatf("CQ %0d: CQE in slot %0d overruns host head %0d", qid, slot, q.host_head));
+    q.tail = (q.tail + 1) % q.size;
+    if (q.tail == 0) q.phase = !q.phase;
+
+    key = e[`SMB_CQE_SQID] * 65536 + e[`SMB_CQE_CID];
+    if (!live.exists(key)) begin
+      tb_log::error($sformatf("CQ %0d: CQE for SQ %0d CID %h, no such command outstanding", qid,
+                              e[`SMB_CQE_SQID], e[`SMB_CQE_CID]));
+      return;
+    end
+    c = live[key];
+    live.delete(key);
+    c.cqe = e;
+    c.cqe_seen = 1;
+    c.t_cqe = w.t_aw;
+    cqes++;
+    status = e[123:113];
+    if (c.cqid != qid) tb_log::error($sformatf("%s: CQE on CQ %0d, bound to CQ %0d", c.name(), qid, c.cqid));
+    if (!c.status_ok(status) && !flush_error_token(c, status))
+      tb_log::error($sformatf("%s: status %03h, expected %s", c.name(), status, c.exp_text()));
+
+    // SQ head must lie past this entry and not past the tail the host rang
+    s = ref_model.sq[c.sqid];
+    if (s.size > 0) begin
+      int sqhd = e[`SMB_CQE_SQHD];
+      longint span = s.rung_total - c.sq_seq;
+      int d_head = (sqhd - c.slot - 1 + s.size) % s.size;
+      if (sqhd >= s.size || (span <= s.size && d_head >= span))
+        tb_log::error($sformatf("%s: SQ head %0d is not past slot %0d and within tail %0d", c.name(),
+                                sqhd, c.slot, s.host_tail));
+    end
+
+    // Data of the command must be complete and acknowledged
+    if (c.open_bursts != 0)
+      tb_log::error($sformatf("%s: CQE with %0d data writes unacknowledged", c.name(), c.open_bursts));
+    if (c.last_b >= 0 && c.last_b >= w.t_aw)
+      tb_log::error($sformatf("%s: CQE AW at cycle %0d, last data B at %0d", c.name(), w.t_aw, c.last_b));
+    if (status == `SMB_ST_SUCCESS && ((c.opc == `SMB_OPC_READ && !c.admin) || (c.admin && c.to_host)) &&
+        c.bytes_written != c.bytes)
+      tb_log::error($sformatf("%s: %0d of %0d data bytes written before the CQE", c.name(),
+                              c.bytes_written, c.bytes));
+    if (!c.admin && c.opc == `SMB_OPC_WRITE && c.desc_seen && !c.dd_seen && status == `SMB_ST_SUCCESS)
+      tb_log::error($sformatf("%s: CQE before its data-done descriptor", c.name()));
+    if (c.reaches_be && c.opc == `SMB_OPC_FLUSH && !c.admin) begin
+      int nsidx = c.nsid - 1;
+      if (!flush_descs.exists(nsidx) || flush_descs[nsidx] == 0)
+        tb_log::error($sformatf("%s: CQE without a command descriptor", c.name()));
+      else flush_descs[nsidx]--;
+      c.desc_seen = 1;
+      foreach (flushes[i]) if (flushes[i] == c) begin
+        flushes.delete(i);
+        break;
+      end
+    end else if (c.reaches_be && !c.desc_seen)
+      tb_log::error($sformatf("%s: CQE without a command descriptor", c.name()));
+    if (!c.reaches_be && c.desc_seen)
+      tb_log::error($sformatf("%s: command descriptor for a command that fails admission", c.name()));
+
+    if (c.tag >= 0 && by_tag.exists(c.tag) && by_tag[c.tag] == c &&
+        !(c.opc == `SMB_OPC_WRITE && !c.dd_seen))
+      by_tag.delete(c.tag);
+    if (q.ien) begin
+      cqe_count[q.vector]++;
+      last_cqe_t[q.vector] = w.t_aw;
+      pending[q.vector]++;
+      if (coal_vec[q.vector] && pending[q.vector] > coal_thr + 1 + 4)
+        tb_log::error($sformatf("vector %0d: %0d CQEs without a message, threshold %0d", q.vector,
+                                pending[q.vector], coal_thr));
+    end
+    c.done = 1;
+    void'(cq_notify.try_put(qid));
+  endfunction
+
+  // A Flush failed by the back end is known only by its namespace
+  function bit flush_error_token(tb_cmd c, bit [10:0] status);
+    int nsidx = c.nsid - 1;
+    if (c.admin || c.opc != `SMB_OPC_FLUSH || !flush_errs.exists(nsidx)) return 0;
+    foreach (flush_errs[nsidx][i]) begin
+      if (flush_errs[nsidx][i] == status) begin
+        flush_errs[nsidx].delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function void check_msix(tb_wr_rec w);
+    int lane = find_first_lane(w.strb[0]);
+    bit [63:0] addr = {w.addr[63:6], 6'd0} + 64'(lane);
+    int v;
+    if (!msix_vec.exists(addr)) begin
+      tb_log::error($sformatf("MSI-X write at %h matches no vector", addr));
+      return;
+    end
+    v = msix_vec[addr];
+    msix_count[v]++;
+    if (coal_vec[v]) begin
+      if (pending[v] == 0) tb_log::error($sformatf("vector %0d: message with no CQE since the last one", v));
+      pending[v] = 0;
+    end else if (pending[v] > 0) pending[v]--;
+    msix_total++;
+    last_msix_t[v] = w.t_aw;
+    if (w.len != 1 || w.id != `SMB_ID_CQ || $countones(w.strb[0]) != 4)
+      tb_log::error($sformatf("MSI-X vector %0d: len %0d id %0d strobe %h", v, w.len, w.id, w.strb[0]));
+    if (w.data[0][8*lane+:32] != msix_data[v])
+      tb_log::error($sformatf("MSI-X vector %0d: data %h, expected %h", v, w.data[0][8*lane+:32],
+                              msix_data[v]));
+    if (msix_masked[v] || ctl.cfg_msix_func_mask || !ctl.cfg_msix_enable)
+      tb_log::error($sformatf("MSI-X vector %0d sent while masked or disabled", v));
+    if (check_msix_each && msix_count[v] > cqe_count[v])
+      tb_log::error($sformatf("MSI-X vector %0d: message %0d with only %0d CQEs", v, msix_count[v],
+                              cqe_count[v]));
+  endfunction
+
+  // Back-end side
+  function void desc(bit [127:0] d, longint t);
+    int dtype = d[`SMB_DESC_TYPE];
+    int tag = d[`SMB_DESC_TAG];
+    descs++;
+    case (dtype)
+      `SMB_DT_CMD: begin
+        tb_cmd c;
+        bit [7:0] opc = d[`SMB_DESC_OPC];
+        if (opc == `SMB_OPC_FLUSH) begin
+          // Flushes carry no LBA, so a descriptor is matched to one at its CQE
+          int nsidx = d[`SMB_DESC_NSID];
+          int open = 0;
+          foreach (flushes[i]) if (flushes[i].nsid - 1 == nsidx && !flushes[i].desc_seen) open++;
+          if (open <= (flush_descs.exists(nsidx) ? flush_descs[nsidx] : 0))
+            tb_log::error($sformatf("Flush descriptor for namespace %0d with no Flush outstanding", nsidx + 1));
+          flush_descs[nsidx] = (flush_descs.exists(nsidx) ? flush_descs[nsidx] : 0) + 1;
+          flush_tags[tag] = nsidx;
+          if (by_tag.exists(tag))
+            tb_log::error($sformatf("Flush descriptor: tag %0d still in use by %s", tag, by_tag[tag].name()));
+          return;
+        end else if (by_slba.exists(d[`SMB_DESC_SLBA])) begin
+          c = by_slba[d[`SMB_DESC_SLBA]];
+          by_slba.delete(d[`SMB_DESC_SLBA]);
+        end
+        if (c == null) begin
+          tb_log::error($sformatf("command descriptor matches no command: %h", d));
+          return;
+        end
+        if (by_tag.exists(tag))
+          tb_log::error($sformatf("%s: tag %0d still in use by %s", c.name(), tag, by_tag[tag].name()));
+        c.tag = tag;
+        c.desc_seen = 1;
+        c.t_desc = t;
+        by_tag[tag] = c;
+        check_cmd_desc(c, d);
+      end
+      `SMB_DT_DATA_DONE: data_done(d, t);
+      `SMB_DT_QUIESCE: begin
+        quiesce_count++;
+        if (d[`SMB_DESC_CONSUMED] != 32'(dram_beats))
+          tb_log::error($sformatf("quiesce descriptor consumed %0d, DRAM saw %0d write blocks",
+                                  d[`SMB_DESC_CONSUMED], dram_beats));
+      end
+      `SMB_DT_ABORT_TAG: begin
+        abort_tag_descs++;
+        tb_log::debug($sformatf("abort-tag descriptor %h", d));
+      end
+      `SMB_DT_ABORT_SQ: begin
+        abort_sq_descs++;
+        tb_log::debug($sformatf("abort-SQ descriptor %h", d));
+      end
+      default: tb_log::error($sformatf("descriptor of unknown type %0d", dtype));
+    endcase
+  endfunction
+
+  function void check_cmd_desc(tb_cmd c, bit [127:0] d);
+    tb_ns_cfg n = ref_model.ns[c.nsid-1];
+    string what = "";
+    if (d[`SMB_DESC_OPC] != c.opc) what = {what, " opcode"};
+    if (d[`SMB_DESC_NSID] != 4'(c.nsid - 1)) what = {what, " nsid"};
+    if (d[`SMB_DESC_LBA4K] != n.lba4k) what = {what, " lba4k"};
+    if (d[`SMB_DESC_PITYPE] != 2'(n.pitype)) what = {what, " pitype"};
+    if (c.opc != `SMB_OPC_FLUSH) begin
+      if (d[`SMB_DESC_FUA] != c.fua) what = {what, " fua"};
+      if (d[`SMB_DESC_NLB] != 16'(c.nlb)) what = {what, " nlb"};
+    end
+    if (ref_model.wrr && d[`SMB_DESC_URGENT] != c.urgent) what = {what, " urgent"};
+    if (what != "") tb_log::error($sformatf("%s: descriptor fields differ:%s (%h)", c.name(), what, d));
+  endfunction
+
+  function void data_done(bit [127:0] d, longint t);
+    int tag = d[`SMB_DESC_TAG];
+    int blocks = d[`SMB_DESC_BLOCKS];
+    bit [10:0] status = d[`SMB_DESC_STATUS];
+    tb_cmd c;
+    int data_count = dram_lines.exists(tag) ? dram_lines[tag].num() : 0;
+    int meta_count = meta_lines.exists(tag) ? meta_lines[tag].num() : 0;
+    dds++;
+    if (!by_tag.exists(tag)) begin
+      tb_log::error($sformatf("data-done for tag %0d with no live command", tag));
+      return;
+    end
+    c = by_tag[tag];
+    if (c.opc != `SMB_OPC_WRITE || c.admin) begin
+      tb_log::error($sformatf("%s: data-done for a command that is not a Write", c.name()));
+      return;
+    end
+    if (c.dd_seen) tb_log::error($sformatf("%s: second data-done", c.name()));
+    c.dd_seen = 1;
+    c.dd_status = status;
+    c.dd_blocks = blocks;
+    if (blocks != data_count + meta_count)
+      tb_log::error($sformatf("%s: data-done reports %0d blocks, DRAM got %0d data and %0d metadata",
+                              c.name(), blocks, data_count, meta_count));
+    if (status == `SMB_ST_SUCCESS) begin
+      if (data_count != c.bytes / 64 || meta_count != ref_model.meta_blocks(c))
+        tb_log::error($sformatf("%s: successful data-done after %0d data and %0d metadata blocks, expected %0d and %0d",
+                                c.name(), data_count, meta_count, c.bytes / 64, ref_model.meta_blocks(c)));
+    end
+    if (!c.status_ok(status) && !(c.bec_seen && c.bec_status != 0))
+      tb_log::error($sformatf("%s: data-done status %03h, expected %s", c.name(), status, c.exp_text()));
+    check_dram_contents(c);
+    dram_lines.delete(tag);
+    meta_lines.delete(tag);
+    if (c.cqe_seen) by_tag.delete(tag);
+  endfunction
+
+  // Compare every DRAM line the command wrote with the host data
+  function void check_dram_contents(tb_cmd c);
+    bit [39:0] slot = be.data_base + (40'(c.tag) << `SMB_SLOT_SHIFT);
+    bit [39:0] mslot = be.meta_base + (40'(c.tag) << `SMB_MSLOT_SHIFT);
+    int errors = 0;
+    if (dram_lines.exists(c.tag)) begin
+      int lines[int] = dram_lines[c.tag];
+      foreach (lines[x]) begin
+        bit [511:0] got = dmem.read_line(64'(slot) + 64'(x));
+        if (x >= c.bytes) begin
+          tb_log::error($sformatf("%s: DRAM line at offset %0d past the data", c.name(), x));
+          continue;
+        end
+        if (c.fail_page >= 0) begin
+          int first = (c.fail_page == 0) ? 0 : 4096 - c.prp1_off + (c.fail_page - 1) * 4096;
+          int last = (c.fail_page == 0) ? 4096 - c.prp1_off : first + 4096;
+          if (x < last && x + 64 > first)
+            tb_log::error($sformatf("%s: DRAM holds offset %0d, which depends on the failed page %0d",
+                                    c.name(), x, c.fail_page));
+        end
+        if (got != ref_model.write_line(c, x) && errors++ < 3)
+          tb_log::error($sformatf("%s: DRAM data at offset %0d differs from the host data", c.name(), x));
+      end
+    end
+    if (meta_lines.exists(c.tag) && c.prinfo[3]) begin
+      int lines[int] = meta_lines[c.tag];
+      foreach (lines[x]) begin
+        for (int k = 0; k < 8; k++) begin
+          int sector = x / 8 + k;
+          bit [63:0] got;
+          if (sector > c.nlb) break;
+          got = dmem.read64(64'(mslot) + 64'(8 * sector));
+          if (got != ref_model.write_tuple(c, sector) && errors++ < 3)
+            tb_log::error($sformatf("%s: tuple of sector %0d is %h, expected %h", c.name(), sector, got,
+                                    ref_model.write_tuple(c, sector)));
+        end
+      end
+    end
+  endfunction
+
+  function void cpl(bit [31:0] w, longint t);
+    int tag = w[`SMB_CPL_TAG];
+    bit [10:0] status = w[`SMB_CPL_STATUS];
+    tb_cmd c;
+    if (w[`SMB_CPL_QUIESCE]) return;
+    if (!by_tag.exists(tag) && flush_tags.exists(tag)) begin
+      if (status != `SMB_ST_SUCCESS) flush_errs[flush_tags[tag]].push_back(status);
+      flush_tags.delete(tag);
+      return;
+    end
+    if (!by_tag.exists(tag)) return;
+    c = by_tag[tag];
+    c.bec_seen = 1;
+    c.bec_status = status;
+    if (status == `SMB_ST_SUCCESS && be.corrupted.exists(tag) && c.prinfo[3] && c.prinfo[2]) begin
+      c.exp_status.delete();
+      c.exp_status.push_back(`SMB_ST_GUARD_ERROR);
+    end
+    if (status != `SMB_ST_SUCCESS) begin
+      if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();
+      c.exp_status.push_back(status);
+    end
+  endfunction
+
+  function void dram_write(tb_wr_rec w);
+    foreach (w.data[b]) begin
+      bit [63:0] a = ({w.addr[63:6], 6'd0} + 64 * b) & 64'hFF_FFFF_FFFF;
+      // Admin moves into a slot use no credit
+      if (w.id == `SMB_DID_WRITE && a >= be.data_base && be.admin_slots.exists(int'((a - be.data_base) >> 17)))
+        continue;
+      dram_beats++;
+      be.seen_beats++;
+      if ($signed(limit - 32'(dram_beats)) < 0)
+        tb_log::error($sformatf("DRAM write block %0d beyond the credit limit %0d", dram_beats, limit));
+      if (w.id == `SMB_DID_WRITE && a >= be.data_base && a < be.data_base + (64'd1024 << 17)) begin
+        int tag = int'((a - be.data_base) >> 17);
+        int x = int'((a - be.data_base) & 64'h1FFFF);
+        if (dram_lines.exists(tag) && dram_lines[tag].exists(x))
+          tb_log::error($sformatf("DRAM data line tag %0d offset %0d written twice", tag, x));
+        dram_lines[tag][x] = 1;
+        if (w.strb[b] != '1)
+          tb_log::error($sformatf("DRAM data write tag %0d offset %0d with strobe %h", tag, x, w.strb[b]));
+      end else if (w.id == `SMB_DID_META_WRITE && a >= be.meta_base &&
+                   a < be.meta_base + (64'd1024 << 11)) begin
+        int tag = int'((a - be.meta_base) >> 11);
+        int x = int'((a - be.meta_base) & 64'h7FF);
+        if (meta_lines.exists(tag) && meta_lines[tag].exists(x))
+          tb_log::error($sformatf("DRAM metadata line tag %0d offset %0d written twice", tag, x));
+        meta_lines[tag][x] = 1;
+      end else begin
+        tb_log::error($sformatf("DRAM write at %h id %0d outside every slot", a, w.id));
+      end
+    end
+  endfunction
+
+  function void dram_bresp(tb_wr_rec w);
+    bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
+    int tag = -1;
+    if (w.resp == 0) return;
+    if (w.id == `SMB_DID_WRITE) tag = int'((a - be.data_base) >> 17);
+    else tag = int'((a - be.meta_base) >> 11);
+    if (by_tag.exists(tag)) begin
+      tb_cmd c = by_tag[tag];
+      if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();
+      if (!c.status_ok(`SMB_ST_DATA_XFER_ERROR)) c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
+    end
+  endfunction
+
+  function void dram_rbeat(tb_rd_req r, bit [1:0] resp);
+    bit [63:0] a = r.addr & 64'hFF_FFFF_FFFF;
+    int tag = -1;
+    if (resp == 0) return;
+    if (a >= be.data_base && a < be.data_base + (64'd1024 << 17)) tag = int'((a - be.data_base) >> 17);
+    else if (a >= be.meta_base && a < be.meta_base + (64'd1024 << 11)) tag = int'((a - be.meta_base) >> 11);
+    if (tag >= 0 && by_tag.exists(tag)) begin
+      tb_cmd c = by_tag[tag];
+      if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();
+      if (!c.status_ok(`SMB_ST_DATA_XFER_ERROR)) c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
+    end
+  endfunction
+
+  // Drop every command after a reset or a disable
+  function void cancel_all();
+    // A message not yet sent when the controller stopped is never sent
+    foreach (cqe_count[v]) begin
+      if (msix_count[v] < cqe_count[v]) cqe_count[v] = msix_count[v];
+      if (last_msix_t[v] < last_cqe_t[v]) last_cqe_t[v] = last_msix_t[v];
+    end
+    foreach (live[k]) live[k].cancelled = 1;
+    live.delete();
+    by_slba.delete();
+    flushes.delete();
+    flush_descs.delete();
+    flush_tags.delete();
+    flush_errs.delete();
+    by_tag.delete();
+    dram_lines.delete();
+    meta_lines.delete();
+    cq_page.delete();
+    ref_model.reset_queues();
+  endfunction
+
+  function void hw_reset();
+    cancel_all();
+    dram_beats = 0;
+    foreach (msix_masked[v]) msix_masked[v] = 1;
+  endfunction
+
+  // Forget commands and interrupt counts left over after a planted fault
+  function void forget_leftovers();
+    foreach (live[k]) begin
+      live[k].cancelled = 1;
+      if (live[k].tag >= 0) by_tag.delete(live[k].tag);
+    end
+    live.delete();
+    foreach (cqe_count[v]) begin
+      cqe_count[v] = msix_count[v];
+      pending[v] = 0;
+      last_cqe_t[v] = last_msix_t[v];
+    end
+  endfunction
+
+  function void dump_live(int max);
+    int n = 0;
+    foreach (live[k]) begin
+      tb_cmd c = live[k];
+      if (n++ >= max) break;
+      $display("  outstanding %s: slot %0d tag %0d desc %0d bec %0d/%03h dd %0d/%03h written %0d of %0d, submitted at %0d",
+               c.name(), c.slot, c.tag, c.desc_seen, c.bec_seen, c.bec_status, c.dd_seen, c.dd_status,
+               c.bytes_written, c.bytes, c.t_submit);
+    end
+  endfunction
+
+  // Checks at the end of a run
+  function void final_check(bit msix_exact);
+    int missing = 0;
+    foreach (all_cmds[i]) begin
+      tb_cmd c = all_cmds[i];
+      if (c.cancelled) continue;
+      if (!c.cqe_seen && missing++ < 5) tb_log::error($sformatf("%s: no CQE", c.name()));
+      if (!c.admin && c.opc == `SMB_OPC_WRITE && c.desc_seen && !c.dd_seen)
+        tb_log::error($sformatf("%s: no data-done descriptor", c.name()));
+    end
+    if (missing > 5) tb_log::error($sformatf("%0d commands in all without a CQE", missing));
+    foreach (cqe_count[v]) begin
+      if (msix_exact && !msix_masked_ever[v] && !coal_vec[v] && msix_count[v] != cqe_count[v])
+        tb_log::error($sformatf("vector %0d: %0d messages for %0d CQEs", v, msix_count[v], cqe_count[v]));
+      if (cqe_count[v] > 0 && !msix_masked[v] && last_msix_t[v] < last_cqe_t[v])
+        tb_log::error($sformatf("vector %0d: last CQE at %0d has no message after it", v, last_cqe_t[v]));
+    end
+  endfunction
+endclass
