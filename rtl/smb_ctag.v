@@ -73,6 +73,11 @@ module smb_ctag (
     output wire                  abs_valid,
     output wire                  abs_found,
 
+    // Stop of a found command, given with the answer
+    output wire                     stop_valid,
+    output wire [   `SMB_TAG_W-1:0] stop_tag,
+    output wire [`SMB_STATUS_W-1:0] stop_status,
+
     // Join events
     input wire                     bec_valid,
     input wire [   `SMB_TAG_W-1:0] bec_tag,
@@ -538,48 +543,49 @@ module smb_ctag (
   assign fwc_ready = rst_n;
 
   smb_ctag_join u_join (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (qsc_clear),
-      .stop      (stop),
-      .adm_valid (admit),
-      .adm_tag   (new_tag),
-      .adm_kind  (s2_kind_reg),
-      .adm_urgent(s2_urgent_reg),
-      .adm_error (s2_error),
-      .adm_status(s2_status),
-      .adm_sqid  (s2_qid_reg),
-      .adm_cqid  (s2_cqid_reg),
-      .adm_cid   (s2_sqe_reg[`SMB_SQE_CID]),
-      .adm_stop  (adm_match),
-      .mark_valid(mark_valid),
-      .mark_tag  (mark_tag),
-      .mark_ok   (mark_ok),
-      .bec_valid (bec_valid),
-      .bec_tag   (bec_tag),
-      .bec_status(bec_status),
-      .h2d_valid (h2d_done_valid && !h2d_done_move),
-      .h2d_tag   (h2d_done_tag),
-      .h2d_status(h2d_done_status),
-      .d2h_valid (d2h_done_valid && !d2h_done_move),
-      .d2h_tag   (d2h_done_tag),
-      .d2h_status(d2h_done_status),
-      .fwc_valid (fwc_valid && fwc_ready),
-      .fwc_tag   (fwc_tag),
-      .fwc_status(fwc_status),
-      .fwc_dw0   (fwc_dw0),
-      .rdq_valid (rdq_valid),
-      .rdq_tag   (rdq_tag),
-      .rdq_urgent(rdq_urgent),
-      .cpl_valid (cpl_valid),
-      .cpl_ready (cpl_ready),
-      .cpl_tag   (cpl_tag),
-      .cpl_sqid  (cpl_sqid),
-      .cpl_cqid  (cpl_cqid),
-      .cpl_cid   (cpl_cid),
-      .cpl_status(cpl_status),
-      .cpl_dw0   (cpl_dw0),
-      .busy      (join_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (qsc_clear),
+      .stop       (stop),
+      .sq_deleting(sq_deleting),
+      .adm_valid  (admit),
+      .adm_tag    (new_tag),
+      .adm_kind   (s2_kind_reg),
+      .adm_urgent (s2_urgent_reg),
+      .adm_error  (s2_error),
+      .adm_status (s2_status),
+      .adm_sqid   (s2_qid_reg),
+      .adm_cqid   (s2_cqid_reg),
+      .adm_cid    (s2_sqe_reg[`SMB_SQE_CID]),
+      .adm_stop   (adm_match),
+      .mark_valid (mark_valid),
+      .mark_tag   (mark_tag),
+      .mark_ok    (mark_ok),
+      .bec_valid  (bec_valid),
+      .bec_tag    (bec_tag),
+      .bec_status (bec_status),
+      .h2d_valid  (h2d_done_valid && !h2d_done_move),
+      .h2d_tag    (h2d_done_tag),
+      .h2d_status (h2d_done_status),
+      .d2h_valid  (d2h_done_valid && !d2h_done_move),
+      .d2h_tag    (d2h_done_tag),
+      .d2h_status (d2h_done_status),
+      .fwc_valid  (fwc_valid && fwc_ready),
+      .fwc_tag    (fwc_tag),
+      .fwc_status (fwc_status),
+      .fwc_dw0    (fwc_dw0),
+      .rdq_valid  (rdq_valid),
+      .rdq_tag    (rdq_tag),
+      .rdq_urgent (rdq_urgent),
+      .cpl_valid  (cpl_valid),
+      .cpl_ready  (cpl_ready),
+      .cpl_tag    (cpl_tag),
+      .cpl_sqid   (cpl_sqid),
+      .cpl_cqid   (cpl_cqid),
+      .cpl_cid    (cpl_cid),
+      .cpl_status (cpl_status),
+      .cpl_dw0    (cpl_dw0),
+      .busy       (join_busy)
   );
 
   // Forward move-done, both directions can finish together
@@ -655,6 +661,8 @@ module smb_ctag (
       .abr_cid      (abr_cid),
       .abs_valid    (abs_valid),
       .abs_found    (abs_found),
+      .stop_valid   (stop_valid),
+      .stop_tag     (stop_tag),
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
       .mark_ok      (mark_ok)
@@ -697,7 +705,6 @@ module smb_ctag (
   // Inputs and levels not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused = ^{
-    sq_deleting,
     sqe_index,
     cmd_count,
     h2d_urgent_count,
@@ -712,6 +719,8 @@ module smb_ctag (
     d2h_mvd_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stop_status = `SMB_ST_ABORT_REQUESTED;
 
   assign idle = !s1_valid_reg && !s2_valid_reg && !xfer_busy && !join_busy;
 

@@ -34,6 +34,8 @@ module smb_ctag_cid (
     input  wire [`SMB_CID_W-1:0] abr_cid,
     output wire                  abs_valid,
     output wire                  abs_found,
+    output wire                  stop_valid,
+    output wire [`SMB_TAG_W-1:0] stop_tag,
 
     // Stop mark, refused once the command has left the join
     output wire                  mark_valid,
@@ -221,6 +223,10 @@ module smb_ctag_cid (
   reg  [ NWAY-1:0] ab_valid_reg;
   reg              abs_valid_reg;
   reg              abs_found_reg;
+  reg  [TAG_W-1:0] ab_tag_reg;
+  reg              ab_live_reg;
+  reg              stop_valid_reg;
+  reg  [TAG_W-1:0] stop_tag_reg;
 
   wire [KEY_W-1:0] ab_key = {ab_sqid_reg, ab_cid_reg};
   wire             ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
@@ -266,9 +272,10 @@ module smb_ctag_cid (
     end
   end
 
+  // Mark the hit, or else the command matched at admission while its tag is still its own
   assign way_rd_en  = (ab_state_reg == AB_READ);
-  assign mark_valid = (ab_state_reg == AB_COMPARE) && hit;
-  assign mark_tag   = hit_tag;
+  assign mark_valid = (ab_state_reg == AB_COMPARE) && (hit || (ab_found_reg && ab_live_reg));
+  assign mark_tag   = hit ? hit_tag : ab_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -279,13 +286,23 @@ module smb_ctag_cid (
       lookup_set_reg <= {SET_W{1'b0}};
       abs_valid_reg  <= 1'b0;
       abs_found_reg  <= 1'b0;
+      ab_live_reg    <= 1'b0;
+      stop_valid_reg <= 1'b0;
     end else begin
-      abs_valid_reg <= 1'b0;
+      abs_valid_reg  <= 1'b0;
+      stop_valid_reg <= 1'b0;
+
+      // Forget the admitted match once its tag is freed
+      if (free_valid && (free_tag == ab_tag_reg)) begin
+        ab_live_reg <= 1'b0;
+      end
+
       case (ab_state_reg)
         AB_IDLE: begin
           if (abr_valid) begin
             ab_state_reg <= AB_SNAP;
             ab_found_reg <= 1'b0;
+            ab_live_reg  <= 1'b0;
           end
         end
 
@@ -305,6 +322,7 @@ module smb_ctag_cid (
                 {{(CNT_W - 1) {1'b0}}, ab_same_sq_drop};
             if (adm_match) begin
               ab_found_reg <= 1'b1;
+              ab_live_reg  <= 1'b1;
             end
           end
         end
@@ -315,10 +333,12 @@ module smb_ctag_cid (
           ab_state_reg <= AB_COMPARE;
         end
 
+        // Answer, and stop the command only while its completion has not been picked
         default: begin
-          abs_valid_reg <= 1'b1;
-          abs_found_reg <= ab_found_reg || (hit && mark_ok);
-          ab_state_reg  <= AB_IDLE;
+          abs_valid_reg  <= 1'b1;
+          abs_found_reg  <= ab_found_reg || (hit && mark_ok);
+          stop_valid_reg <= mark_valid && mark_ok;
+          ab_state_reg   <= AB_IDLE;
         end
       endcase
     end
@@ -329,10 +349,18 @@ module smb_ctag_cid (
       ab_sqid_reg <= abr_sqid;
       ab_cid_reg  <= abr_cid;
     end
+    if (adm_match) begin
+      ab_tag_reg <= adm_tag;
+    end
+    if (ab_state_reg == AB_COMPARE) begin
+      stop_tag_reg <= mark_tag;
+    end
   end
 
-  assign abr_ready = rst_n && (ab_state_reg == AB_IDLE);
-  assign abs_valid = abs_valid_reg;
-  assign abs_found = abs_found_reg;
+  assign abr_ready  = rst_n && (ab_state_reg == AB_IDLE);
+  assign abs_valid  = abs_valid_reg;
+  assign abs_found  = abs_found_reg;
+  assign stop_valid = stop_valid_reg;
+  assign stop_tag   = stop_tag_reg;
 
 endmodule

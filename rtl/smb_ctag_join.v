@@ -8,6 +8,9 @@ module smb_ctag_join (
     input wire clear,
     input wire stop,
 
+    // SQs being deleted
+    input wire [`SMB_NQ-1:0] sq_deleting,
+
     // Admission
     input wire                     adm_valid,
     input wire [   `SMB_TAG_W-1:0] adm_tag,
@@ -320,6 +323,13 @@ module smb_ctag_join (
   reg             out_stopped_reg;
   reg [ ST_W-1:0] final_status;
 
+  // Sample deletion at the pick, so a completion picked earlier keeps its status
+  localparam NQ_ALL = 1 << `SMB_QID_W;
+
+  reg  [`SMB_NQ-1:0] out_deleting_reg;
+  wire [ NQ_ALL-1:0] out_deleting_all = {{(NQ_ALL - `SMB_NQ) {1'b0}}, out_deleting_reg};
+  wire               out_deleted = out_deleting_all[info_rd[`SMB_QID_W-1:0]];
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       out_pend_reg <= 1'b0;
@@ -334,10 +344,12 @@ module smb_ctag_join (
       out_kind_reg <= kind_reg[2*pick_tag+:2];
       out_src_reg <= src_reg[3*pick_tag+:3];
       out_stopped_reg <= stopped_reg[pick_tag];
+      out_deleting_reg <= sq_deleting;
     end
   end
 
-  // An aborted command reports the abort whatever else happened to it
+  // An aborted command reports the abort whatever else happened to it, and
+  // a command of a deleting SQ reports the deletion unless it was aborted first
   always @(*) begin
     case (out_src_reg)
       SRC_BEC:   final_status = bec_rd;
@@ -349,6 +361,8 @@ module smb_ctag_join (
     endcase
     if (out_stopped_reg) begin
       final_status = `SMB_ST_ABORT_REQUESTED;
+    end else if (out_deleted && (out_kind_reg != KIND_ADMIN)) begin
+      final_status = `SMB_ST_ABORT_SQ_DELETE;
     end
   end
 

@@ -32,12 +32,18 @@ module smb_err (
     output wire [`SMB_EV_W-1:0] elog_data,
 
     // Command timeouts
-    input  wire                  cmd_issue_valid,
-    input  wire [`SMB_TAG_W-1:0] cmd_issue_tag,
-    input  wire                  tag_free_valid,
-    input  wire [`SMB_TAG_W-1:0] tag_free_tag,
-    input  wire [          31:0] cmd_timeout,
-    input  wire [          15:0] sweep_interval,
+    input wire                  cmd_issue_valid,
+    input wire [`SMB_TAG_W-1:0] cmd_issue_tag,
+    input wire                  tag_free_valid,
+    input wire [`SMB_TAG_W-1:0] tag_free_tag,
+    input wire [          31:0] cmd_timeout,
+    input wire [          15:0] sweep_interval,
+
+    // Stops of commands found by Abort
+    input wire                  stop_valid,
+    input wire [`SMB_TAG_W-1:0] stop_tag,
+
+    // Abort-tag requests to the back end
     output wire                  abt_valid,
     input  wire                  abt_ready,
     output wire [`SMB_TAG_W-1:0] abt_tag
@@ -61,6 +67,11 @@ module smb_err (
   localparam REQ_LOST = `SMB_NSRC + 1;
   localparam LOG_DEPTH = 32;
   localparam LOG_PTR_W = 5;
+
+  // Pending aborts are picked in groups of 32 tags
+  localparam NGROUP = 32;
+  localparam GROUP_W = 5;
+  localparam GROUP_SIZE = `SMB_NTAG / NGROUP;
 
   reg     [           3:0] state_reg;
   reg                      rdy_reg;
@@ -115,6 +126,13 @@ module smb_err (
   wire                     timed_out;
   reg                      abt_valid_reg;
   reg     [`SMB_TAG_W-1:0] abt_tag_reg;
+  reg     [ `SMB_NTAG-1:0] abt_pend_reg;
+  reg     [ `SMB_NTAG-1:0] abt_wait_reg;
+  wire                     stop_issued;
+  wire                     stop_now;
+  wire                     wait_issued;
+  wire                     abt_pick;
+  wire    [`SMB_TAG_W-1:0] abt_pick_tag;
 
   // Sequence enable, quiesce and shutdown
   assign all_idle = &unit_idle;
@@ -355,14 +373,113 @@ module smb_err (
       if (timed_out) begin
         tag_aborted_reg[check_tag_reg] <= 1'b1;
       end
+      if (stop_now) begin
+        tag_aborted_reg[stop_tag] <= 1'b1;
+      end
+      if (wait_issued) begin
+        tag_aborted_reg[cmd_issue_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Merge stops with timeouts, at most one abort per command
+  // A stop that comes before the command descriptor has left waits for it, because the back
+  // end must never see an abort ahead of its command. Admin commands never get one.
+  assign stop_issued = tag_valid_reg[stop_tag] || (cmd_issue_valid && (cmd_issue_tag == stop_tag));
+  assign stop_now = stop_valid && stop_issued && !qsc_stop_reg &&
+      !(tag_aborted_reg[stop_tag] && !(cmd_issue_valid && (cmd_issue_tag == stop_tag)));
+  assign wait_issued = cmd_issue_valid && abt_wait_reg[cmd_issue_tag] && !qsc_stop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      abt_pend_reg <= {`SMB_NTAG{1'b0}};
+      abt_wait_reg <= {`SMB_NTAG{1'b0}};
+    end else begin
+      if (stop_valid && !stop_issued) begin
+        abt_wait_reg[stop_tag] <= 1'b1;
+      end
+      if (cmd_issue_valid) begin
+        abt_wait_reg[cmd_issue_tag] <= 1'b0;
+      end
+      if (abt_pick) begin
+        abt_pend_reg[abt_pick_tag] <= 1'b0;
+      end
+      if (timed_out) begin
+        abt_pend_reg[check_tag_reg] <= 1'b1;
+      end
+      if (stop_now) begin
+        abt_pend_reg[stop_tag] <= 1'b1;
+      end
+      if (wait_issued) begin
+        abt_pend_reg[cmd_issue_tag] <= 1'b1;
+      end
+
+      // Drop what is still pending for a finished command
+      if (tag_free_valid) begin
+        abt_pend_reg[tag_free_tag] <= 1'b0;
+        abt_wait_reg[tag_free_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Pick one pending abort per request
+  reg     [    NGROUP-1:0] abt_group_nz_reg;
+  wire                     abt_group_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    NGROUP-1:0] abt_group_grant;  // the index is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [   GROUP_W-1:0] abt_group_idx;
+  wire    [GROUP_SIZE-1:0] abt_word = abt_pend_reg[abt_group_idx*GROUP_SIZE+:GROUP_SIZE];
+  wire                     abt_load = !abt_valid_reg || abt_ready;
+  reg                      abt_word_found;
+  reg     [   GROUP_W-1:0] abt_word_idx;
+  integer                  gs;
+  integer                  bs;
+
+  smb_rr_pick #(
+      .N    (NGROUP),
+      .IDX_W(GROUP_W)
+  ) u_abt_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (abt_group_nz_reg & {NGROUP{abt_load}}),
+      .advance    (1'b1),
+      .grant_valid(abt_group_valid),
+      .grant      (abt_group_grant),
+      .grant_idx  (abt_group_idx)
+  );
+
+  always @(*) begin
+    abt_word_found = 1'b0;
+    abt_word_idx   = {GROUP_W{1'b0}};
+    for (bs = GROUP_SIZE - 1; bs >= 0; bs = bs - 1) begin
+      if (abt_word[bs]) begin
+        abt_word_found = 1'b1;
+        abt_word_idx   = bs[GROUP_W-1:0];
+      end
+    end
+  end
+
+  // The group summary is a cycle old, so a group emptied since then picks nothing
+  assign abt_pick_tag = {abt_group_idx, abt_word_idx};
+  assign abt_pick = abt_group_valid && abt_word_found &&
+      !(tag_free_valid && (tag_free_tag == abt_pick_tag));
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      abt_group_nz_reg <= {NGROUP{1'b0}};
+    end else begin
+      for (gs = 0; gs < NGROUP; gs = gs + 1) begin
+        abt_group_nz_reg[gs] <= |abt_pend_reg[gs*GROUP_SIZE+:GROUP_SIZE];
+      end
     end
   end
 
   // Pace the sweep
-  // One tag is read per interval, and the next read waits until the abort request and the
-  // log entry of the previous timeout have left, so no timeout is ever dropped.
+  // One tag is read per interval, and the next read waits until the log entry of the previous
+  // timeout has left, so no timeout is ever dropped.
   assign sweep_go = (interval_reg == 16'd0) && !qsc_stop_reg && !read_valid_reg
-      && !check_valid_reg && !abt_valid_reg && !tev_valid_reg;
+      && !check_valid_reg && !tev_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -404,9 +521,11 @@ module smb_err (
   end
 
   // Compare with the timeout
+  // Look at the aborted bit again here, because a stop can set it after the read stage and its
+  // request can already have left.
   assign timed_out = check_valid_reg && check_live_reg && (cmd_timeout != 32'd0)
       && (elapsed_reg >= cmd_timeout) && !qsc_stop_reg
-      && !(tag_free_valid && (tag_free_tag == check_tag_reg));
+      && !(tag_free_valid && (tag_free_tag == check_tag_reg)) && !tag_aborted_reg[check_tag_reg];
 
   // Request the abort and its log entry
   always @(posedge clk) begin
@@ -414,10 +533,8 @@ module smb_err (
       abt_valid_reg <= 1'b0;
       tev_valid_reg <= 1'b0;
     end else begin
-      if (timed_out) begin
-        abt_valid_reg <= 1'b1;
-      end else if (abt_ready) begin
-        abt_valid_reg <= 1'b0;
+      if (abt_load) begin
+        abt_valid_reg <= abt_pick;
       end
       if (timed_out) begin
         tev_valid_reg <= 1'b1;
@@ -428,8 +545,10 @@ module smb_err (
   end
 
   always @(posedge clk) begin
+    if (abt_load && abt_pick) begin
+      abt_tag_reg <= abt_pick_tag;
+    end
     if (timed_out) begin
-      abt_tag_reg                <= check_tag_reg;
       tev_data_reg               <= {`SMB_EV_W{1'b0}};
       tev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_BE_TIMEOUT;
       tev_data_reg[`SMB_EV_TAG]  <= check_tag_reg;

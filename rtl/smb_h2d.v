@@ -14,6 +14,11 @@ module smb_h2d (
     input wire                    urgent_active,
     input wire [     `SMB_NQ-1:0] sq_deleting,
 
+    // Stop of one command by tag
+    input wire                     stop_valid,
+    input wire [   `SMB_TAG_W-1:0] stop_tag,
+    input wire [`SMB_STATUS_W-1:0] stop_status,
+
     // Write commands and firmware moves
     input  wire                 h2dq_valid,
     output wire                 h2dq_ready,
@@ -681,6 +686,18 @@ module smb_h2d (
       !slot_failed_reg[sweep_reg] && deleting_all[sweep_qid] &&
       !(finish_busy_reg && (finish_slot_reg == sweep_reg));
 
+  // Stop by tag, compared with every slot at once
+  reg [NSLOT-1:0] stop_hit;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < NSLOT; p = p + 1) begin
+      stop_hit[p] = stop_valid && slot_valid_reg[p] && !slot_move_reg[p] && !slot_failed_reg[p] &&
+          (slot_tag_reg[p] == stop_tag) && !(finish_busy_reg && (finish_slot_reg == p[4:0])) &&
+          !(finish_load && (finish_slot == p[4:0]));
+    end
+  end
+
   // Slot bookkeeping
   reg [2:0] ev_stream;
   integer e;
@@ -843,6 +860,12 @@ module smb_h2d (
       if (sweep_hit) begin
         slot_failed_reg[sweep_reg] <= 1'b1;
         slot_status_reg[sweep_reg] <= `SMB_ST_ABORT_SQ_DELETE;
+      end
+      for (k = 0; k < NSLOT; k = k + 1) begin
+        if (stop_hit[k]) begin
+          slot_failed_reg[k] <= 1'b1;
+          slot_status_reg[k] <= stop_status;
+        end
       end
 
       // Free at the end

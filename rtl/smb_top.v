@@ -268,6 +268,9 @@ module smb_top (
   wire [         `SMB_CID_W-1:0] abr_cid;
   wire                           abs_valid;
   wire                           abs_found;
+  wire                           stop_valid;
+  wire [         `SMB_TAG_W-1:0] stop_tag;
+  wire [      `SMB_STATUS_W-1:0] stop_status;
 
   // Back end
   wire                           cmd_valid;
@@ -738,6 +741,9 @@ module smb_top (
       .abr_cid         (abr_cid),
       .abs_valid       (abs_valid),
       .abs_found       (abs_found),
+      .stop_valid      (stop_valid),
+      .stop_tag        (stop_tag),
+      .stop_status     (stop_status),
       .bec_valid       (bec_valid),
       .bec_tag         (bec_tag),
       .bec_status      (bec_status),
@@ -813,6 +819,9 @@ module smb_top (
       .meta_base      (meta_base),
       .urgent_active  (urgent_active),
       .sq_deleting    (sq_deleting),
+      .stop_valid     (stop_valid),
+      .stop_tag       (stop_tag),
+      .stop_status    (stop_status),
       .h2dq_valid     (h2dq_valid),
       .h2dq_ready     (h2dq_ready),
       .h2dq_xfer      (h2dq_xfer),
@@ -1062,6 +1071,8 @@ module smb_top (
       .tag_free_tag   (tag_free_tag),
       .cmd_timeout    (cmd_timeout),
       .sweep_interval (sweep_interval),
+      .stop_valid     (stop_valid),
+      .stop_tag       (stop_tag),
       .abt_valid      (abt_valid),
       .abt_ready      (abt_ready),
       .abt_tag        (abt_tag)

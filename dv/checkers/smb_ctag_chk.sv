@@ -56,6 +56,9 @@ module smb_ctag_chk (
     input logic [`SMB_CID_W-1:0] abr_cid,
     input logic abs_valid,
     input logic abs_found,
+    input logic stop_valid,
+    input logic [`SMB_TAG_W-1:0] stop_tag,
+    input logic [`SMB_STATUS_W-1:0] stop_status,
     input logic bec_valid,
     input logic [`SMB_TAG_W-1:0] bec_tag,
     input logic [`SMB_STATUS_W-1:0] bec_status,
@@ -190,6 +193,13 @@ module smb_ctag_chk (
   a_fwc_admin :
   assert property (@(posedge clk) disable iff (!rst_n)
       fwc_valid && fwc_ready |-> admin_reg[fwc_tag]);
+
+  // A stop comes only with a found answer, before the completion has left
+  a_stop_with_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid |-> abs_valid && abs_found && (stop_status == `SMB_ST_ABORT_REQUESTED));
+  a_stop_not_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> !completed_reg[stop_tag]);
 
   // Abort answers follow requests one to one
   int aborts_open;

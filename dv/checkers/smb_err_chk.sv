@@ -125,7 +125,7 @@ module smb_err_chk (
 
   a_abt_live_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abt_valid && !abt_held |-> live[abt_tag] && !aborted[abt_tag] && (cmd_timeout != 0));
+      abt_valid && !abt_held |-> live[abt_tag] && !aborted[abt_tag]);
 
   // Error log stream
   a_elog_hold :

@@ -5,6 +5,7 @@
 module smb_h2d_chk (
     input logic clk,
     input logic rst_n,
+    input logic qsc_clear,
 
     input logic                    ar_valid,
     input logic                    ar_ready,
@@ -42,6 +43,8 @@ module smb_h2d_chk (
     input logic                     walk_valid,
     input logic                     walk_ready,
     input logic [`SMB_STREAM_W-1:0] walk_stream,
+    input logic                     stop_valid,
+    input logic [`SMB_STATUS_W-1:0] stop_status,
 
     // Staging pointers inside the unit
     input logic [`SMB_NSTREAM*7-1:0] s_wr_ptr,
@@ -52,7 +55,8 @@ module smb_h2d_chk (
     input logic [  `SMB_NSTREAM-1:0] s_write,
     input logic [`SMB_NSTREAM*6-1:0] s_entry,
     input logic                      ram_rd_en,
-    input logic [               8:0] ram_rd_addr
+    input logic [               8:0] ram_rd_addr,
+    input logic [              31:0] stop_hit
 );
 
   // Nothing accepted in reset
@@ -99,9 +103,10 @@ module smb_h2d_chk (
   ));
 
   // Other handshakes
+  // A clear withdraws the request together with every reservation in smb_be
   a_rsv_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_rsv_valid && !crd_rsv_ready |=> crd_rsv_valid && $stable(
+      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
       crd_rsv_blocks
   ));
   a_dd_hold :
@@ -116,6 +121,13 @@ module smb_h2d_chk (
       walk_valid && !walk_ready |=> walk_valid && $stable(
       walk_stream
   ));
+
+  // A stop carries an error and finds at most one slot
+  a_stop_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid |-> (stop_status != `SMB_ST_SUCCESS));
+  a_stop_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stop_hit));
 
   // W beats match the accepted bursts
   int unsigned w_left;

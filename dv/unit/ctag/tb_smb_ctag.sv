@@ -96,6 +96,9 @@ module tb_smb_ctag;
   logic [         `SMB_CID_W-1:0]    abr_cid = '0;
   logic                              abs_valid;
   logic                              abs_found;
+  logic                              stop_valid;
+  logic [         `SMB_TAG_W-1:0]    stop_tag;
+  logic [      `SMB_STATUS_W-1:0]    stop_status;
   logic                              bec_valid = 1'b0;
   logic [         `SMB_TAG_W-1:0]    bec_tag = '0;
   logic [      `SMB_STATUS_W-1:0]    bec_status = '0;
@@ -176,6 +179,8 @@ module tb_smb_ctag;
     int         moves;
     bit         cpl_seen;
     bit         exp_abort;
+    bit         exp_delete;
+    int         stop_tag;
   } cmd_t;
 
   typedef struct {
@@ -249,6 +254,8 @@ module tb_smb_ctag;
   int     abort_live_pct = 50;
   bit     abort_last_found = 1'b0;
   bit     early_abort[int];
+  int     stops_required = 0;
+  int     stops_seen = 0;
   bit     unindexed[int];
   int     unindexed_events = 0;
   bit     hold_send = 1'b0;
@@ -654,6 +661,8 @@ module tb_smb_ctag;
       cmds[cid].moves        = 0;
       cmds[cid].cpl_seen     = 1'b0;
       cmds[cid].exp_abort    = 1'b0;
+      cmds[cid].exp_delete   = 1'b0;
+      cmds[cid].stop_tag     = -1;
       admit_count++;
       if (sqe_qid == 0) exp_mbx_q.push_back(cid);
       else if (cmds[cid].admit_status == 0) exp_desc_q.push_back(cid);
@@ -782,7 +791,8 @@ module tb_smb_ctag;
     // Completions
     if (cpl_valid && cpl_ready) check_cpl();
 
-    // Abort answers
+    // Abort answers and stops
+    if (stop_valid && !(abs_valid && abs_found)) fail("stop without a found answer");
     if (abs_valid) check_abort_answer();
   endtask
 
@@ -853,6 +863,7 @@ module tb_smb_ctag;
       abort_found++;
       if (early_abort.exists(abort_cid)) begin
         early_abort.delete(abort_cid);
+        if (stop_valid) fail($sformatf("stop for cid %0d after its completion", abort_cid));
       end else if (!cmds.exists(abort_cid) || cmds[abort_cid].kind < 0 ||
                    cmds[abort_cid].qid != abort_sqid) begin
         fail($sformatf("abort of sq %0d cid %0d found a command that is not there", abort_sqid,
@@ -861,10 +872,29 @@ module tb_smb_ctag;
         fail($sformatf("abort of cid %0d found after a normal completion", abort_cid));
       end else begin
         cmds[abort_cid].exp_abort = 1'b1;
+        check_stop(abort_cid);
       end
+    end else if (stop_valid) begin
+      fail($sformatf("stop for sq %0d cid %0d, which was not found", abort_sqid, abort_cid));
     end else if (early_abort.exists(abort_cid)) begin
       fail($sformatf("cid %0d completed as aborted but the answer was not found", abort_cid));
       early_abort.delete(abort_cid);
+    end
+  endtask
+
+  // A command whose events are not all in cannot have been picked, so it must be stopped
+  task automatic check_stop(input int cid);
+    if (stop_valid) begin
+      stops_seen++;
+      cmds[cid].stop_tag = stop_tag;
+      if (stop_status != `SMB_ST_ABORT_REQUESTED)
+        fail($sformatf("stop status %h for cid %0d", stop_status, cid));
+      if (cmds[cid].tag >= 0 && stop_tag != cmds[cid].tag)
+        fail($sformatf("stop names tag %0d, cid %0d holds tag %0d", stop_tag, cid, cmds[cid].tag));
+    end
+    if (!cmds[cid].cpl_due) begin
+      stops_required++;
+      if (!stop_valid) fail($sformatf("cid %0d found with its events open but not stopped", cid));
     end
   endtask
 
@@ -883,9 +913,17 @@ module tb_smb_ctag;
     if (cmds[cid].tag != tag) fail($sformatf("cid %0d completed on tag %0d, not %0d", cid, tag,
                                              cmds[cid].tag));
     if (!cmds[cid].cpl_due) fail($sformatf("cid %0d completed before its events", cid));
+    if (cmds[cid].stop_tag >= 0 && cmds[cid].stop_tag != tag)
+      fail($sformatf("cid %0d was stopped as tag %0d but completed on tag %0d", cid,
+                     cmds[cid].stop_tag, tag));
     if (cmds[cid].exp_abort) begin
       if (cpl_status != `SMB_ST_ABORT_REQUESTED)
         fail($sformatf("cid %0d aborted but status %h", cid, cpl_status));
+    end else if (cmds[cid].exp_delete) begin
+      if (cpl_status != `SMB_ST_ABORT_SQ_DELETE)
+        fail($sformatf("cid %0d of a deleted SQ completed with status %h", cid, cpl_status));
+    end else if (sq_deleting[cmds[cid].qid] && cpl_status == `SMB_ST_ABORT_SQ_DELETE) begin
+      // Joined before the deletion but picked after it
     end else if (abort_open && abort_cid == cid && abort_sqid == cmds[cid].qid &&
                  cpl_status == `SMB_ST_ABORT_REQUESTED) begin
       // The answer to this abort is still on its way
@@ -1394,6 +1432,8 @@ module tb_smb_ctag;
   task automatic test_abort_directed();
     int e0 = errors;
     int target;
+    int stops0 = stops_seen;
+    int required0 = stops_required;
     $display("[%0d] test: abort of held commands and of absent keys", cycle);
     quiet_traffic();
     be_hold = 1'b1;
@@ -1414,6 +1454,9 @@ module tb_smb_ctag;
       wait_answer();
       if (abort_last_found) fail("an absent key was found");
     end
+    $display("[%0d]   %0d stops for %0d held commands found", cycle, stops_seen - stops0,
+             stops_required - required0);
+    if (stops_required == required0) fail("no held command was found, so no stop was checked");
     be_hold = 1'b0;
     foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
     drain(20000);
@@ -1492,6 +1535,50 @@ module tb_smb_ctag;
     finish_case("cid_overflow", e0);
   endtask
 
+  // Commands of a deleting SQ complete with the deletion status, an aborted one with the abort
+  task automatic test_sq_delete();
+    int e0 = errors;
+    int victims = 0;
+    int aborted = -1;
+    $display("[%0d] test: SQ deletion with commands held by the back end", cycle);
+    quiet_traffic();
+    be_hold = 1'b1;
+    gen_qid = 21;
+    run_traffic_no_drain(16);
+    gen_qid = 22;
+    run_traffic_no_drain(12);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Abort one command of the SQ first, its answer decides its status
+    foreach (cmds[c]) if (aborted < 0 && cmds[c].qid == 21) aborted = c;
+    @(negedge clk);
+    abr_valid = 1'b1; abr_sqid = 8'd21; abr_cid = aborted[15:0];
+    abort_sqid = 21; abort_cid = aborted; abort_open = 1'b1; abort_sent++;
+    wait_answer();
+    if (!abort_last_found) fail($sformatf("held cid %0d of SQ 21 not found", aborted));
+
+    // Raise the deletion while nothing of the SQ can complete
+    @(negedge clk);
+    foreach (cmds[c]) begin
+      if (cmds[c].qid == 21 && !cmds[c].cpl_due && !cmds[c].exp_abort) begin
+        cmds[c].exp_delete = 1'b1;
+        victims++;
+      end
+    end
+    sq_deleting[21] = 1'b1;
+    $display("[%0d]   SQ 21 deleting with %0d commands open", cycle, victims);
+    if (victims == 0) fail("no command of SQ 21 was open at the deletion");
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
+    drain(20000);
+    @(negedge clk);
+    sq_deleting[21] = 1'b0;
+    gen_qid = -1;
+    normal_traffic();
+    finish_case("sq_delete", e0);
+  endtask
+
   // Random aborts in traffic, every answer agrees with the completion
   task automatic test_abort_random();
     int e0 = errors;
@@ -1504,7 +1591,8 @@ module tb_smb_ctag;
     run_traffic(1500, 40000);
     abort_check = 1'b0;
     wait_answer();
-    $display("[%0d]   %0d aborts, %0d found", cycle, abort_sent, abort_found);
+    $display("[%0d]   %0d aborts, %0d found, %0d stops", cycle, abort_sent, abort_found,
+             stops_seen);
     if (abort_sent == 0 || abort_found == 0) fail("no abort was sent or found");
     if (abort_answered != abort_sent)
       fail($sformatf("%0d abort requests, %0d answers", abort_sent, abort_answered));
@@ -1527,6 +1615,7 @@ module tb_smb_ctag;
     test_abort_directed();
     test_abort_window();
     test_cid_overflow();
+    test_sq_delete();
     test_abort_random();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");

@@ -14,6 +14,7 @@ module tb_smb_h2d;
   localparam int MODE_PAGE_ERR = 3;
   localparam int MODE_DRAM_ERR = 4;
   localparam int MODE_DELETE = 5;
+  localparam int MODE_STOP = 6;
 
   // One command and what the models saw of it
   class Cmd;
@@ -37,6 +38,12 @@ module tb_smb_h2d;
     Cmd after;
     int dram_err_left;
     int del_delay;
+    bit stop_early;
+    bit stop_sent;
+    bit stop_walked;
+    longint stop_cycle;
+    longint walk_cycle;
+    longint dd_first;
     int rsv_blocks;
     int done_cnt;
     int dd_cnt;
@@ -64,6 +71,9 @@ module tb_smb_h2d;
   // Unit ports
   logic qsc_stop, qsc_clear, urgent_active;
   logic [`SMB_NQ-1:0] sq_deleting;
+  logic stop_valid;
+  logic [`SMB_TAG_W-1:0] stop_tag;
+  logic [`SMB_STATUS_W-1:0] stop_status;
   logic h2dq_valid, h2dq_ready;
   logic [`SMB_XF_W-1:0] h2dq_xfer;
   logic walk_valid, walk_ready;
@@ -120,6 +130,9 @@ module tb_smb_h2d;
       .meta_base      (META_BASE),
       .urgent_active  (urgent_active),
       .sq_deleting    (sq_deleting),
+      .stop_valid     (stop_valid),
+      .stop_tag       (stop_tag),
+      .stop_status    (stop_status),
       .h2dq_valid     (h2dq_valid),
       .h2dq_ready     (h2dq_ready),
       .h2dq_xfer      (h2dq_xfer),
@@ -207,6 +220,12 @@ module tb_smb_h2d;
   int ev_rollback = 0;
   int ev_fail = 0;
   int ev_dram = 0;
+  int stops_mid = 0;
+  int stops_behind = 0;
+  int stops_stray = 0;
+  int stray_pct = 0;
+  longint aw_seen_cycle = 0;
+  bit aw_waiting = 0;
   longint unsigned crd_use_total = 0;
   longint unsigned dram_beats_counted = 0;
 
@@ -362,6 +381,9 @@ module tb_smb_h2d;
     end
     c.dram_err_left = (mode == MODE_DRAM_ERR) ? 1 : 0;
     c.del_delay = $urandom_range(50, 3000);
+    c.stop_cycle = -1;
+    c.walk_cycle = -1;
+    c.dd_first = -1;
     cmds.push_back(c);
     return c;
   endfunction
@@ -414,13 +436,14 @@ module tb_smb_h2d;
         fail("normal command on the urgent stream");
       if (walk_xfer != xfer_of(c)) fail("walk record differs from the queued record");
       c.stream = walk_stream;
-      if ((c.mode == MODE_DELETE) && (c.id > 0) && (cmds.size() > 0)) begin
+      if (((c.mode == MODE_DELETE) || (c.mode == MODE_STOP)) && (c.id > 0) && (cmds.size() > 0)) begin
         foreach (cmds[i])
         if ((cmds[i].id == c.id - 1) && (cmds[i].stream == walk_stream) && cmds[i].walked &&
             (cmds[i].done_cnt == 0))
           overlap_seen++;
       end
       c.walked = 1;
+      c.walk_cycle = cycle;
       walk_cmd[walk_stream] = c;
       walk_next[walk_stream] = 0;
       walk_busy[walk_stream] = 1;
@@ -540,6 +563,9 @@ module tb_smb_h2d;
 
   // Buffer DRAM: check every beat against the command it belongs to
   task automatic dram_step();
+    // Note when each AW is first presented
+    if (m_dram_awvalid && !aw_waiting) aw_seen_cycle = cycle;
+    aw_waiting = m_dram_awvalid && !m_dram_awready;
     if (m_dram_awvalid && m_dram_awready) begin
       aw_t aw;
       aw.addr  = m_dram_awaddr;
@@ -554,6 +580,14 @@ module tb_smb_h2d;
         if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) &&
             (off + 64 * aw.beats > c.pg_off[c.inj_page]))
           fail($sformatf("tag %0d burst over a failed page at offset %0d", c.tag, off));
+        // A burst taken in the cycle the stop lands is presented two cycles after it is driven
+        if (c.stop_sent && c.stop_walked && (aw_seen_cycle > c.stop_cycle + 2))
+          fail($sformatf(
+               "tag %0d burst at offset %0d presented %0d cycles after its stop",
+               c.tag,
+               off,
+               aw_seen_cycle - c.stop_cycle
+               ));
       end
       if ((m_dram_awsize != 3'd6) || (m_dram_awburst != 2'b01))
         fail("DRAM burst not INCR of 64 bytes");
@@ -681,6 +715,8 @@ module tb_smb_h2d;
           fail($sformatf("freed %0d blocks, expected %0d", crd_free_blocks, f));
       end
     end
+    if (dd_valid && by_tag.exists(dd_tag) && (by_tag[dd_tag].dd_first < 0))
+      by_tag[dd_tag].dd_first = cycle;
     if (dd_valid && dd_ready) begin
       if (!by_tag.exists(dd_tag)) fail("data-done for an unknown tag");
       else begin
@@ -725,6 +761,41 @@ module tb_smb_h2d;
   endtask
 
   // Raise deletion of a command's SQ some time after it starts
+  // Stop commands by tag some time after they start, and now and then a tag with no command
+  task automatic stop_step();
+    bit sent = 0;
+    stop_valid <= 1'b0;
+    foreach (cmds[i]) begin
+      Cmd c = cmds[i];
+      if (!sent && (c.mode == MODE_STOP) && !c.stop_sent && (c.tag >= 0) &&
+          (c.walked || c.stop_early)) begin
+        if (c.del_delay == 0) begin
+          stop_valid <= 1'b1;
+          stop_tag <= c.tag;
+          stop_status <= `SMB_ST_ABORT_REQUESTED;
+          c.stop_sent = 1;
+          c.stop_walked = c.walked;
+          c.stop_cycle = cycle;
+          sent = 1;
+          if (c.walked && (c.wbeats > 0) && (c.wbeats < (c.bytes + 63) / 64)) stops_mid++;
+          if ((c.after != null) && (c.after.done_cnt == 0) && (c.after.wbeats < (c.after.bytes + 63) / 64))
+            stops_behind++;
+        end else c.del_delay--;
+      end
+    end
+    if (!sent && (free_tags.size() > 0) && ($urandom_range(0, 999) < stray_pct)) begin
+      stop_valid <= 1'b1;
+      stop_tag <= free_tags[$urandom_range(0, free_tags.size()-1)];
+      stop_status <= `SMB_ST_ABORT_REQUESTED;
+      stops_stray++;
+    end
+  endtask
+
+  // Whether a stop reached the command in a stream before its data-done was offered
+  function automatic bit stop_applied(Cmd c);
+    return c.stop_sent && c.stop_walked && !((c.dd_first >= 0) && (c.dd_first <= c.stop_cycle + 2));
+  endfunction
+
   task automatic delete_step();
     foreach (cmds[i]) begin
       Cmd c = cmds[i];
@@ -745,6 +816,7 @@ module tb_smb_h2d;
       dram_step();
       backend_step();
       delete_step();
+      stop_step();
     end
   end
 
@@ -770,6 +842,7 @@ module tb_smb_h2d;
     r_valid <= 1'b0;
     m_dram_bvalid <= 1'b0;
     sq_deleting <= '0;
+    stop_valid <= 1'b0;
     ev_rollback = 0;
     ev_fail = 0;
     ev_dram = 0;
@@ -841,6 +914,10 @@ module tb_smb_h2d;
       bit full = 1;
       if (c.mode == MODE_SINGLE || c.mode == MODE_DOUBLE) exp_rollback++;
       if ((c.mode == MODE_DELETE) && (c.inj_left < c.inj_sent)) exp_rollback_optional++;
+      if ((c.mode == MODE_STOP) && (c.inj_left < c.inj_sent)) begin
+        if (stop_applied(c)) exp_rollback_optional++;
+        else exp_rollback++;
+      end
       if (c.mode == MODE_DOUBLE) exp_fail++;
       if (c.mode == MODE_DRAM_ERR && c.dram_err_left == 0) exp_dram++;
       case (c.mode)
@@ -855,6 +932,10 @@ module tb_smb_h2d;
         MODE_DRAM_ERR: begin
           want = (c.dram_err_left == 0) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_SUCCESS;
           full = (c.dram_err_left != 0);
+        end
+        MODE_STOP: begin
+          want = stop_applied(c) ? `SMB_ST_ABORT_REQUESTED : `SMB_ST_SUCCESS;
+          full = !stop_applied(c);
         end
         MODE_DELETE: begin
           want = (c.done_status == `SMB_ST_ABORT_SQ_DELETE) ? `SMB_ST_ABORT_SQ_DELETE : `SMB_ST_SUCCESS;
@@ -945,6 +1026,9 @@ module tb_smb_h2d;
     qsc_clear = 1'b0;
     urgent_active = 1'b0;
     sq_deleting = '0;
+    stop_valid = 1'b0;
+    stop_tag = '0;
+    stop_status = '0;
     h2dq_valid = 1'b0;
     h2dq_xfer = '0;
     walk_ready = 1'b0;
@@ -1086,6 +1170,76 @@ module tb_smb_h2d;
                $time, overlap_seen, aborted);
       if ((overlap_seen == 0) || (aborted == 0)) begin
         fail("stop_while_draining: the case was not reached");
+        pass--;
+        failed++;
+      end
+    end
+    default_knobs();
+
+    // Stop by tag in the middle of transfers, before some commands reach a stream, and on free tags
+    start_phase("stop_mid_transfer");
+    stops_mid   = 0;
+    stops_stray = 0;
+    stray_pct   = 20;
+    add_cmds(10, MODE_STOP, 64, 0);
+    add_cmds(4, MODE_NONE, 16, 0);
+    foreach (feed_q[i]) begin
+      if (feed_q[i].mode == MODE_STOP) begin
+        feed_q[i].stop_early = ($urandom_range(0, 3) == 0);
+        feed_q[i].del_delay = feed_q[i].stop_early ? $urandom_range(0, 40) :
+            $urandom_range(20, 1500);
+      end
+    end
+    feed_q.shuffle();
+    finish_phase("stop_mid_transfer", 400000, pass, failed);
+    begin
+      int stopped;
+      stopped = 0;
+      foreach (cmds[i]) if (stop_applied(cmds[i])) stopped++;
+      $display(
+          "[%0t] stop_mid_transfer: %0d stopped, %0d with part of their data in DRAM, %0d stray stops",
+          $time, stopped, stops_mid, stops_stray);
+      if ((stopped == 0) || (stops_mid == 0) || (stops_stray == 0)) begin
+        fail("stop_mid_transfer: the case was not reached");
+        pass--;
+        failed++;
+      end
+    end
+    stray_pct = 0;
+
+    // Stop by tag the second command of a stream while the first drains and a page is refetched
+    start_phase("stop_tag_while_draining");
+    stops_behind = 0;
+    aw_ready_pct = 10;
+    w_ready_pct = 60;
+    feed_pct = 100;
+    for (int i = 0; i < 8; i++) begin
+      Cmd a;
+      Cmd b;
+      a = make_cmd(512 * $urandom_range(2, 6), 1, MODE_NONE, 0, 0);
+      a.tag = -1;
+      feed_q.push_back(a);
+      b = make_cmd(512 * $urandom_range(8, 32), 0, MODE_STOP, 0, 0);
+      b.tag = -1;
+      b.del_delay = $urandom_range(0, 200);
+      b.inj_page = 0;
+      b.inj_beat = b.pg_addr[0] & ~64'd63;
+      b.inj_slverr = 0;
+      b.inj_left = 1;
+      b.inj_sent = 1;
+      b.after = a;
+      feed_q.push_back(b);
+    end
+    overlap_seen = 0;
+    finish_phase("stop_tag_while_draining", 400000, pass, failed);
+    begin
+      int stopped;
+      stopped = 0;
+      foreach (cmds[i]) if (stop_applied(cmds[i])) stopped++;
+      $display("[%0t] stop_tag_while_draining: %0d stops behind a draining command, %0d stopped",
+               $time, stops_behind, stopped);
+      if ((stops_behind == 0) || (stopped == 0)) begin
+        fail("stop_tag_while_draining: the case was not reached");
         pass--;
         failed++;
       end
