@@ -17,12 +17,19 @@ UNITS = ["regs", "qctx", "arb", "fetch", "ctag", "dptr", "h2d", "d2h", "pi", "cq
 
 # Test that should catch a fault in each unit
 TESTS = {
+    "regs": "top_admin_bringup_s1",
+    "qctx": "top_many_queues_s1",
+    "arb": "top_wrr_urgent_s1",
+    "fetch": "top_prp1_rw_s1",
     "ctag": "ctag_unit",
     "dptr": "dptr_unit",
     "h2d": "h2d_unit",
+    "d2h": "top_prp_lists_s1",
     "pi": "pi_unit",
+    "cq": "top_cc_en_toggle_s1",
+    "be": "top_credit_tight_s1",
+    "err": "top_shutdown_s1",
 }
-TOP_TEST = "top_io_basic"
 
 # Control logic: lines that steer state, handshakes, pointers and counters
 CONTROL = re.compile(r"(state|valid|ready|_en\b|enable|count|ptr|head|tail|busy|pend|full|empty|stop|grant|last|done|credit|rsv|drop)")
@@ -87,7 +94,8 @@ def shuf(items, count):
 def main():
     total = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    seen = {tuple(line.split("\t")[1:3]) for line in existing[1:] if line.strip()}
+    rows = [line for line in existing if line.startswith("M")]
+    seen = {tuple(line.split("\t")[1:3]) for line in rows}
     control, data = [], []
     for unit in UNITS:
         for row in candidates(unit):
@@ -96,13 +104,16 @@ def main():
             target = control if CONTROL.search(row[2]) else data
             target.append((unit,) + row)
     picked = shuf(control, total // 2) + shuf(data, total - total // 2)
-    lines = existing or ["id\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(lines)
+    lines = existing or [
+        "# Deliberate test bugs. Each row is one fault that the mutant runner applies to a copy of the design; none of them is in the product.",
+        "id\tfile\tline\tkind\told\tnew\ttest",
+    ]
+    next_id = len(rows) + 1
     for unit, path, number, text in picked:
         kind = "control" if CONTROL.search(text) else "data"
         old_text = text.strip()
         new_text = mutate(old_text)
-        test = TESTS.get(unit, TOP_TEST)
+        test = TESTS[unit]
         lines.append(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{old_text}\t{new_text}\t{test}")
         next_id += 1
     TABLE.write_text("\n".join(lines) + "\n")

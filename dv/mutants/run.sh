@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Run the mutant table: each deliberate fault is applied to a copy of the design
 #   run.sh [UNIT...]    only rows of these units (default: the units in units.list)
+# A mutant is killed when its test fails by a check, an assertion or the cycle watchdog.
+# A build error or a wall-clock time-out is not a kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
+waived=dv/mutants/waivers.tsv
 out=build/mutants
-sim=${SIM_WRAPPER:-tools/sim.sh}
+export SIM_WRAPPER=${SIM_WRAPPER:-tools/sim.sh}
 mkdir -p "$out"
 
 if [ $# -gt 0 ]; then
@@ -14,61 +17,86 @@ if [ $# -gt 0 ]; then
 else
   units=" $(grep -vE '^\s*(#|$)' dv/mutants/units.list | tr '\n' ' ') "
 fi
+export root out
 
-killed=0
-survived=0
-unbuilt=0
-while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = "id" ] && continue
+run_one() {
+  local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 test=$7
+  local unit work current spec top seed rest rc log
   unit=$(basename "$file" .v | sed -E 's/^smb_//; s/_.*//')
-  case "$units" in *" $unit "*) ;; *) continue ;; esac
-
-  # Apply the fault to a copy
   work="$out/$id"
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv tools "$work/"
+
+  # Apply the fault to the copy
   current=$(sed -n "${line}p" "$file" | sed -E 's/^[[:space:]]+//')
   if [ "$current" != "$old" ]; then
-    echo "$id: line $file:$line no longer holds the drawn text"
-    unbuilt=$((unbuilt + 1))
-    continue
+    echo "$id ($unit): line gone" >"$work/result"
+    return
   fi
-  python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
+  python3 - "$work/$file" "$line" "$new" <<'PY'
 import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
 lines = open(path).read().split("\n")
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
+old = lines[number - 1]
+lines[number - 1] = old[: len(old) - len(old.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 PY
 
   # Run the test that should catch it
   spec=$(grep -E "^$test[[:space:]]" dv/tests.list | head -n 1)
   if [ -z "$spec" ]; then
-    echo "$id: test $test is not in the test list"
-    survived=$((survived + 1))
-    continue
+    echo "$id ($unit): test $test is not in the test list" >"$work/result"
+    return
   fi
   read -r _ top seed rest <<<"$spec"
+  log="$root/$work/sim.log"
   # shellcheck disable=SC2086
-  (cd "$work" && timeout "${MUTANT_TIMEOUT:-900}" "$sim" "$root/$work/sim.log" "$top" "$seed" $rest)
+  (cd "$work" && timeout "${MUTANT_TIMEOUT:-900}" "$SIM_WRAPPER" "$log" "$top" "$seed" $rest)
   rc=$?
-  log="$work/sim.log"
-  if grep -qiE "syntax error|error: .*(undeclared|unknown|cannot)|elaboration" "$log"; then
-    echo "$id ($unit, $kind): does not build"
-    unbuilt=$((unbuilt + 1))
+  if grep -qE "^[^ ]+:[0-9]+: error:" "$log" && ! grep -q "starts" "$log"; then
+    echo "$id ($unit, $kind): does not build" >"$work/result"
   elif [ $rc -eq 124 ]; then
-    echo "$id ($unit, $kind): wall-clock time-out, not a kill"
-    survived=$((survived + 1))
+    echo "$id ($unit, $kind): SURVIVED $test (wall-clock time-out)" >"$work/result"
   elif [ $rc -ne 0 ] || ! grep -Eq '^[[:space:]]*[1-9][0-9]* passed, 0 failed' "$log"; then
-    echo "$id ($unit, $kind): killed by $test"
-    killed=$((killed + 1))
+    echo "$id ($unit, $kind): killed by $test" >"$work/result"
   else
-    echo "$id ($unit, $kind): SURVIVED $test"
-    survived=$((survived + 1))
+    echo "$id ($unit, $kind): SURVIVED $test" >"$work/result"
   fi
+}
+export -f run_one
+
+# Select the rows of the chosen units
+rows=()
+while IFS=$'\t' read -r id file line kind old new test; do
+  case "$id" in M*) ;; *) continue ;; esac
+  unit=$(basename "$file" .v | sed -E 's/^smb_//; s/_.*//')
+  case "$units" in *" $unit "*) rows+=("$id") ;; esac
 done <"$table"
+echo "Running ${#rows[@]} mutants of units:$units"
+
+for id in "${rows[@]}"; do
+  grep -P "^$id\t" "$table"
+done | xargs -d '\n' -P "${JOBS:-$(nproc)}" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f g <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f" "$g"' _ {}
+
+killed=0
+survived=0
+unbuilt=0
+for id in "${rows[@]}"; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "$id: no result")
+  echo "$result"
+  case "$result" in
+    *killed*) killed=$((killed + 1)) ;;
+    *"does not build"* | *"line gone"*) unbuilt=$((unbuilt + 1)) ;;
+    *)
+      if grep -qP "^$id\t" "$waived" 2>/dev/null; then
+        echo "  waived: $(grep -P "^$id\t" "$waived" | cut -f2)"
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+  esac
+done
 
 echo "mutants: $killed killed, $survived survived, $unbuilt not built"
-[ "$survived" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
