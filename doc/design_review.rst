@@ -24,33 +24,33 @@ current design.
      - high
      - The picked SQ is masked until write-back. "Has work" is recomputed at
        write-back against the current tail, and a same-cycle doorbell wins.
-     - not yet covered
+     - ``many_queues`` and ``queue_sizes`` (an entry fetched twice shows as a second live CID, a lost one as a missing CQE), with the queue context checker's masked-pick assertion
    * - O2
      - Firmware's completion of Identify is posted while the data write is still
        outstanding on another ID, so the CQE passes its data.
      - high
      - Moves report done only after every write response, and firmware completes
        the command after move-done.
-     - not yet covered
+     - ``admin_moves`` (Identify with slow write responses)
    * - O3
      - One full CQ holds about 1,016 parked commands and their tags, so every other
        SQ stops.
      - high
      - One CQ entry is reserved per fetched SQE, so a full CQ stops only its own SQs.
-     - not yet covered
+     - ``cq_full``
    * - O4
      - Admin data moved into a slot consumes credit that no data-done reports, so
        writes stop after enough admin moves.
      - high
      - Admin moves neither reserve nor consume credit.
-     - not yet covered
+     - ``admin_moves`` (full-length Writes under a credit window of one command after admin moves)
    * - O5
      - Eight tags held for the urgent class in round-robin mode cap the block at
        1,016 commands.
      - high
      - Tags are held back only while WRR with urgent is selected and an urgent SQ
        exists.
-     - not yet covered
+     - ``inflight_1024``
    * - O6
      - An Abort that misses the lookup is answered "not aborted", and the held
        window then aborts the command at admission, or a newer command reusing the
@@ -58,7 +58,7 @@ current design.
      - medium
      - The Abort waits for the fetch reads of that SQ outstanding at the request,
        matches only their SQEs, and answers after that.
-     - not yet covered (Abort is not built)
+     - ``ctag_unit`` Abort cases (answer and completion status agree). The race against the command's own fetch is not yet covered at the top level
    * - E1
      - A back-end abort of the second Write in a stream skips the first Write's
        undrained beats, and the aborted Write's beats in flight land as the next
@@ -66,14 +66,14 @@ current design.
      - high
      - The stop is recorded against the command's pages, its beats in flight are
        dropped by count, and the read-side skip waits for the drain to reach it.
-     - not yet covered
+     - ``h2d_unit`` cases that stop the second command of a stream while the first drains and one of its pages is refetched
    * - E2
      - An SQ deleted with a fetch read outstanding drains to zero, is re-created,
        and then the stale SQEs are admitted.
      - high
      - The in-flight count includes reserved tags of outstanding fetch reads, whose
        SQEs are dropped on return, and no retry is issued for a deleting SQ.
-     - not yet covered
+     - ``sq_delete`` (deletion with commands mid-transfer). Deletion with a slow fetch read outstanding followed by re-creation is not yet covered
    * - E3
      - CC.EN cleared with Writes in progress never reports their consumption and
        leaves stale reservations, so after a few clears no full-length Write can
@@ -81,49 +81,48 @@ current design.
      - high
      - The quiesce descriptor carries the consumed count, and reservations are reset
        with the tag pool.
-     - not yet covered
+     - ``credit_tight`` and ``cc_en_toggle`` (CC.EN cleared in mid-write, then full-length Writes)
    * - E4
      - After reset, parity is checked on never-written context entries, and MSI-X
        mask bits held in a RAM read random.
      - high
      - Written bits in registers gate every parity check. Mask bits and PBA are
        registers.
-     - not yet covered
+     - the random-start tests (``top_*_random_init``) and ``admin_bringup`` (reset values of the vector controls)
    * - E5
      - CC.EN cleared with a host write burst half sent stops its data beats, the
        bridge never returns a response, and CSTS.RDY never falls.
      - high
      - Only new bursts stop. An accepted burst sends all its data beats, and the
        DRAM reads feeding it are kept.
-     - not yet covered
+     - ``cc_en_toggle`` and ``perf_disable``. Clearing CC.EN at every phase of a long host write burst is not yet covered
    * - B1
      - Under saturation the held urgent tags queue behind hundreds of transfers, so
        the ninth urgent command waits tens of thousands of cycles.
      - high
      - Urgent commands go to the head of both data queues, with one stream and one
        device-to-host context kept for them while an urgent SQ exists.
-     - not yet covered
+     - ``perf_urgent`` (a series of urgent commands over a saturated run, worst 374 cycles)
    * - B2
      - Urgent reads outside the token bucket add to a backlog that grows with each
        one, past the 450-cycle budget.
      - high
      - Urgent reads are charged to the bucket and may drive it negative.
-     - not yet covered
+     - ``perf_urgent``
    * - B3
      - With PRP1 offset 20h and 512-byte sectors, 448 bytes of a sector are committed
        before its guard is known.
      - high
-     - The boundary advances only to checked sector ends, room is counted in staging
-       entries, and the next page's first read is cut to the room left. See R3 for
-       the stricter rule that replaced it.
-     - not yet covered
+     - The boundary advances only at page ends, and a tuple is written only once the
+       page holding its sector's last byte has committed (see R3).
+     - ``h2d_poison`` and ``pi_types`` (failures in protected pages, checked for DRAM and credit)
    * - B4
      - Strided CIDs fill one set of the CID table and a blocked insertion stops
        admission, including urgent entries.
      - medium
      - Insertion never waits. An entry that does not fit is admitted unindexed and
        logged, and an Abort of it answers "not found".
-     - not yet covered (Abort is not built)
+     - not yet covered (strided CIDs that fill one set are not generated)
    * - R1
      - The CQE's SQ head is the fetch head. With a fetch read outstanding or retried,
        the host sees slots as free, refills them, and the late read returns the new
@@ -132,7 +131,7 @@ current design.
      - A second head per SQ advances in queue order over SQEs received without
        error. It is the CQE's SQ head, and the fetch head is used only for
        arbitration.
-     - not yet covered
+     - every top-level test (the scoreboard checks each CQE's SQ head against the entries fetched)
    * - R2
      - A failed Write sends data-done while its DRAM writes are still outstanding.
        The tag is reused and a late burst overwrites the new command's data, and the
@@ -141,15 +140,15 @@ current design.
      - A failed or stopped Write first skips its remaining committed beats and
        collects every DRAM write response. Only then is data-done sent with the final
        count, and the tag freed.
-     - not yet covered
+     - ``h2d_unit`` DRAM-error and stop cases, ``error_mix`` (DRAM write errors)
    * - R3
      - With protection information the boundary moves at checked sector ends, so
        3,584 bytes of a page whose last beat fails twice are already in DRAM and
        counted.
      - high
-     - The boundary moves only at page ends, after every sector touching the page
-       has passed.
-     - not yet covered
+     - The boundary moves only at page ends, with the running guard checkpointed
+       there. Checking host-supplied tuples (PRACT clear) is not built.
+     - ``h2d_poison`` (poison in the last beat of a protected 4 KiB page)
    * - R4
      - Asynchronous Event Requests hold every admin CQ reservation, so no later admin
        command is fetched.
@@ -163,4 +162,4 @@ current design.
      - high
      - The specification requires the bridge ports, the DRAM port and the back end to
        be reset together with the block.
-     - not yet covered
+     - ``hw_reset`` (the testbench resets the bridge, DRAM and back-end models with the block)
