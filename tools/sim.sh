@@ -28,4 +28,4 @@ case " ${plus[*]:-} " in
     extra=()
     ;;
 esac
-exec poppy sim --error-exit 1 --timescale 1ns/1ps "${args[@]}" --top "$top" --seed "$seed" "${extra[@]}" "${plus[@]}" >"$log" 2>&1
+exec poppy sim --error-exit 1 --stop-after-errors 1 --timescale 1ns/1ps "${args[@]}" --top "$top" --seed "$seed" "${extra[@]}" "${plus[@]}" >"$log" 2>&1
