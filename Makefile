@@ -10,7 +10,7 @@ KNOWN_LIST := dv/known_issues.list
 LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test mutants model clean
 
 all: lint elab test
 
@@ -29,6 +29,10 @@ elab:
 # Unit and top-level regression
 test:
 	SIM_WRAPPER=$(SIM_WRAPPER) dv/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+# Deliberate faults applied to copies of the design
+mutants:
+	SIM_WRAPPER=$(SIM_WRAPPER) dv/mutants/run.sh
 
 # Protocol models, outside CI
 model:

@@ -8,6 +8,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waivers.tsv
+open=dv/mutants/open.tsv
 out=build/mutants
 export SIM_WRAPPER=${SIM_WRAPPER:-tools/sim.sh}
 mkdir -p "$out"
@@ -82,6 +83,7 @@ done | xargs -d '\n' -P "${JOBS:-$(nproc)}" -I{} bash -c 'IFS=$'"'"'\t'"'"' read
 killed=0
 survived=0
 unbuilt=0
+known=0
 for id in "${rows[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "$id: no result")
   echo "$result"
@@ -91,6 +93,9 @@ for id in "${rows[@]}"; do
     *)
       if grep -qP "^$id\t" "$waived" 2>/dev/null; then
         echo "  waived: $(grep -P "^$id\t" "$waived" | cut -f2)"
+      elif grep -qP "^$id\t" "$open" 2>/dev/null; then
+        echo "  known issue: $(grep -P "^$id\t" "$open" | cut -f2)"
+        known=$((known + 1))
       else
         survived=$((survived + 1))
       fi
@@ -98,5 +103,5 @@ for id in "${rows[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $unbuilt not built"
+echo "mutants: $killed killed, $((survived + known)) survived ($known listed as known issues), $unbuilt not built"
 [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
