@@ -8,3 +8,6 @@ ELAB_CMD := gatesyn lint --top smb_top --rules chip --no-latches -f rtl/smb_top.
 
 # Tools whose presence the CI script checks
 TOOL_BINARIES := poppy gatesyn
+
+# Synthesis of the whole design and of each unit alone, slow corner
+SYNTH_CMD := tools/synth.sh
