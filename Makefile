@@ -7,10 +7,15 @@ RTL_LIST   := rtl/smb_top.f
 TEST_LIST  := dv/tests.list
 KNOWN_LIST := dv/known_issues.list
 
+SYNTH_DIR     := build/synth
+SYNTH_DEFINES := SMB_ASAP7_MACROS
+SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d smb_d2h \
+                 smb_pi smb_cq smb_be smb_err smb_hif
+
 LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test mutants model synth clean
 
 all: lint elab test
 
@@ -37,6 +42,11 @@ mutants:
 # Protocol models, outside CI
 model:
 	$(MAKE) -C dv/model
+
+# Synthesize the whole design and each unit alone at the slow corner
+synth:
+	$(SYNTH_CMD) -o $(SYNTH_DIR) -f $(RTL_LIST) -s syn/$(TOP).sdc -t $(TOP) \
+	  $(addprefix -D ,$(SYNTH_DEFINES)) $(SYNTH_UNITS)
 
 clean:
 	rm -rf build

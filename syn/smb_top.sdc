@@ -1,18 +1,26 @@
-# Timing constraints, one 400 MHz clock (times in picoseconds)
+# Samburu-NVMe timing constraints
 
+# Times are in picoseconds, the unit of the ASAP7 standard-cell libraries
 set clk_period 2500
+set io_max_delay 1000
+set io_min_delay 50
+
+# Clock
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Port delays: the bridge, firmware bus and back end are registered on their side
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max 1000 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max 1000 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+# Input and output delays
+set timed_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max_delay $timed_inputs
+set_input_delay -clock clk -min $io_min_delay $timed_inputs
+set_output_delay -clock clk -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -min $io_min_delay [all_outputs]
 
-# Reset is unbuffered before placement, so only data pins are timed until then
-set_false_path -from [get_ports rst_n]
-
+# Drive and load at the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $timed_inputs
 set_load 2.0 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# Leave the reset untimed until placement has buffered its fan-out, because before
+# that its slack reflects only the missing buffer tree. syn/time_reset.tcl removes
+# this exception ahead of clock tree synthesis.
+set_false_path -from [get_ports rst_n]

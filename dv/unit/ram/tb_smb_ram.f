@@ -1,0 +1,1 @@
+dv/unit/ram/tb_smb_ram.sv

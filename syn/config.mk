@@ -1,0 +1,36 @@
+# Samburu-NVMe layout settings for ASAP7
+
+# Lay out the whole design or one unit, such as SMB_UNIT=smb_h2d
+SMB_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SMB_UNIT ?= smb_top
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(SMB_UNIT)
+export DESIGN_NICKNAME = samburu_$(SMB_UNIT)
+
+# Sources and constraints
+export VERILOG_FILES = $(addprefix $(SMB_HOME)/,$(filter %.v,$(file < $(SMB_HOME)/rtl/smb_top.f)))
+export VERILOG_INCLUDE_DIRS = $(SMB_HOME)/rtl
+export VERILOG_DEFINES = -D SMB_ASAP7_MACROS
+export SDC_FILE = $(SMB_HOME)/syn/smb_top.sdc
+
+# Register-file macros behind the RAM wrapper
+SMB_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time at the slow corner, check hold at the fast one. The macro libraries have a
+# single corner, so both lists end with them.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Time the reset from clock tree synthesis on, once placement has buffered it
+export PRE_CTS_TCL = $(SMB_HOME)/syn/time_reset.tcl
