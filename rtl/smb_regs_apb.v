@@ -128,10 +128,18 @@ module smb_regs_apb (
   // Decode the transfer
   wire [`SMB_PADDR_W-1:0] apb_word = {s_apb_paddr[15:2], 2'b00};
   wire access = s_apb_psel && s_apb_penable;
+  wire setup = s_apb_psel && !s_apb_penable;
+  wire setup_read = setup && !s_apb_pwrite;
+  wire setup_write = setup && s_apb_pwrite;
 
   reg fwm_valid_reg;
   reg fwc_valid_reg;
   reg abr_valid_reg;
+
+  // Registered read data
+  reg [31:0] read_data_reg;
+  reg move_take_reg;
+  reg answer_take_reg;
 
   // Hold a request write while the previous request of its kind is pending
   wire stall = access && s_apb_pwrite &&
@@ -508,7 +516,7 @@ module smb_regs_apb (
   // Queue move results
   wire               mvd_out_valid;
   wire [  MVD_W-1:0] mvd_out_data;
-  wire               mvd_pop = access_to(apb_word, `SMB_APB_MOVE_DONE, read_done) && mvd_out_valid;
+  wire               mvd_pop = read_done && move_take_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   // The move-done FIFO has no backpressure, and only the bound checker reads its room flag
   wire               mvd_room;
@@ -585,7 +593,7 @@ module smb_regs_apb (
   reg                   answer_found_reg;
 
   wire                  abort_start = access_to(apb_word, `SMB_APB_ABORT_REQ, write_done);
-  wire                  answer_read = access_to(apb_word, `SMB_APB_ABORT_ANS, read_done);
+  wire                  answer_read = read_done && answer_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,15 +623,16 @@ module smb_regs_apb (
   assign abr_sqid  = abr_sqid_reg;
   assign abr_cid   = abr_cid_reg;
 
-  // Pop the error log. Only a present entry is popped, so an event arriving
-  // after the write is not lost.
+  // Pop the error log in the access cycle of the write, as decoded in its setup cycle,
+  // so that the next read sees the next entry. Only an entry present in the setup cycle
+  // is popped, and an event arriving later is kept.
   reg elog_pop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       elog_pop_reg <= 1'b0;
     end else begin
-      elog_pop_reg <= access_to(apb_word, `SMB_APB_ELOG_POP, write_done) && elog_valid;
+      elog_pop_reg <= setup_write && (apb_word == `SMB_APB_ELOG_POP) && elog_valid;
     end
   end
 
@@ -724,6 +733,28 @@ module smb_regs_apb (
     end
   end
 
-  assign s_apb_prdata = read_value;
+  // Register the read data in the setup cycle to keep the address off the prdata path.
+  // A MOVE_DONE or ABORT_ANS read removes only the entry it returned, and an answer
+  // arriving in the setup cycle stays valid.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_data_reg <= 32'd0;
+    end else if (setup_read) begin
+      read_data_reg <= read_value;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      move_take_reg   <= 1'b0;
+      answer_take_reg <= 1'b0;
+    end else begin
+      move_take_reg <= setup_read && (apb_word == `SMB_APB_MOVE_DONE) && mvd_out_valid;
+      answer_take_reg <= setup_read && (apb_word == `SMB_APB_ABORT_ANS) && answer_valid_reg &&
+                         !abs_valid;
+    end
+  end
+
+  assign s_apb_prdata = read_data_reg;
 
 endmodule
