@@ -6,21 +6,23 @@ fetches submission queue entries (SQEs) from host memory, hands Read, Write and
 Flush commands to the back end as descriptors, moves their data between host
 memory and buffer DRAM, and posts completion queue entries (CQEs) and MSI-X
 messages. Admin commands go to firmware through a mailbox. This document specifies
-what you see at the ports and registers of ``smb_top``. It is written so that a
-reference model and tests can be built from it alone. Field positions that the RTL
-and the testbench share are in ``rtl/smb_defs.vh``, and the register offsets and
-fields that software uses are in ``sw/smb_regs.h``.
+what you see at the ports and registers of ``smb_top``, fully enough for you to
+write a reference model and tests from it alone. Field positions that the RTL and
+the testbench share are in ``rtl/smb_defs.vh``, and the register offsets and fields
+that software uses are in ``sw/smb_regs.h``. The internal units are described in
+the microarchitecture document beside this one.
 
 The block follows NVM Express Base Specification 2.0 and the NVM Command Set
 Specification for the controller registers, doorbells, SQE and CQE layouts, phase
 tags, PRP rules, the Read, Write and Flush opcodes and the generic status codes.
-Where this document is silent, those specifications apply.
+Where this document is silent, those specifications apply. Features that the block
+does not support are listed under Limitations.
 
 Clock and reset
 ---------------
 
 The block has one clock, ``clk`` (400 MHz), and one synchronous active-low reset,
-``rst_n``. Every control register is reset by ``rst_n``. Memory contents are not
+``rst_n``. Control registers are reset by ``rst_n``. Memory contents are not
 reset and are never read before they are written.
 
 While ``rst_n`` is low, no port accepts a transfer: every ready output is low, and
@@ -55,7 +57,7 @@ Ports
        messages. ``m_axi_ruser`` is one poison bit per read beat.
    * - ``s_apb_*``
      - slave
-     - APB, 32-bit data, 16-bit address. Firmware registers.
+     - APB3, 32-bit data, 16-bit address. Firmware registers.
    * - ``fw_irq``
      - out
      - Level interrupt to firmware
@@ -79,16 +81,30 @@ Ports
      - AXI4, 512-bit data, 40-bit address, 4-bit ID. Buffer DRAM.
 
 Every AXI burst the block issues is INCR with a size of 64 bytes (``*size`` = 6).
-Host bursts never cross a 4 KiB boundary. ``m_axi_rready`` and ``m_axi_bready`` are
-high in every cycle outside reset, so the host side never sees read data or a write
-response held back. ``m_dram_rready`` and ``m_dram_bready`` are likewise high.
+``m_axi_rready``, ``m_axi_bready``, ``m_dram_rready`` and ``m_dram_bready`` are high
+in every cycle outside reset, so you never see read data or a write response held
+back by the block.
 
 Host registers (BAR0)
 ---------------------
 
 BAR0 is 16 KiB. Registers are 32 bits wide, and 64-bit registers are accessed as two
-32-bit halves. A read of an unmapped address returns 0 and a write to one is
-ignored. Every access gets an OKAY response, except a WRAP burst, which gets SLVERR.
+32-bit halves. The decode uses all 16 address bits, so offsets from 0x4000 up are
+unmapped. A read of an unmapped address returns 0 and a write to one is ignored.
+
+An INCR burst steps the address by the beat size, and a narrow beat reaches the
+register that holds its bytes. A FIXED burst repeats the same address. A WRAP burst
+gets SLVERR on every read beat (with data 0) or on its write response, and a WRAP
+write changes nothing. Other accesses get OKAY. Write strobes are honored per byte
+in all registers and in the MSI-X table.
+
+The read and write channels are independent. A new write address is accepted once
+the last data beat of the previous write burst has been taken, so single-beat writes
+are taken one every two cycles. A new read address is accepted once the last read
+beat of the previous burst has been formed. Write beats to registers are accepted one
+per cycle and beats to the MSI-X table one every two cycles. The write response is
+given after the last beat has been applied, in address order, and the last beat of a
+burst waits while the previous write response has not been taken.
 
 .. list-table:: BAR0 map
    :header-rows: 1
@@ -101,7 +117,7 @@ ignored. Every access gets an OKAY response, except a WRAP burst, which gets SLV
    * - 0x0000
      - CAP
      - RO
-     - see below
+     - 0x0000_0020_1403_3FFF
      - Controller capabilities (64 bits)
    * - 0x0008
      - VS
@@ -151,17 +167,17 @@ ignored. Every access gets an OKAY response, except a WRAP burst, which gets SLV
    * - 0x1000 + 8y
      - SQyTDBL
      - WO
-     - --
+     - None
      - SQ y tail doorbell, y = 0 to 128
    * - 0x1004 + 8y
      - CQyHDBL
      - WO
-     - --
+     - None
      - CQ y head doorbell, y = 0 to 128
    * - 0x2000 + 16v
      - MSI-X table
      - RW
-     - address and data unknown, mask 1
+     - 0, mask 1
      - Vector v = 0 to 127
    * - 0x3000
      - PBA
@@ -190,6 +206,9 @@ ignored. Every access gets an OKAY response, except a WRAP burst, which gets SLV
    * - 35:32
      - DSTRD
      - 0 (4-byte doorbell stride)
+   * - 36
+     - NSSRS
+     - 0
    * - 44:37
      - CSS
      - 01h (NVM command set)
@@ -200,55 +219,105 @@ ignored. Every access gets an OKAY response, except a WRAP burst, which gets SLV
      - MPSMAX
      - 0 (4 KiB)
 
-CC holds EN [0], CSS [6:4], MPS [10:7], AMS [13:11], SHN [15:14], IOSQES [19:16] and
-IOCQES [23:20]. MPS must be 0 and IOSQES and IOCQES must be 6 and 4. CSS, MPS and
-AMS are taken when EN is written to 1. CSTS holds RDY [0], CFS [1] and SHST [3:2].
+.. list-table:: CC and CSTS fields
+   :header-rows: 1
 
-Beats of one write burst are applied in order, so two writes to one register in a
-burst leave the value of the second. A read and a write of one register in the same
-cycle return the value from before the write. The read and write channels are
-independent, and the order between a read and a write that are in flight at the
-same time is free.
+   * - Register
+     - Bits
+     - Field
+   * - CC
+     - 0
+     - EN
+   * - CC
+     - 6:4
+     - CSS
+   * - CC
+     - 10:7
+     - MPS
+   * - CC
+     - 13:11
+     - AMS (0 round robin, 1 weighted round robin with urgent)
+   * - CC
+     - 15:14
+     - SHN
+   * - CC
+     - 19:16
+     - IOSQES
+   * - CC
+     - 23:20
+     - IOCQES
+   * - CSTS
+     - 0
+     - RDY
+   * - CSTS
+     - 1
+     - CFS
+   * - CSTS
+     - 3:2
+     - SHST
+
+Other bits of CC and CSTS read 0. CC values are stored as written and not checked,
+so you must write MPS as 0, IOSQES as 6 and IOCQES as 4. CSS, MPS and AMS change only
+by a write made while CC.EN is 0, and the write that sets EN may set them too. While
+CC.EN is 1 they keep their value. AQA, ASQ and ACQ are always writable and are
+sampled when CC.EN rises.
 
 Doorbells
 ---------
 
 A doorbell write beat with any byte strobe set takes bits 15:0 of the data as the new
-value. Doorbells read as 0. A doorbell write is checked as follows, and a failing
-write is ignored and logged (see Error log).
+value, whatever the strobes. A beat with no strobe set is ignored, and so are writes
+from 0x1408 to 0x1FFF. Doorbells read as 0. Each doorbell write is checked as
+follows, and a failing write is ignored and logged (see Error log).
 
 * A doorbell of a queue that has not been created is an invalid doorbell register
-  (error-log code 0x01).
-* A value not below the queue size is an invalid doorbell write value (code 0x02).
+  (error-log code 01h).
+* A value above the queue's 0-based size is an invalid doorbell write value (code 02h).
 * A CQ head doorbell that advances the head past the entries posted and not yet
-  consumed is an invalid doorbell write value (code 0x02).
-
-An SQ tail doorbell and a fetch of the same SQ can meet in one cycle. The fetch uses
-the tail as it stood before the doorbell, and the doorbell is always seen by the next
-fetch decision of that SQ. No entry is fetched twice and no entry is left behind.
-
-A CQ head doorbell and a CQE post on the same CQ in one cycle are both applied. The
-fullness check of the next post uses the new head.
+  released is an invalid doorbell write value (code 02h).
 
 MSI-X table and PBA
 -------------------
 
-Each table entry is 16 bytes: message address low and high, message data, and vector
-control (bit 0 is the mask, reset to 1). The mask bits and the PBA are registers and
-read their reset values from the first cycle after reset. A vector whose mask bit or
-the function mask is set, or that is used while MSI-X is disabled, gets its PBA bit
-set instead of a message. When the vector is unmasked with its PBA bit set, and MSI-X
-is enabled and the function unmasked, the message is sent and the PBA bit clears.
+Each table entry is 16 bytes.
 
-A table write and a message of the same vector in the same cycle are ordered with the
-message first, so the message uses the old address and data.
+.. list-table:: MSI-X table entry
+   :header-rows: 1
+
+   * - Offset
+     - Field
+     - Notes
+   * - +0x0
+     - Message address low
+     - Bits 1:0 read 0
+   * - +0x4
+     - Message address high
+     -
+   * - +0x8
+     - Message data
+     -
+   * - +0xC
+     - Vector control
+     - Mask [0], reset 1. Other bits read 0.
+
+The address and data words of a vector read 0 until any of them is first written.
+The mask bits and the PBA are registers and read their reset values from the first
+cycle after reset. Vector v is PBA word v/32, bit v mod 32, and the PBA is read-only.
+
+A vector whose mask bit or the function mask is set, or that is used while MSI-X is
+disabled, gets its PBA bit set instead of a message. When the vector is unmasked with
+its PBA bit set, and MSI-X is enabled and the function unmasked, the message is sent
+and the PBA bit clears. A message is a 4-byte write of the message data to the
+message address.
 
 Firmware registers (APB)
 ------------------------
 
-The APB port is for firmware. ``s_apb_pready`` is high in the access phase unless the
-register is waiting for the block (a queue operation, move or completion that is
-still being handed over). ``s_apb_pslverr`` is always low. An unmapped read returns 0.
+The APB port is for firmware. It has no wait states except that ``s_apb_pready`` is
+held low for a write to MOVE_CMD, CPL_STATUS or ABORT_REQ while the previous request
+of that kind has not yet been taken by the block. ``s_apb_pslverr`` is always low. An
+unmapped read returns 0, and writes to unmapped or read-only registers are ignored.
+Registers reset to 0 unless the table says otherwise.
 
 .. list-table:: APB map
    :header-rows: 1
@@ -263,84 +332,93 @@ still being handed over). ``s_apb_pslverr`` is always low. An unmapped read retu
      - IRQ_STATUS
      - Interrupt causes: mailbox not empty [0], move done [1], Abort answer [2],
        error log not empty [3], queue operation done [4], CC change [5]. Bits 0 and 3
-       follow their FIFOs. The others are set by their event and cleared by writing 1.
+       follow their FIFOs and ignore writes. The others are set by their event and
+       cleared by writing 1.
    * - 0x0008
      - IRQ_ENABLE
-     - Same bits. ``fw_irq`` is high while any enabled cause is set.
+     - Same bits as IRQ_STATUS
    * - 0x000C
      - CTRL_STATUS
-     - CC.EN [0], CSTS.RDY [1], CSTS.CFS [2], CSTS.SHST [5:4], CC.SHN [9:8]
+     - Read-only: CC.EN [0], CSTS.RDY [1], CSTS.CFS [2], CSTS.SHST [5:4], CC.SHN [9:8]
    * - 0x0100
      - MBX_STATUS
      - Number of admin commands waiting [4:0]
    * - 0x0104
      - MBX_TAG
-     - Tag of the oldest waiting admin command [9:0]
+     - Tag of the oldest waiting admin command [9:0], 0 when empty
    * - 0x0108
      - MBX_POP
-     - Writing removes the oldest admin command
+     - Writing any value removes the oldest admin command. Ignored when empty.
    * - 0x0140 + 4i
      - MBX_SQE
-     - Dword i (0 to 15) of the oldest admin command
+     - Dword i (0 to 15) of the oldest admin command, 0 when empty
    * - 0x0200, 0x0204
      - QOP_BASE
-     - Queue base address, low and high
+     - Queue base address, low and high. Bits 11:0 are ignored.
    * - 0x0208
      - QOP_SIZE
      - Queue size, 0-based [13:0]
    * - 0x020C
      - QOP_ATTR
-     - CQ binding [7:0], priority class [9:8], interrupt vector [22:16], interrupts enabled [24]
+     - CQ binding [7:0], priority class [9:8] (0 urgent, 1 high, 2 medium, 3 low),
+       interrupt vector [22:16], interrupts enabled [24]
    * - 0x0210
      - QOP_CMD
      - Operation [2:0] (1 create CQ, 2 create SQ, 3 delete SQ, 4 delete CQ), queue ID [15:8].
-       Writing starts the operation.
+       Writing starts the operation, and a write while busy is ignored.
    * - 0x0214
      - QOP_STATUS
-     - Busy [0], done [1] (write 1 to clear), status [6:4]
+     - Busy [0], done [1], status [6:4] of the last operation. Done is the same bit
+       as IRQ_STATUS [4] and is cleared by writing 1 to either register.
    * - 0x0400 + 16n
      - NS table
      - Namespace n+1 (n = 0 to 15): size in LBAs, low (+0) and high (+4), and format
-       (+8): valid [0], 4 KiB LBA [1], 8-byte metadata [2], PI type [5:4]
+       (+8): valid [0], 4 KiB LBA [1], 8-byte metadata [2], PI type [5:4]. +0xC is
+       reserved.
    * - 0x0500, 0x0504
      - DATA_BASE
-     - Buffer-DRAM base of the data slots (40 bits, bits 16:0 must be 0)
+     - Buffer-DRAM base of the data slots. Bits 39:32 are in the high word [7:0].
+       Bits 16:0 read 0.
    * - 0x0508, 0x050C
      - META_BASE
-     - Buffer-DRAM base of the metadata slots (40 bits, bits 10:0 must be 0)
+     - Buffer-DRAM base of the metadata slots, laid out as DATA_BASE. Bits 10:0 read 0.
    * - 0x0510
      - PACE_DEPTH
-     - Read pacing depth in beats [15:0], reset 32, 0 disables pacing
+     - Read pacing depth in beats [15:0], reset 32. 0 disables pacing.
    * - 0x0514
      - CMD_TIMEOUT
-     - Back-end command timeout in cycles, reset 0 (disabled)
+     - Back-end command timeout in cycles [31:0]. 0 disables the timeout.
    * - 0x0518
      - SWEEP_INTERVAL
      - Cycles between two timeout checks [15:0], reset 1,024
    * - 0x0520
      - COAL
-     - Aggregation threshold [7:0] and aggregation time [15:8] (0-based, as in Set Features)
+     - Aggregation threshold [7:0] (0-based) and aggregation time [15:8] (in 100 us
+       units), as in Set Features Interrupt Coalescing
    * - 0x0524
      - ARB
-     - Arbitration burst [2:0], low [15:8], medium [23:16] and high [31:24] priority weights
+     - Arbitration burst [2:0], low [15:8], medium [23:16] and high [31:24] priority
+       weights (0-based)
    * - 0x0530 + 4k
      - COAL_DISABLE
-     - One coalescing-disable bit per vector, k = 0 to 3
+     - Bit j disables coalescing of vector 32k + j, k = 0 to 3
    * - 0x0600
      - MOVE_TAG
      - Tag of the admin command whose data is moved [9:0]
    * - 0x0604
      - MOVE_OFFSET
-     - Byte offset in the command's data and in its DRAM slot
+     - Byte offset in the command's data and in its DRAM slot [17:0]
    * - 0x0608
      - MOVE_LEN
-     - Bytes to move
+     - Bytes to move [17:0]
    * - 0x060C
      - MOVE_CMD
-     - Direction [0] (0 slot to host, 1 host to slot). Writing starts the move.
+     - Direction [0] (0 slot to host, 1 host to slot), busy [15] (read-only).
+       Writing starts the move.
    * - 0x0610
      - MOVE_DONE
-     - Oldest move result: valid [31], status [26:16], tag [9:0]. Reading removes it.
+     - Oldest move result: valid [31], status [26:16], tag [9:0]. A read that returns
+       valid 1 removes the result.
    * - 0x0700
      - CPL_TAG
      - Tag of the admin command to complete [9:0]
@@ -349,22 +427,29 @@ still being handed over). ``s_apb_pslverr`` is always low. An unmapped read retu
      - Dword 0 of its CQE
    * - 0x0708
      - CPL_STATUS
-     - SC [7:0], SCT [10:8]. Writing submits the completion.
+     - SC [7:0], SCT [10:8], busy [15] (read-only). Writing submits the completion.
    * - 0x0800
      - ABORT_REQ
-     - SQ ID [7:0], CID [31:16]. Writing submits the request.
+     - SQ ID [7:0], busy [15] (read-only), CID [31:16]. Writing submits the request.
    * - 0x0804
      - ABORT_ANS
-     - Valid [31], found [0]. Reading clears valid.
+     - Valid [31], found [0]. A read that returns valid 1 clears valid.
    * - 0x0900
      - ELOG_STATUS
      - Entry waiting [0]
    * - 0x0904, 0x0908
      - ELOG_DATA
-     - Oldest error-log entry, low and high words
+     - Oldest error-log entry, low and high words, 0 when empty
    * - 0x090C
      - ELOG_POP
-     - Writing removes the oldest entry
+     - Writing any value removes the oldest entry
+
+``fw_irq`` is high while any cause is set in both IRQ_STATUS and IRQ_ENABLE, and it
+follows a change of either register one cycle later. CC change is set when a host
+write changes CC.EN or CC.SHN.
+
+Firmware changes a namespace entry only while no command of that namespace is in
+flight.
 
 Admin commands
 --------------
@@ -379,29 +464,67 @@ writes MOVE_TAG, MOVE_OFFSET, MOVE_LEN and MOVE_CMD. The block walks the command
 PRP1 and PRP2 from the given offset and moves the bytes between the host and the
 slot at the same offset. A move must end at the end of the command's data buffer,
 because the block decides from the move's end whether PRP2 is a page or a list
-pointer. A buffer that spans more than two pages is therefore moved whole. A move
-neither reserves nor consumes back-end credit. Its
-result appears in MOVE_DONE only after every write response of the move is back, so
-a completion that firmware writes after the move-done can never pass the data.
+pointer. A part of a buffer that spans more than two pages can therefore be moved
+only if it ends where the buffer ends. A host-to-slot move must have an offset and a
+length that are multiples of 64 bytes, and the low six bits of its offset are
+ignored. A move neither reserves nor consumes back-end credit and sends no
+descriptor.
 
-Firmware ends every admin command by writing CPL_TAG, CPL_DW0 and CPL_STATUS. The
+The result of a move enters MOVE_DONE only after every write response of the move is
+back, so a completion that firmware writes after the move-done cannot pass the
+data. MOVE_DONE holds 16 results, and firmware must not leave more than 16 unread.
+
+Firmware ends each admin command by writing CPL_TAG, CPL_DW0 and CPL_STATUS. The
 CQE is posted on the admin CQ with that status and dword 0.
 
-Queue creation and deletion are done by firmware through QOP registers after it has
-checked the admin command. The status field of QOP_STATUS is 0 for success, 1 for an
-invalid queue ID, 2 for an invalid CQ, 3 for an invalid queue size, 4 for a CQ still
-bound to an SQ and 5 for an invalid interrupt vector. Delete SQ stops fetching from
-the SQ at once, drops its fetch reads still in flight, sends one abort-SQ descriptor,
-and reports done only when every command of the SQ has completed. A doorbell to an
-SQ that is being deleted is accepted and has no effect.
+Queue creation and deletion are done by firmware through the QOP registers after it
+has checked the admin command. Queue bases must be 4 KiB aligned. The block checks
+each operation as shown below, and an operation that fails changes nothing.
+
+.. list-table:: Queue operation status (QOP_STATUS [6:4])
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+     - Returned when
+   * - 0
+     - Success
+     -
+   * - 1
+     - Invalid queue ID
+     - The queue ID is 0 or above 128, the queue to create exists, the queue to
+       delete does not exist, or the operation code is not 1 to 4
+   * - 2
+     - Invalid CQ
+     - Create SQ names a CQ that is 0, above 128 or not created
+   * - 3
+     - Invalid queue size
+     - Create CQ or create SQ has a size of 0
+   * - 4
+     - CQ in use
+     - Delete CQ while an SQ is still bound to it
+   * - 5
+     - Invalid interrupt vector
+     - Never, because every 7-bit vector exists
+
+Delete SQ stops fetching from the SQ at once, drops its fetch reads still in flight
+without a retry, sends one abort-SQ descriptor, and reports done only when every
+command of the SQ has completed. The SQ is marked deleting when the operation
+starts, and every I/O command of it whose completion is picked for posting after
+that completes with Command Aborted due to SQ Deletion (0/08h), unless Abort stopped
+it first. The data of the SQ's commands stops early. A Write is stopped within 32
+cycles of the deletion or of entering a host-to-device stream, whichever is later,
+unless its data-done descriptor has already been offered, and its data-done then
+carries 0/08h unless an earlier error set its status. A Read is stopped when it is
+in a device-to-host context.
 
 I/O commands
 ------------
 
 Read (02h), Write (01h) and Flush (00h) are supported. Each fetched I/O command is
 checked in the order below, and the first failing check completes it at once with
-the status shown and no descriptor. A broadcast Flush (NSID FFFFFFFFh) is not
-supported.
+the status shown and no descriptor. A Flush is checked only for its opcode, FUSE and
+NSID.
 
 .. list-table:: Admission checks
    :header-rows: 1
@@ -412,36 +535,75 @@ supported.
      - 0/01h Invalid Command Opcode
    * - FUSE is not 0
      - 0/02h Invalid Field in Command
-   * - NSID is not 1 to 16, or the namespace is not valid
+   * - NSID is not 1 to 16, or the namespace is not valid (this includes NSID FFFFFFFFh)
      - 0/0Bh Invalid Namespace or Format
    * - SLBA + NLB + 1 exceeds the namespace size
      - 0/80h LBA Out of Range
-   * - The transfer is longer than 128 KiB (MDTS)
+   * - The transfer is longer than 128 KiB (MDTS), or PSDT is not 0
      - 0/02h Invalid Field in Command
-   * - PSDT is not 0 (SGL)
-     - 0/02h Invalid Field in Command
-   * - PRP1 bits 1:0, or a PRP2 or list entry offset, are not 0
+   * - PRP1 bits 1:0 are not 0, or PRP2 is needed and is a page pointer with bits
+       11:0 not 0 or a list pointer with bits 1:0 not 0
      - 0/13h PRP Offset Invalid
-   * - PRACT is 0 on a namespace with protection information
+   * - PRACT is 0 on a namespace with protection information and 8-byte metadata
      - 0/02h Invalid Field in Command
 
 A command that passes sends a command descriptor to the back end at once, before any
 data moves. The command's data occupies byte offsets 0 to (NLB+1) times the LBA size
 minus 1 of its tag's data slot.
 
+Abort
+-----
+
+Firmware answers an Abort admin command by writing (SQ ID, CID) to ABORT_REQ. Only one
+request is open at a time. The block first waits for every SQE of that SQ that was
+reserved for fetch but not yet admitted or dropped when the request arrived. An
+admitted SQE among them with the same CID is a match. SQEs fetched later are not
+matched, so a reused CID is safe. The block then looks the command up and answers in
+ABORT_ANS. An SQ ID above 128 is looked up at once and is not found.
+
+Found means that the command was marked stopped before its completion was picked for
+posting, and it then completes with Command Abort Requested (0/07h) in place of any
+other status. The answer and the CQE therefore always agree. A command whose
+completion was already picked is answered not found, and so is a command that was
+admitted unindexed.
+
+In addition, a found command whose completion events have not all arrived is
+stopped. A Write in a host-to-device stream stops its data as under SQ deletion, and
+its data-done descriptor carries 0/07h, unless it has already failed or its data-done
+is already being sent. A DRAM write burst of the command that starts in the cycle of
+the stop is still written, and no later one is. An abort-tag descriptor is sent for the command. A Read is not
+stopped and still moves its data to the host before it completes. Stops are ignored
+while a quiesce runs.
+
+The lookup uses a table of 512 sets of 4 ways keyed by (SQID, CID), with 8 overflow
+entries. Each command admitted without an admission error is inserted. The set is
+CID[8:0] ^ {CID[15:9], 2'b00} ^ {SQID, 1'b0} ^ {2'b00, SQID[0], SQID[7:2]}. The first
+free way of the set is used, else the first free overflow entry. When both are full
+the command is admitted unindexed and an error-log entry (code 41h) is written.
+Insertion never waits. The entry is removed when the tag is freed.
+
 Data pointers
 -------------
 
-PRP1 may have any dword-aligned offset. PRP2 is the second page pointer when the
-transfer ends within the page after PRP1's page, and otherwise a list pointer. The
-last entry of a list page is a pointer to the next list page exactly when more
-entries are needed after it. Host pages are 4 KiB. Every page entry other than PRP1,
-and every chain pointer, must have bits 11:0 clear, and a PRP2 list pointer must have
-bits 2:0 clear. Otherwise the command fails with PRP Offset Invalid, at the first page
-that needs the bad pointer, so pages before it may already have moved. List entries
-are read 64 bytes at a time with ID 24, ahead of need.
-A list read that returns an error or poison is retried once, and a second failure
-fails the command with Data Transfer Error.
+PRP1 may have any dword-aligned offset. Host pages are 4 KiB. A transfer covers
+ceil((PRP1[11:0] + offset + length) / 4,096) pages. With one page PRP2 is unused, with
+two it is the second page, and with more it is a list pointer. The last entry of a
+list page (byte 0xFF8) is a pointer to the next list page exactly when more entries
+are needed after it. Within MDTS at most one chain occurs.
+
+Page entries other than PRP1, and chain pointers, must have bits 11:0 clear,
+and a PRP2 list pointer must have bits 2:0 clear. Otherwise the command fails with
+PRP Offset Invalid at the first page that needs the bad pointer, so pages before it
+may already have moved. A bad PRP2 list pointer fails the command at its first
+page.
+
+List entries are read with one-beat reads of an aligned 64-byte line on ID 24, in
+order, ahead of need. A walk that starts at a nonzero offset (a move) skips entries
+arithmetically and reads only the lines it needs. A list read that returns SLVERR,
+DECERR or poison is retried once. A second failure fails the command with Data
+Transfer Error at the first page that needs an entry of that line, and the pages
+before it move normally. A failed list read of a command that has already ended is
+dropped without a log entry.
 
 Host memory traffic
 -------------------
@@ -454,10 +616,8 @@ writes complete in order.
 
    * - ID
      - Use
-   * - 0 to 6
-     - SQE fetch reads, normal slots
-   * - 7
-     - SQE fetch reads, urgent slot
+   * - 0 to 7
+     - SQE fetch reads, one ID per fetch slot
    * - 8 to 15
      - Write data reads, host-to-device streams 0 to 7
    * - 16 to 19
@@ -467,27 +627,101 @@ writes complete in order.
    * - 24
      - PRP list reads
 
-A fetch read is at most 512 bytes and never crosses the end of the queue or a 4 KiB
-boundary. A data read is at most 512 bytes. A data write is at most 4 KiB and never
-crosses a 4 KiB boundary. A CQE write is one beat whose strobes select the 16 bytes
-of the entry, and an MSI-X message is one beat whose strobes select its 4 bytes.
+.. list-table:: Host read and write sizes
+   :header-rows: 1
+
+   * - Transfer
+     - Size
+     - Boundary never crossed
+   * - SQE fetch read
+     - 1 to 8 entries (up to 512 bytes)
+     - End of the queue, 4 KiB
+   * - PRP list read
+     - One beat
+     - 64 bytes
+   * - Write data read
+     - Up to 512 bytes, at most 8 outstanding per stream
+     - 512 bytes
+   * - Read data write
+     - Up to 64 beats
+     - 4 KiB
+   * - CQE write
+     - One beat, strobes select the 16 bytes of the entry
+     - 64 bytes
+   * - MSI-X message
+     - One beat, strobes select the 4 bytes of the message
+     - 64 bytes
+
+A fetch takes at most the arbitration burst (2 to the power of ARB [2:0], capped at
+8) of the queue's entries, or 8 for the admin queue. The admin queue is served first.
+With round robin selected, every I/O queue then takes its turn. With weighted round
+robin selected, the urgent class comes next, and the high, medium and low classes
+share the rest in rounds. In each round a class gets its weight plus one fetches,
+high is served before medium and medium before low while they have fetches left, and
+a new round starts when no class that has work has any left. The order among the
+queues of one class is round robin, and tests must not depend on it further.
+
+An urgent-class fetch uses slot 7 when it is free and otherwise the lowest free slot
+from 0 to 6. Any other fetch uses the lowest free slot from 0 to 6, and slot 7 only
+when all of them are busy. At most 7 fetches that are not of the
+urgent class are outstanding, so one slot is always left for the urgent class. Reads
+of urgent-class fetches are issued before any other waiting read. SQEs are admitted
+in queue order per queue, urgent-class entries first.
+
 Because CQE writes and MSI-X messages share ID 20, a message never passes the CQE it
-announces. Every data write of a command has its write response before the command's
-CQE write starts.
+announces. Every data write of a command has its write response before the
+command's CQE write starts. The address of a Read data write is issued only once all
+of its data has been read from DRAM, so its strobes are not forced to zero.
 
 Reads are paced by a token bucket that gains one beat per cycle up to PACE_DEPTH.
-Every read is charged its beats. A normal read waits until the bucket holds its
-beats. An urgent fetch read is issued at once, even if that drives the bucket
-negative. Urgent fetch reads go ahead of all other reads.
+Each read is charged its beats. A normal read waits until the bucket holds its
+beats, and normal reads take turns in round robin with no bypass by a shorter read.
+A read longer than PACE_DEPTH is issued when the bucket is full. An urgent-class
+fetch read is issued at once, even if that drives the bucket negative. No read or
+write address is issued while ``cfg_bus_master_en`` is low.
 
-SQE reads that return an error or poison are retried once. A second failure sets
-CSTS.CFS.
+SQE reads that return SLVERR, DECERR or poison are retried once. A second failure
+drops the SQEs of that read, which then yield no CQE, and sets CSTS.CFS.
+
+Host-to-device data
+-------------------
+
+A Write enters one of eight host-to-device streams once its command descriptor has
+been taken, so its data-done descriptor never reaches the back end before the
+command. Which stream, and so which ID from 8 to 15, a Write uses is free, except
+that while weighted round robin is selected and an urgent-class SQ exists, stream 7
+carries only urgent-class commands. Each stream reads its pages in order.
+
+A page is committed to buffer DRAM only when every beat of it has arrived without
+poison, SLVERR or DECERR. A failed beat discards the uncommitted data of the stream,
+drops every beat still in flight on the stream, and reads the pages from the last
+commit boundary again. A failure on a page that is already on its second attempt
+fails the command with Data Transfer Error. No byte of a failed page reaches buffer
+DRAM or counts against credit.
+
+A Write that has failed or been stopped writes no more of its data to buffer DRAM.
+
+Device-to-host data
+-------------------
+
+A Read is handed to one of four device-to-host contexts when its back-end completion
+arrives with success. A Read whose back-end completion has an error completes at once
+with that status. Which context, and so which ID from 16 to 19, a Read uses is free,
+except that while weighted round robin is selected and an urgent-class SQ exists,
+context 3 carries only urgent-class commands.
+
+The first error while a Read is in its context sets its status. A write error that
+arrives after the context has moved on gives Data Transfer Error if no error came
+before. A Read whose page fails sends no write for that page or any later page.
 
 Back end
 --------
 
 Descriptors
 ~~~~~~~~~~~
+
+When several descriptors wait, they are sent in this order: quiesce, abort SQ, abort
+tag, data done, command.
 
 .. list-table:: Descriptor fields (``m_desc_data``)
    :header-rows: 1
@@ -508,7 +742,7 @@ Descriptors
      - NSID minus 1
      - command
    * - 26
-     - FUA
+     - FUA (0 for Flush)
      - command
    * - 27
      - 4 KiB LBA
@@ -520,10 +754,10 @@ Descriptors
      - Urgent: the SQ is in the urgent class and weighted round robin is selected
      - command
    * - 95:32
-     - SLBA
+     - SLBA (0 for Flush)
      - command
    * - 111:96
-     - NLB (0-based)
+     - NLB, 0-based (0 for Flush)
      - command
    * - 43:32
      - 64-byte blocks consumed
@@ -538,11 +772,21 @@ Descriptors
      - Consumed-credit count
      - quiesce
 
+Bits not listed for a type are 0. Every Write gets exactly one data-done descriptor.
+
+A command gets at most one abort-tag descriptor, from its timeout or from a found
+Abort, whichever comes first. It is never sent before the command descriptor of its
+tag, and admin commands and commands completed at admission never get one. A pending
+abort-tag is dropped when the tag is freed, but one already presented on ``m_desc``
+is not withdrawn. The back end can therefore receive an abort-tag for a command it has
+just completed, and it must ignore it. Such a descriptor still precedes any new
+command descriptor on that tag.
+
 Completions
 ~~~~~~~~~~~
 
 ``s_cpl_data`` carries the tag [9:0], a quiesce flag [10] and a status {SCT, SC}
-[26:16]. ``s_cpl_ready`` is high in every cycle outside reset. The back end must keep
+[26:16]. ``s_cpl_ready`` is high whenever the block is out of reset. The back end must keep
 these rules:
 
 * It answers every command descriptor with exactly one completion.
@@ -553,67 +797,116 @@ these rules:
 * After a quiesce descriptor it answers with a completion whose quiesce flag is set.
   No completion of an earlier tag follows it.
 
-While a quiesce runs, the block drops the command, data-done and abort descriptors
-that are still waiting to be sent, and drops every completion other than the quiesce
-completion. The quiesce descriptor tells the back end that all tags are dead.
-
 Buffer-DRAM slots
 ~~~~~~~~~~~~~~~~~
 
 Each tag owns a 128 KiB data slot at DATA_BASE + tag x 128 KiB and a 2 KiB metadata
 slot at META_BASE + tag x 2 KiB. Byte x of a command's data is at offset x of its
 data slot, and the 8-byte tuple of sector i is at offset 8i of its metadata slot.
-Writes to DRAM use ID 0 for data and 1 for metadata. Reads use ID c for data and 4 + c
-for metadata, where c is the device-to-host context.
+
+.. list-table:: ``m_dram`` traffic
+   :header-rows: 1
+
+   * - Transfer
+     - ID
+     - Size
+   * - Write data to the data slot
+     - 0
+     - Up to 16 beats, within one 4 KiB block of the DRAM address
+   * - Write tuples to the metadata slot
+     - 1
+     - One beat per 64-byte block. Strobes cover the tuples present, which are fewer
+       than 8 only in the command's last block.
+   * - Read data from the data slot
+     - c (context 0 to 3)
+     - Up to 64 beats, within one 4 KiB block of the DRAM address
+   * - Read tuples from the metadata slot
+     - 4 + c
+     - The command's whole metadata in one burst, before its data
+
+A DRAM write that returns SLVERR or DECERR fails its Write with Data Transfer Error,
+and a DRAM read that does so fails its Read with Data Transfer Error.
 
 Credit
 ~~~~~~
 
 The block counts the 64-byte blocks it has written to DRAM for Write commands, data
 and metadata alike, in a 32-bit consumed count that only ``rst_n`` resets. A Write
-enters a host-to-device stream only when ``be_credit_limit`` minus the consumed
-count minus the blocks reserved by other commands, as a signed 32-bit difference,
-covers its whole data and metadata. Because the limit is absolute, a lost or repeated
-update of it changes nothing. Blocks of a page that fails are never written and never
-counted. A credit limit update and a drain of a block in the same cycle are both
-applied, and the comparison in that cycle uses the old values. Admin moves neither
-reserve nor consume credit.
+reserves ceil(bytes/64) data blocks, plus ceil(sectors/8) metadata blocks when its
+namespace has protection information. It enters a host-to-device stream only when
+``be_credit_limit`` minus the consumed count minus the blocks reserved by other
+commands, as a signed 32-bit difference, covers its reservation. Because the limit is
+absolute, a lost or repeated update of it changes nothing.
 
-Every Write gets exactly one data-done descriptor. It is sent when the last block has
-drained and every DRAM write response of the command is back, or, for a command that
-failed or was stopped, when its remaining committed data has been skipped and every
-DRAM write response of it is back. It carries the blocks consumed and the status.
+The data-done descriptor of a Write carries the blocks consumed and the status. It is
+sent when the last block has drained and every DRAM write response of the command is
+back, or, for a command that failed or was stopped, when its remaining committed data
+has been skipped and every DRAM write response of it is back. The reservation left
+over is then released.
 
 Protection information
 ----------------------
 
 A namespace may have protection information of type 1, 2 or 3 with 512-byte or
-4 KiB sectors and an 8-byte tuple per sector in a separate metadata buffer. The
-guard is the CRC-16 of T10 DIF (polynomial 8BB7h, initial value 0). The tuple holds
-the guard (bytes 0-1), the application tag (bytes 2-3) and the reference tag
-(bytes 4-7), each big endian.
+4 KiB sectors and an 8-byte tuple per sector in a separate metadata buffer. You must
+set the 8-byte metadata bit of each namespace whose PI type is not 0. The guard is
+the CRC-16 of T10 DIF (polynomial 8BB7h, initial value 0). The tuple holds the guard
+(bytes 0-1), the application tag (bytes 2-3) and the reference tag (bytes 4-7), each
+big endian.
 
-With PRACT set, the block generates tuples on Writes (application tag from ELBAT,
-reference tag from EILBRT plus the sector index for types 1 and 2, EILBRT for type 3)
-and writes them to the metadata slot. On Reads it checks the tuples from the metadata
-slot as PRCHK asks and strips them, so the host receives data only. A Read whose
-check fails completes with End-to-end Guard Check Error (2/82h), Application Tag
-Check Error (2/83h) or Reference Tag Check Error (2/84h), the first found. Its data is
-still written to the host, because a failed Read's buffer is undefined. Checks are
-skipped for a sector whose application tag is FFFFh (types 1 and 2) or whose
-application tag is FFFFh and reference tag FFFFFFFFh (type 3).
+Only commands with PRACT set are supported on such a namespace. On Writes the block
+generates a tuple for each sector and writes it to the metadata slot. The
+application tag is ELBAT. The reference tag is EILBRT plus the sector index for
+types 1 and 2, and EILBRT for type 3. On Reads it checks the tuples from the metadata slot
+as PRCHK asks and strips them, so the host receives data only. The guard is compared
+whole, the application tag in the bits that ELBATM selects, and the reference tag
+(types 1 and 2 only) against EILBRT plus the sector index. Checks are skipped for a
+sector whose application tag is FFFFh (types 1 and 2) or whose application tag is
+FFFFh and reference tag FFFFFFFFh (type 3).
 
-Commands with PRACT clear on a namespace with protection information are refused at
-admission.
+A Read whose check fails completes with End-to-end Guard Check Error (2/82h),
+Application Tag Check Error (2/83h) or Reference Tag Check Error (2/84h). The first
+failing sector decides, and within one sector the guard comes before the application
+tag and the application tag before the reference tag. The Read's data is still
+written to the host, because a failed Read's buffer is undefined.
+
+A namespace with PI type 0 ignores PRINFO.
 
 Completions and interrupts
 --------------------------
 
-Every fetched command yields exactly one CQE, on the CQ its SQ is bound to. The CQE
-holds dword 0 (0 for I/O commands), the SQ head, the SQ ID, the CID, the phase tag
-and the status. The SQ head is one past the last entry of that SQ that was received
-without error, in queue order. It never points past an entry that has not arrived,
-so the host never sees a slot as free before its SQE has been read.
+Every fetched command yields exactly one CQE, on the CQ its SQ is bound to, except
+the SQEs of a fetch read that failed twice. The CQE holds dword 0 (0 for I/O
+commands), the SQ head, the SQ ID, the CID, the phase tag and the status. The SQ head
+is one past the last entry of that SQ that was handed to admission, in queue order.
+It does not point past an entry that has not arrived, so the host never sees a slot as
+free before its SQE has been read.
+
+.. list-table:: CQE status
+   :header-rows: 1
+
+   * - Command
+     - Completes when
+     - Status
+   * - Read
+     - Its last write response is back, or its back-end completion has an error
+     - The back-end error, else the first data error, else success
+   * - Write
+     - Its back-end completion has arrived and its data-done descriptor has been sent
+     - The first that is not success, in arrival order
+   * - Flush
+     - Its back-end completion arrives
+     - The back-end status
+   * - Admin
+     - Firmware writes CPL_STATUS
+     - The status from firmware
+   * - Failed admission check
+     - At once
+     - The status of the check
+
+Two statuses override the table. A command marked stopped by Abort completes with
+Command Abort Requested. Otherwise an I/O command whose completion is picked while its
+SQ is marked deleting completes with Command Aborted due to SQ Deletion.
 
 One CQ entry is reserved for each SQE when it is fetched, so a CQE is never held for
 room and a full CQ stops only the SQs bound to it. The CQ is full when its tail plus
@@ -634,10 +927,13 @@ while a vector is masked, several CQEs give one message.
 Error log and status codes
 --------------------------
 
-Every error event writes an 8-byte entry to the 32-entry error-log FIFO: code [7:0],
-queue ID [15:8], tag [25:16] and information [63:32]. Events that cannot enter the
-FIFO are counted, and the count is written to the log as an entry with code 7Fh and
-the number lost in its information field.
+Each error event writes an 8-byte entry to the 32-entry error-log FIFO: code [7:0],
+queue ID [15:8], tag [25:16] and information [63:32]. An event that cannot enter the
+log is counted, and the count is written to the log as an entry with code 7Fh, queue
+ID and tag 0, and the number of events lost since the previous such entry in its
+information field. The count saturates.
+
+Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
 
 .. list-table:: Error cases
    :header-rows: 1
@@ -645,78 +941,118 @@ the number lost in its information field.
    * - Case
      - Effect
      - Status in the CQE
-     - Log code
+     - Code
+     - Information
    * - Doorbell of a queue that does not exist
      - Write ignored
-     - --
+     - None
      - 01h
+     - Value written
    * - Doorbell value out of range
      - Write ignored
-     - --
+     - None
      - 02h
+     - Value written
    * - SQE read error or poison, first time
      - Read retried
-     - --
+     - None
      - 10h
+     - Fetch slot [16:14], first entry index [13:0]
    * - SQE read error or poison, second time
-     - CSTS.CFS set
-     - --
+     - SQEs dropped, CSTS.CFS set
+     - None
      - 11h
+     - As for 10h
    * - PRP list read error or poison
      - Retried once, then the command fails
      - 0/04h Data Transfer Error
      - 12h, 13h
+     - Low 32 bits of the list line address
    * - Write data read error or poison, first time
-     - Page rolled back and refetched
-     - --
+     - Page rolled back and read again
+     - None
      - 20h
+     - Low 32 bits of the page's host address
    * - Write data read error or poison, second time
      - Command fails
      - 0/04h Data Transfer Error
      - 21h
+     - As for 20h
    * - Host write error on Read data
      - Command fails
      - 0/04h Data Transfer Error
      - 22h
+     - Status
    * - DRAM write error
      - Command fails
      - 0/04h Data Transfer Error
      - 23h
+     -
    * - DRAM read error
      - Command fails
      - 0/04h Data Transfer Error
      - 24h
+     - Status
    * - PI check failure on a Read
      - Command fails, data still sent
      - 2/82h, 2/83h or 2/84h
      - 25h
+     - Status
    * - CQE write error
      - CSTS.CFS set
-     - --
+     - None
      - 30h
+     - Write response
    * - MSI-X write error
      - Logged only
-     - --
+     - None
      - 31h
+     - Write response
    * - Back-end command timeout
      - Abort-tag descriptor, tag kept until the back end completes it
-     - status from the back end
+     - Status from the back end
      - 40h
+     - Cycles since the command descriptor
+   * - Command admitted unindexed
+     - Abort cannot find it
+     - None
+     - 41h
+     - CID
    * - Context memory parity error
-     - CSTS.CFS set, fetching and posting stop
-     - --
+     - CSTS.CFS set. In queue context, fetching also stops until CC.EN is cleared, and
+       a doorbell whose check hits the error is ignored.
+     - None
      - 50h
+     - Diagnostic only
+   * - Admission check failed
+     - Completed at once
+     - Status of the check
+     - 60h
+     - Status
+   * - Events lost
+     - None
+     - None
+     - 7Fh
+     - Number lost
+
+Command timeouts are checked by a sweep that reads one tag every SWEEP_INTERVAL
+cycles, so a full sweep takes 1,024 intervals. A command's age counts from the cycle
+its command descriptor was taken. A timed-out command gets an abort-tag descriptor
+(see Descriptors), and its tag stays in use until the back end completes it. The
+timeout neither stops the command's data nor changes its status.
 
 Enable, disable and shutdown
 ----------------------------
 
 When CC.EN is written to 1 while CSTS.RDY is 0, the admin queues are loaded from AQA,
-ASQ and ACQ and CSTS.RDY rises.
+ASQ and ACQ (admin CQ on vector 0, interrupts enabled) and CSTS.RDY rises.
 
 When CC.EN is written to 0, the block quiesces in this order:
 
 1. Fetching stops at once, and no new write burst (CQE, MSI-X or data) starts on
-   ``m_axi`` or ``m_dram``.
+   ``m_axi`` or ``m_dram``. A Write data or PRP list read whose address was already
+   waiting inside the block (for example for pacing tokens) can still be issued, and
+   its data is dropped.
 2. A burst whose address was accepted still sends all its data beats. Where its data
    will not come, the beats carry zero strobes.
 3. Reads still in flight are dropped as they return, and every outstanding write
@@ -726,12 +1062,17 @@ When CC.EN is written to 0, the block quiesces in this order:
 5. Queue state, the tag pool, the CID table, the credit reservations and the CQ
    reservations are reset, and then CSTS.RDY falls.
 
-No host write starts after CSTS.RDY has fallen. A CQE still waiting for its data's
-write responses when CC.EN is cleared is dropped. The consumed count is not reset,
+No host read or write starts after CSTS.RDY has fallen. The consumed count is not reset,
 because the back end's limit is counted from the hardware reset.
 
+While a quiesce runs, the block takes and drops every command, data-done and abort
+descriptor that has not yet been sent, and drops all back-end completions other than
+the quiesce completion.
+
 Writing CC.SHN to a nonzero value while enabled sets CSTS.SHST to 01b, runs the same
-sequence and then sets CSTS.SHST to 10b with CSTS.RDY still 1.
+sequence and then sets CSTS.SHST to 10b with CSTS.RDY still 1. The block stays
+quiesced until you clear CC.EN, which makes CSTS.RDY fall. The next write of CC.EN to
+1 clears CSTS.SHST and enables the block again.
 
 Requests that meet on one resource
 ----------------------------------
@@ -741,26 +1082,74 @@ Requests that meet on one resource
 
    * - Requests
      - Outcome
-   * - SQ tail doorbell and a fetch of that SQ
-     - See Doorbells. No entry is fetched twice or left behind.
-   * - CQ head doorbell and a CQE post on that CQ
+   * - SQ tail doorbell and a fetch of that SQ in one cycle
+     - The fetch uses the tail from before the doorbell, and the next fetch decision
+       of that SQ sees the doorbell. No entry is fetched twice or left behind.
+   * - CQ head doorbell and a CQE post on that CQ in one cycle
      - Both applied. The next fullness check uses the new head.
+   * - Two CQ head doorbells of one CQ in consecutive beats
+     - The second is checked against the head that the first left
    * - Two BAR0 writes to one register in one burst
      - Applied in beat order
    * - BAR0 read and write of one register in one cycle
-     - The read returns the old value
-   * - MSI-X table write and a message of that vector
-     - The message uses the old entry
-   * - Delete SQ and a doorbell to that SQ
-     - The doorbell is accepted and ignored
-   * - Credit limit update and a drain in the same cycle
-     - Both applied. The credit check in that cycle uses the old values.
-   * - Back-end completion and an Abort for the same tag
-     - The completion wins if it arrives first. Abort is not built yet.
-   * - CC.EN clear and a CQE waiting for write responses
-     - The CQE is dropped. Its data writes complete.
+     - The read returns the old value, because it takes the register in the cycle its
+       read beat is formed
    * - Reads and writes in flight on BAR0 at the same time
      - Order is free
+   * - MSI-X table write and a message of that vector in one cycle
+     - The message goes first and uses the old address and data
+   * - MSI-X table read and earlier table writes
+     - The read waits for every table write beat accepted before it, so it never
+       returns a half-written entry
+   * - PBA set and clear of one vector in one cycle
+     - The bit stays set
+   * - IRQ_STATUS event and a firmware clear in one cycle
+     - The cause stays set
+   * - ABORT_ANS read and a new answer in one cycle
+     - The new answer stays valid
+   * - Delete SQ and a doorbell to that SQ
+     - The doorbell is accepted and has no effect
+   * - Delete SQ and the SQE being handed to admission
+     - The SQE may still be admitted, and it then completes like any other command
+   * - Credit limit update and a drain in the same cycle
+     - Both applied. The credit check in that cycle uses the old values.
+   * - Back-end completion and data-done of one Write in one cycle
+     - The back-end completion counts as first
+   * - Abort and the completion of the same command
+     - See Abort. The CQE always agrees with the answer.
+   * - Abort stop and the data-done of the same Write
+     - A data-done already being sent keeps its status. The CQE still carries 0/07h.
+   * - Delete SQ and a completion of that SQ
+     - A completion picked before the SQ is marked deleting keeps its status
+   * - Abort and the fetch of the same command
+     - See Abort. Each SQE of that SQ reserved when the request arrives is matched.
+   * - Command timeout and the completion of the same tag
+     - A tag freed in the cycle of its check is not timed out
+   * - CC.EN clear and a CQE waiting for write responses
+     - The CQE is dropped. Its data writes complete.
+   * - Several commands ready to complete
+     - The order of their CQEs is free and does not follow the order of their events
+
+Limitations
+-----------
+
+The block does not support the following. The first three are refused at admission
+as the table under I/O commands shows, and you must not use the others.
+
+* SGL data pointers.
+* PRACT clear on a namespace with protection information.
+* Broadcast Flush (NSID FFFFFFFFh).
+* Stopping the data of a Read by Abort, and stopping the data of a Write by a command
+  timeout. Such a command keeps moving its data.
+* Per-CQ pending lists. Completions are posted through one path, and the CQ entry
+  reservation is what keeps a full CQ from holding it.
+* Early release of the reservations of an Asynchronous Event Request. Such a command
+  holds its tag, its admin CQ entry and one of the 16 admin places until firmware
+  completes it.
+* Extended-LBA formats, NVM subsystem reset, pin-based and MSI interrupts, and memory
+  page sizes other than 4 KiB.
+* A count of lost error-log entries in ELOG_STATUS. Lost entries are counted in the
+  log itself (code 7Fh).
 
 Protocol models
 ---------------

@@ -373,5 +373,6 @@
 #define SMB_EVC_CID_UNINDEXED    0x41u
 #define SMB_EVC_PARITY           0x50u
 #define SMB_EVC_ADMIT_ERROR      0x60u
+#define SMB_EVC_ELOG_LOST        0x7Fu
 
 #endif
