@@ -15,7 +15,7 @@ SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d s
 LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 
-.PHONY: all lint elab test mutants model synth clean
+.PHONY: all lint elab test formal mutants model synth clean
 
 all: lint elab test
 
@@ -34,6 +34,10 @@ elab:
 # Unit and top-level regression
 test:
 	SIM_WRAPPER=$(SIM_WRAPPER) dv/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+# Proofs of the staging rollback and the tag pool, and their assertions in simulation
+formal:
+	$(MAKE) -f dv/formal/Makefile SIM_WRAPPER=$(SIM_WRAPPER)
 
 # Deliberate faults applied to copies of the design
 mutants:

@@ -1,0 +1,51 @@
+# Formal proofs of the staging rollback and the tag pool, run from the top folder
+
+OUT         := build/formal
+SIM_WRAPPER ?= tools/sim.sh
+SMALL_DEFS  := $(OUT)/small/smb_defs.vh
+SBY         := cd dv/formal && TMPDIR=/tmp sby -f
+
+.PHONY: all prove bmc cover sim faults
+
+all: sim prove bmc faults
+
+$(SMALL_DEFS): rtl/smb_defs.vh dv/formal/small_defs.sh
+	dv/formal/small_defs.sh $< $@
+
+# Unbounded proofs
+prove: $(SMALL_DEFS)
+	@echo "formal: prove stage"
+	$(SBY) stage.sby prove -d ../../$(OUT)/stage_prove
+	@echo "formal: prove drain"
+	$(SBY) drain.sby prove -d ../../$(OUT)/drain_prove
+	@echo "formal: prove pool"
+	$(SBY) pool.sby prove_small -d ../../$(OUT)/pool_prove_small
+
+# Bounded proofs of every property
+bmc: $(SMALL_DEFS)
+	@echo "formal: bounded stage"
+	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc
+	@echo "formal: bounded drain"
+	$(SBY) drain.sby bmc -d ../../$(OUT)/drain_bmc
+	@echo "formal: bounded pool"
+	$(SBY) pool.sby bmc_small -d ../../$(OUT)/pool_bmc_small
+
+# Reachability of the cases the properties are about
+cover: $(SMALL_DEFS)
+	$(SBY) stage.sby cover -d ../../$(OUT)/stage_cover
+	$(SBY) drain.sby cover -d ../../$(OUT)/drain_cover
+	$(SBY) pool.sby cover_small -d ../../$(OUT)/pool_cover_small
+
+# The same properties as concurrent assertions in the simulator
+sim:
+	@echo "formal: simulate stage"
+	$(SIM_WRAPPER) $(OUT)/sim_stage.log tb_stage 1 dv/formal/stage.f
+	@echo "formal: simulate drain"
+	$(SIM_WRAPPER) $(OUT)/sim_drain.log tb_drain 1 dv/formal/drain.f
+	@echo "formal: simulate pool"
+	$(SIM_WRAPPER) $(OUT)/sim_pool.log tb_pool 1 dv/formal/pool.f
+	@grep -h "passed, 0 failed" $(OUT)/sim_stage.log $(OUT)/sim_drain.log $(OUT)/sim_pool.log
+
+# Every property must fail on its planted fault
+faults:
+	dv/formal/run_faults.sh

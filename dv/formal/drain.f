@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/smb_fifo.v
+rtl/smb_rr_pick.v
+rtl/smb_h2d_drain.v
+dv/formal/drain_harness.sv
+dv/formal/drain_sva.sv
+dv/formal/tb_drain.sv

@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/smb_ram_1r1w.v
+rtl/smb_fifo.v
+rtl/smb_ctag_tagq.v
+rtl/smb_ctag_pool.v
+dv/formal/pool_harness.sv
+dv/formal/pool_sva.sv
+dv/formal/tb_pool.sv

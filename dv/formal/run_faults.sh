@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# Apply each one-line fault to a copy of the RTL and check that its proof fails
+#   run_faults.sh [FAULT_NUMBER...]
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$root/build/formal/faults
+limit=${FAULT_TIMEOUT:-150}
+sim=$root/${SIM_WRAPPER:-tools/sim.sh}
+mkdir -p "$out"
+export TMPDIR=/tmp
+
+mapfile -t rows < <(grep -vE '^\s*(#|$)' "$root/dv/formal/faults.list")
+pass=0
+fail=0
+for index in "${!rows[@]}"; do
+  number=$((index + 1))
+  if [ $# -gt 0 ] && ! printf ' %s ' "$@" | grep -q " $number "; then
+    continue
+  fi
+  IFS='|' read -r harness file old new property <<<"${rows[$index]//\\|/$'\x01'}"
+  old=${old//$'\x01'/|}
+  new=${new//$'\x01'/|}
+  work=$out/$number
+  rm -rf "$work"
+  mkdir -p "$work/rtl" "$work/dv/formal" "$work/build/formal"
+  cp "$root"/rtl/*.v "$root"/rtl/*.vh "$work/rtl/"
+  cp "$root"/dv/formal/*.sv "$root"/dv/formal/*.sby "$root"/dv/formal/*.f "$root"/dv/formal/small_defs.sh \
+    "$work/dv/formal/"
+  "$root/dv/formal/small_defs.sh" "$work/rtl/smb_defs.vh" "$work/build/formal/small/smb_defs.vh" >/dev/null
+
+  # Replace exactly one line, ignoring spacing
+  if ! python3 - "$work/rtl/$file" "$old" "$new" <<'PY'; then
+import re, sys
+path, old, new = sys.argv[1:4]
+text = open(path).read().split('\n')
+pattern = re.compile(r'\s*'.join(re.escape(part) for part in old.split()))
+hits = [i for i, line in enumerate(text) if pattern.search(line)]
+if len(hits) != 1:
+    sys.exit(1)
+line = text[hits[0]]
+indent = line[:len(line) - len(line.lstrip())]
+text[hits[0]] = pattern.sub(lambda m: new.strip(), line, count=1)
+open(path, 'w').write('\n'.join(text))
+PY
+    echo "fault $number ($harness, $property): FAILED, line not found once in $file"
+    fail=$((fail + 1))
+    continue
+  fi
+
+  task=bmc
+  [ "$harness" = pool ] && task=bmc_small
+  start=$SECONDS
+  (cd "$work/dv/formal" && timeout "$limit" sby -f "$harness.sby" "$task" -d ../../build/formal/run >"$work/sby.log" 2>&1)
+  failed=$(grep -oE "(failed assertion|Assert failed in [a-z_]+:) [^ ]*" "$work/sby.log" | sed 's/.* //; s/.*\.//; s/\\//' | sort -u | tr '\n' ' ')
+
+  # Another property may fail first, so look further for this one
+  if [[ " $failed" != *" $property "* ]]; then
+    sed -i 's/smtbmc bitwuzla$/smtbmc --keep-going bitwuzla/' "$work/dv/formal/$harness.sby"
+    (cd "$work/dv/formal" && timeout "$limit" sby -f "$harness.sby" "$task" -d ../../build/formal/run >"$work/sby.log" 2>&1)
+    failed=$(grep -oE "(failed assertion|Assert failed in [a-z_]+:) [^ ]*" "$work/sby.log" | sed 's/.* //; s/.*\.//; s/\\//' | sort -u | tr '\n' ' ')
+  fi
+  # The random bench with the concurrent assertions, for information
+  if (cd "$work" && "$sim" "$work/sim.log" "tb_$harness" 1 "dv/formal/$harness.f"); then
+    simulated="not caught by the simulator"
+  else
+    simulated="caught by the simulator"
+  fi
+
+  if [[ " $failed" == *" $property "* ]]; then
+    echo "fault $number ($harness, $property): caught in $((SECONDS - start)) s, failed: $failed, $simulated"
+    pass=$((pass + 1))
+  else
+    echo "fault $number ($harness, $property): FAILED, proof ended with '${failed:-no counterexample}'"
+    fail=$((fail + 1))
+  fi
+done
+echo "$pass caught, $fail missed"
+[ "$fail" -eq 0 ]

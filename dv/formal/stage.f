@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/smb_h2d_stream.v
+dv/formal/stage_harness.sv
+dv/formal/stage_sva.sv
+dv/formal/tb_stage.sv

@@ -1,0 +1,263 @@
+// Staging rollback harness
+
+`include "smb_defs.vh"
+
+module stage_harness (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear_req,
+    input logic        stop,
+    input logic        start_valid,
+    input logic        open_failed,
+    input logic        pg_req,
+    input logic [11:0] pg_addr_low,
+    input logic [12:0] pg_length,
+    input logic        pg_last,
+    input logic        pg_err,
+    input logic        issue,
+    input logic        beat_req,
+    input logic        beat_error,
+    input logic        tuple_room,
+    input logic [ 6:0] drain_step
+);
+
+  logic                  start_ready;
+  logic                  fail_valid;
+  logic                  close_valid;
+  logic [           6:0] close_end;
+  logic                  pg_room;
+  logic                  cand_valid;
+  logic [`SMB_LEN_W-1:0] cand_len;
+  logic                  beat_accept;
+  logic                  beat_write;
+  logic [           5:0] beat_entry;
+  logic [           5:0] beat_fill;
+  logic                  beat_commit;
+  logic                  beat_rollback;
+  logic                  discard;
+  logic [           6:0] wr_ptr;
+  logic [           6:0] bnd_ptr;
+  logic                  busy;
+
+  // Read model state
+  logic [           3:0] rq_count;
+  logic [           2:0] rq_head;
+  logic [           2:0] rq_tail;
+  logic [          23:0] rq_len;
+  logic [           7:0] rq_stale;
+  logic [           2:0] rq_beat;
+  logic [           6:0] rd_ptr;
+
+  // Legal page requests never cross a host page
+  wire  [          12:0] page_rest = 13'd4096 - {1'b0, pg_addr_low};
+  wire  [          12:0] pg_len = (pg_length > page_rest) ? page_rest : pg_length;
+  logic                  walk_done;
+  wire                   pg_valid = pg_req && pg_room && !walk_done;
+  wire  [ `SMB_PG_W-1:0] pg_data = {`SMB_ST_DATA_XFER_ERROR, pg_err, pg_last, 18'd0, pg_len, 52'd0, pg_addr_low};
+
+  // Host returns the beats of each read in order on the stream ID
+  wire                   rq_empty = (rq_count == 4'd0);
+  wire                   beat_valid = beat_req && !rq_empty;
+  wire  [           2:0] head_len = rq_len[rq_head*3+:3];
+  wire                   head_stale = rq_stale[rq_head];
+  wire                   beat_last = (rq_beat == head_len);
+  wire                   issuing = issue && cand_valid;
+  wire                   clear = clear_req && stop && rq_empty && !busy;
+
+  smb_h2d_stream u_stream (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .stop         (stop),
+      .start_valid  (start_valid),
+      .start_ready  (start_ready),
+      .open_failed  (open_failed),
+      .fail_valid   (fail_valid),
+      .fail_status  (),
+      .close_valid  (close_valid),
+      .close_end    (close_end),
+      .pg_valid     (pg_valid),
+      .pg_data      (pg_data),
+      .pg_room      (pg_room),
+      .cand_valid   (cand_valid),
+      .cand_addr    (),
+      .cand_len     (cand_len),
+      .issue        (issue),
+      .beat_valid   (beat_valid),
+      .beat_error   (beat_error),
+      .beat_last    (beat_last),
+      .beat_accept  (beat_accept),
+      .beat_write   (beat_write),
+      .beat_entry   (beat_entry),
+      .beat_lo      (),
+      .beat_fill    (beat_fill),
+      .beat_complete(),
+      .beat_commit  (beat_commit),
+      .beat_rollback(beat_rollback),
+      .discard      (discard),
+      .tuple_room   (tuple_room),
+      .ev_valid     (),
+      .ev_code      (),
+      .ev_info      (),
+      .rd_ptr       (rd_ptr),
+      .wr_ptr       (wr_ptr),
+      .bnd_ptr      (bnd_ptr),
+      .busy         (busy)
+  );
+
+  // Track reads in flight and mark them stale at a discard
+  logic [7:0] stale_next;
+
+  always_comb begin
+    stale_next = discard ? 8'hff : rq_stale;
+    if (issuing) begin
+      stale_next[rq_tail] = discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rq_count <= 4'd0;
+      rq_head  <= 3'd0;
+      rq_tail  <= 3'd0;
+      rq_beat  <= 3'd0;
+      rq_stale <= 8'd0;
+    end else begin
+      rq_count <= rq_count + {3'd0, issuing} - {3'd0, beat_valid && beat_last};
+      rq_stale <= stale_next;
+      if (issuing) begin
+        rq_len[rq_tail*3+:3] <= cand_len[2:0];
+        rq_tail <= rq_tail + 3'd1;
+      end
+      if (beat_valid) begin
+        rq_beat <= beat_last ? 3'd0 : rq_beat + 3'd1;
+        if (beat_last) begin
+          rq_head <= rq_head + 3'd1;
+        end
+      end
+    end
+  end
+
+  // One walk per command, ending at its last or failed page
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      walk_done <= 1'b1;
+    end else if (start_valid && start_ready) begin
+      walk_done <= 1'b0;
+    end else if (pg_valid && (pg_last || pg_err)) begin
+      walk_done <= 1'b1;
+    end
+  end
+
+  // Drain any amount up to the committed boundary
+  wire [6:0] fill_dist = wr_ptr - rd_ptr;
+  wire [6:0] ready_dist = bnd_ptr - rd_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rd_ptr <= 7'd0;
+    end else if (drain_step <= ready_dist) begin
+      rd_ptr <= rd_ptr + drain_step;
+    end
+  end
+
+  // Remember the write position of the last commit or start
+  wire        start_take = start_valid && start_ready;
+  logic       mark_load;
+  logic [12:0] mark_reg;
+  logic [12:0] mark_past;
+  logic [ 6:0] bnd_past;
+  logic        rollback_past;
+  logic        commit_past;
+  logic        hold_past;
+  wire  [12:0] mark_now = mark_load ? {wr_ptr, beat_fill} : mark_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      mark_load     <= 1'b0;
+      mark_reg      <= 13'd0;
+      mark_past     <= 13'd0;
+      bnd_past      <= 7'd0;
+      rollback_past <= 1'b0;
+      commit_past   <= 1'b0;
+      hold_past     <= 1'b0;
+    end else begin
+      mark_load     <= beat_commit || start_take;
+      mark_reg      <= mark_now;
+      mark_past     <= mark_now;
+      bnd_past      <= bnd_ptr;
+      rollback_past <= beat_rollback || discard;
+      commit_past   <= beat_commit;
+      hold_past     <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  logic init_done = 1'b0;
+
+  always_ff @(posedge clk) begin
+    init_done <= 1'b1;
+  end
+
+  // Start from reset
+  always_comb begin
+    if (!init_done) begin
+      assume (!rst_n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init_done && rst_n) begin
+      // Boundary lies between the read and write pointers
+      p_order : assert (ready_dist <= fill_dist);
+
+      // Occupancy never exceeds the segment
+      p_occupancy : assert (fill_dist <= 7'd64);
+
+      // A staging write never lands on an undrained entry
+      p_write_room : assert (!beat_write || (fill_dist < 7'd64));
+
+      // Written entry is the write pointer
+      p_write_entry : assert (!beat_write || (beat_entry == wr_ptr[5:0]));
+
+      // Rollback and stop reload the write position from the last commit
+      p_reload_bnd : assert (!(hold_past && rollback_past) || (wr_ptr == bnd_ptr));
+      p_reload_fill : assert (!(hold_past && rollback_past && !commit_past) ||
+                              ({wr_ptr, beat_fill} == mark_past));
+
+      // Boundary moves only at a commit, and then to the write pointer
+      p_bnd_commit : assert (!hold_past || commit_past || (bnd_ptr == bnd_past));
+      p_commit_end : assert (!(hold_past && commit_past) || (bnd_ptr == wr_ptr));
+
+      // A command starts with nothing uncommitted
+      p_start_clean : assert (!start_take || (wr_ptr == bnd_ptr));
+
+      // Beats of discarded reads are dropped, every other beat is taken
+      p_drop_stale : assert (!(beat_valid && head_stale) || !(beat_accept || beat_rollback));
+      p_take_fresh : assert (!(beat_valid && !head_stale) || beat_accept || beat_rollback);
+
+      // At most eight reads in flight
+      p_reads_max : assert (!issuing || (rq_count < 4'd8));
+
+      // A commit needs a clean beat
+      p_commit_clean : assert (!beat_commit || beat_accept);
+    end
+  end
+
+  // Reachability of the interesting cases
+  logic rolled_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (beat_rollback) begin
+      rolled_reg <= 1'b1;
+    end
+    if (init_done && rst_n) begin
+      c_rollback : cover (beat_rollback);
+      c_drop : cover (beat_valid && head_stale);
+      c_full : cover (fill_dist == 7'd64);
+      c_refetch_commit : cover (rolled_reg && beat_commit);
+    end
+  end
+`endif
+
+endmodule

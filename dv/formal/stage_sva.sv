@@ -1,0 +1,68 @@
+// Staging rollback assertions
+
+module stage_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear,
+    input logic [ 6:0] fill_dist,
+    input logic [ 6:0] ready_dist,
+    input logic        beat_write,
+    input logic [ 5:0] beat_entry,
+    input logic [ 6:0] wr_ptr,
+    input logic [ 6:0] bnd_ptr,
+    input logic [ 5:0] beat_fill,
+    input logic        beat_valid,
+    input logic        beat_accept,
+    input logic        beat_rollback,
+    input logic        beat_commit,
+    input logic        discard,
+    input logic        head_stale,
+    input logic        issuing,
+    input logic [ 3:0] rq_count,
+    input logic        start_take,
+    input logic [12:0] mark_now
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Pointer order and occupancy
+  p_order :
+  assert property (ready_dist <= fill_dist);
+  p_occupancy :
+  assert property (fill_dist <= 7'd64);
+  p_write_room :
+  assert property (beat_write |-> fill_dist < 7'd64);
+  p_write_entry :
+  assert property (beat_write |-> beat_entry == wr_ptr[5:0]);
+
+  // Rollback and stop
+  p_reload_bnd :
+  assert property ((beat_rollback || discard) && !clear |=> wr_ptr == bnd_ptr);
+  p_reload_fill :
+  assert property ((beat_rollback || discard) && !beat_commit && !clear |=>
+                   {wr_ptr, beat_fill} == $past(mark_now));
+
+  // Boundary movement
+  p_bnd_commit :
+  assert property (!beat_commit && !clear |=> $stable(bnd_ptr));
+  p_commit_end :
+  assert property (beat_commit && !clear |=> bnd_ptr == wr_ptr);
+  p_commit_clean :
+  assert property (beat_commit |-> beat_accept);
+  p_start_clean :
+  assert property (start_take |-> wr_ptr == bnd_ptr);
+
+  // Dropped and taken beats
+  p_drop_stale :
+  assert property (beat_valid && head_stale |-> !(beat_accept || beat_rollback));
+  p_take_fresh :
+  assert property (beat_valid && !head_stale |-> beat_accept || beat_rollback);
+  p_reads_max :
+  assert property (issuing |-> rq_count < 4'd8);
+
+endmodule
+
+bind stage_harness stage_sva u_sva (.*);
