@@ -6,6 +6,7 @@ TOP        := smb_top
 RTL_LIST   := rtl/smb_top.f
 TEST_LIST  := dv/tests.list
 KNOWN_LIST := dv/known_issues.list
+COV_DIR    := build/verilator
 
 SYNTH_DIR     := build/synth
 SYNTH_DEFINES := SMB_ASAP7_MACROS
@@ -15,7 +16,7 @@ SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d s
 LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 
-.PHONY: all lint elab test formal mutants model synth clean
+.PHONY: all lint elab test coverage formal mutants model synth clean
 
 all: lint elab test
 
@@ -34,6 +35,14 @@ elab:
 # Unit and top-level regression
 test:
 	SIM_WRAPPER=$(SIM_WRAPPER) dv/run_tests.sh $(TEST_LIST) $(KNOWN_LIST)
+
+# Line and branch coverage of the RTL from the unit and top-level tests
+coverage:
+	rm -rf $(COV_DIR)/cov
+	dv/verilator/run.sh $(TEST_LIST) $(KNOWN_LIST)
+	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/cov/*.dat
+	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
+	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list
 
 # Proofs of the staging rollback and the tag pool, and their assertions in simulation
 formal:

@@ -70,7 +70,7 @@ module tb_smb_ram_case #(
       wr_addr = ADDR_W'($urandom % DEPTH);
       rd_addr = ($urandom % 4 == 0) ? wr_addr : ADDR_W'($urandom % DEPTH);
       for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-        wr_data[bit_index+:32] = $urandom;
+        wr_data = (wr_data << 32) | WIDTH'($urandom);
       end
 
       // Update the model after the edge, so a same-cycle read sees the old word
