@@ -105,6 +105,20 @@ class tb_fw_model;
     end
   endtask
 
+  // Compare fw_irq with the enabled causes read over APB
+  task check_irq();
+    bit [31:0] status;
+    bit [31:0] enable;
+    bit expected;
+    read(16'(SMB_APB_IRQ_ENABLE), enable);
+    read(16'(SMB_APB_IRQ_STATUS), status);
+    expected = |(status & enable);
+    repeat (2) @(posedge apb.clk);
+    if (ctl.fw_irq !== expected)
+      tb_log::error($sformatf("fw_irq is %b with IRQ_STATUS %h and IRQ_ENABLE %h", ctl.fw_irq,
+                              status, enable));
+  endtask
+
   task drain_log();
     bit [31:0] valid;
     bit [31:0] lo;

@@ -143,6 +143,70 @@ class tb_host_driver;
     rlock.put();
   endtask
 
+  // Write a multi-beat BAR0 burst of full words and wait for B
+  task bar_burst_write(bit [15:0] addr, bit [1:0] burst, bit [31:0] data[$]);
+    int beat = 0;
+    wlock.get();
+    bar.awid <= 4'h3;
+    bar.awaddr <= addr;
+    bar.awlen <= 8'(data.size() - 1);
+    bar.awsize <= 3'd2;
+    bar.awburst <= burst;
+    bar.awvalid <= 1'b1;
+    bar.bready <= 1'b1;
+    do begin
+      @(posedge bar.clk);
+    end while (bar.awready !== 1'b1 && ctl.rst_n === 1'b1);
+    bar.awvalid <= 1'b0;
+
+    // Send the beats back to back
+    while (beat < data.size() && ctl.rst_n === 1'b1) begin
+      bar.wdata <= data[beat];
+      bar.wstrb <= 4'hF;
+      bar.wlast <= (beat == data.size() - 1);
+      bar.wvalid <= 1'b1;
+      do begin
+        @(posedge bar.clk);
+      end while (bar.wready !== 1'b1 && ctl.rst_n === 1'b1);
+      beat++;
+    end
+    bar.wvalid <= 1'b0;
+    while (bar.bvalid !== 1'b1 && ctl.rst_n === 1'b1) @(posedge bar.clk);
+    if (ctl.rst_n === 1'b1 && bar.bresp !== 2'b00)
+      tb_log::error($sformatf("BAR0 burst write %h: BRESP %0d", addr, bar.bresp));
+    @(posedge bar.clk);
+    wlock.put();
+  endtask
+
+  // Read a multi-beat BAR0 burst of full words
+  task bar_burst_read(bit [15:0] addr, bit [1:0] burst, int beats, output bit [31:0] data[$]);
+    data = {};
+    rlock.get();
+    bar.arid <= 4'h4;
+    bar.araddr <= addr;
+    bar.arlen <= 8'(beats - 1);
+    bar.arsize <= 3'd2;
+    bar.arburst <= burst;
+    bar.arvalid <= 1'b1;
+    bar.rready <= 1'b1;
+    do begin
+      @(posedge bar.clk);
+    end while (bar.arready !== 1'b1 && ctl.rst_n === 1'b1);
+    bar.arvalid <= 1'b0;
+
+    // Collect the beats and check the last flag
+    while (data.size() < beats && ctl.rst_n === 1'b1) begin
+      @(posedge bar.clk);
+      if (bar.rvalid === 1'b1) begin
+        data.push_back(bar.rdata);
+        if (bar.rresp !== 2'b00 || bar.rlast !== (data.size() == beats))
+          tb_log::error($sformatf("BAR0 burst read %h beat %0d: RRESP %0d RLAST %0d", addr,
+                                  data.size() - 1, bar.rresp, bar.rlast));
+      end
+    end
+    rlock.put();
+  endtask
+
   task wait_cycles(int n);
     repeat (n) @(posedge bar.clk);
   endtask

@@ -34,6 +34,7 @@ class test_admin_bringup extends tb_test;
     expect_bar(16'(SMB_BAR_VS), SMB_VS_RESET, "VS");
     expect_bar(16'(SMB_BAR_CSTS), 0, "CSTS");
     expect_bar(16'(SMB_BAR_MSIX_TABLE + 12), 1, "MSI-X vector 0 control");
+    bar_bursts();
     env.bringup(0, 4, 16);
 
     tb_log::info("Identify controller and namespace");
@@ -51,6 +52,48 @@ class test_admin_bringup extends tb_test;
     env.drv.create_sq(3, 128, 2);
     env.drv.identify(1);
     env.drain(50000);
+
+    tb_log::info("fw_irq against IRQ_STATUS and IRQ_ENABLE");
+    env.fw.check_irq();
+    env.fw.write(16'(SMB_APB_IRQ_ENABLE), 0);
+    env.fw.check_irq();
+    env.fw.write(16'(SMB_APB_IRQ_ENABLE), SMB_IRQ_ALL_MASK);
+    env.fw.check_irq();
+  endtask
+
+  // Write and read the admin queue bases with INCR and FIXED bursts
+  task bar_bursts();
+    bit [15:0] addr[4] = '{16'(SMB_BAR_ASQ_LO), 16'(SMB_BAR_ASQ_HI), 16'(SMB_BAR_ACQ_LO),
+                           16'(SMB_BAR_ACQ_HI)};
+    bit [31:0] mask[4] = '{32'hFFFF_F000, 32'hFFFF_FFFF, 32'hFFFF_F000, 32'hFFFF_FFFF};
+    bit [31:0] expected[4];
+    bit [31:0] data[$];
+    bit [31:0] got[$];
+
+    tb_log::info("BAR0 INCR and FIXED bursts");
+    for (int i = 0; i < 4; i++) begin
+      data.push_back($urandom());
+      expected[i] = data[i] & mask[i];
+    end
+    env.drv.bar_burst_write(addr[0], 2'b01, data);
+    env.drv.bar_burst_read(addr[0], 2'b01, 4, got);
+    for (int i = 0; i < 4; i++)
+      if (got[i] !== expected[i])
+        tb_log::error($sformatf("INCR burst: %h reads %h, expected %h", addr[i], got[i], expected[i]));
+
+    // Expect the last beat of a FIXED burst to stay in its one register
+    data = {$urandom(), $urandom(), $urandom()};
+    expected[1] = data[2];
+    env.drv.bar_burst_write(addr[1], 2'b00, data);
+    env.drv.bar_burst_read(addr[0], 2'b01, 4, got);
+    for (int i = 0; i < 4; i++)
+      if (got[i] !== expected[i])
+        tb_log::error($sformatf("FIXED burst: %h reads %h, expected %h", addr[i], got[i], expected[i]));
+    env.drv.bar_burst_read(addr[3], 2'b00, 2, got);
+    for (int i = 0; i < 2; i++)
+      if (got[i] !== expected[3])
+        tb_log::error($sformatf("FIXED read beat %0d: %h reads %h, expected %h", i, addr[3], got[i],
+                                expected[3]));
   endtask
 endclass
 
