@@ -9,6 +9,7 @@ cd "$root"
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waivers.tsv
 open=dv/mutants/open.tsv
+equivalent=dv/mutants/equivalent.tsv
 out=build/mutants
 export SIM_WRAPPER=${SIM_WRAPPER:-tools/sim.sh}
 mkdir -p "$out"
@@ -84,6 +85,7 @@ killed=0
 survived=0
 unbuilt=0
 known=0
+same=0
 for id in "${rows[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "$id: no result")
   echo "$result"
@@ -91,7 +93,10 @@ for id in "${rows[@]}"; do
     *killed*) killed=$((killed + 1)) ;;
     *"does not build"* | *"line gone"*) unbuilt=$((unbuilt + 1)) ;;
     *)
-      if grep -qP "^$id\t" "$waived" 2>/dev/null; then
+      if grep -qP "^$id\t" "$equivalent" 2>/dev/null; then
+        echo "  equivalent: $(grep -P "^$id\t" "$equivalent" | cut -f2)"
+        same=$((same + 1))
+      elif grep -qP "^$id\t" "$waived" 2>/dev/null; then
         echo "  waived: $(grep -P "^$id\t" "$waived" | cut -f2)"
       elif grep -qP "^$id\t" "$open" 2>/dev/null; then
         echo "  known issue: $(grep -P "^$id\t" "$open" | cut -f2)"
@@ -103,5 +108,5 @@ for id in "${rows[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $((survived + known)) survived ($known listed as known issues), $unbuilt not built"
+echo "mutants: $killed killed, $same proved equivalent, $((survived + known)) survived ($known listed as known issues), $unbuilt not built"
 [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]

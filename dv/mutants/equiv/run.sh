@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Prove mutants equivalent to the design
+#   run.sh [ID...]    default: every mutant in equivalent.tsv
+# Each mutant is applied to a copy of rtl/ exactly as the mutant runner does and compared
+# with the design by ID.eqy (eqy), ID.ys (yosys equivalence passes on the one module) or
+# ID.sby (a miter proved at the reduced sizes of the formal runs, from a common zero start).
+set -u
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+cd "$root"
+table=dv/mutants/mutants.tsv
+out=${EQUIV_OUT:-build/equiv}
+
+if [ $# -gt 0 ]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(grep -E '^M[0-9]+' dv/mutants/equivalent.tsv | cut -f1)
+fi
+
+failed=0
+for id in "${ids[@]}"; do
+  row=$(grep -P "^$id\t" "$table")
+  IFS=$'\t' read -r _ file line _ old new _ <<<"$row"
+  work="$out/$id"
+  echo "$id: $file:$line"
+
+  # Copy the design twice and apply the fault to the gate copy
+  rm -rf "$work"
+  mkdir -p "$work/gold" "$work/gate"
+  cp -r rtl "$work/gold/"
+  cp -r rtl "$work/gate/"
+  current=$(sed -n "${line}p" "$file" | sed -E 's/^[[:space:]]+//')
+  if [ "$current" != "$old" ]; then
+    echo "$id: line gone"
+    failed=$((failed + 1))
+    continue
+  fi
+  python3 - "$work/gate/$file" "$line" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+old = lines[number - 1]
+lines[number - 1] = old[: len(old) - len(old.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PY
+
+  # Run the proof: eqy, a yosys equivalence script, or a miter proved by sby
+  cp dv/mutants/equiv/*.v "$work/" 2>/dev/null
+  if [ -f "dv/mutants/equiv/$id.eqy" ]; then
+    cp "dv/mutants/equiv/$id.eqy" "$work/"
+    (cd "$work" && eqy -f "$id.eqy" >proof.log 2>&1)
+  elif [ -f "dv/mutants/equiv/$id.ys" ]; then
+    cp "dv/mutants/equiv/$id.ys" "$work/"
+    (cd "$work" && yosys -q -l proof.log "$id.ys" >/dev/null 2>&1)
+  else
+    dv/formal/small_defs.sh "$work/gold/rtl/smb_defs.vh" "$work/gold/small/smb_defs.vh" >/dev/null
+    dv/formal/small_defs.sh "$work/gate/rtl/smb_defs.vh" "$work/gate/small/smb_defs.vh" >/dev/null
+    cp "dv/mutants/equiv/$id.sby" "$work/"
+    (cd "$work" && sby -f "$id.sby" >proof.log 2>&1)
+  fi
+  if [ $? -eq 0 ]; then
+    echo "$id: equivalent"
+  else
+    echo "$id: NOT PROVED (see $work/proof.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "equivalence: $((${#ids[@]} - failed)) proved, $failed not proved"
+[ "$failed" -eq 0 ]
