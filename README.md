@@ -123,8 +123,11 @@ same constraints, where a port path carries the full port delay:
 | `smb_err` | 50,638 | 7,032 | 4 | +46 |
 | `smb_hif` | 8,054 | 2,063 | 0 | +24 |
 
-The report in `build/synth/report.txt` names the worst paths of each design. The
-margins of `smb_qctx` and `smb_arb` are a few picoseconds, and place and route
+The worst path of the whole design runs from the quiesce stop register in `smb_err`
+to the completion pick of `smb_ctag` (+54 ps). The thinnest unit margins are in
+`smb_qctx`, from a doorbell's queue number to the posted-entry count of a CQ (+4 ps),
+and in `smb_arb`, from the last pick to the second-candidate flags of a group (+5 ps).
+`build/synth/report.txt` lists the worst paths of every design. Place and route
 (`make pnr`) is not set up yet.
 
 ## Verification
