@@ -865,6 +865,27 @@ module tb_smb_h2d;
     in_order_host = 0;
   endtask
 
+  // Queue pairs whose second command is stopped while the first drains and one of its pages is refetched
+  task automatic add_stops_behind_drain(int mode, int delay_low, int delay_high);
+    for (int i = 0; i < 8; i++) begin
+      Cmd a;
+      Cmd b;
+      a = make_cmd(512 * $urandom_range(2, 6), 1, MODE_NONE, 0, 0);
+      a.tag = -1;
+      feed_q.push_back(a);
+      b = make_cmd(512 * $urandom_range(8, 32), 0, mode, 0, 0);
+      b.tag = -1;
+      b.del_delay = $urandom_range(delay_low, delay_high);
+      b.inj_page = 0;
+      b.inj_beat = b.pg_addr[0] & ~64'd63;
+      b.inj_slverr = 0;
+      b.inj_left = 1;
+      b.inj_sent = 1;
+      b.after = a;
+      feed_q.push_back(b);
+    end
+  endtask
+
   task automatic add_cmds(int n, int mode, int max_kib, bit aligned_only);
     for (int i = 0; i < n; i++) begin
       int bytes = 512 * $urandom_range(1, max_kib * 2);
@@ -1143,23 +1164,7 @@ module tb_smb_h2d;
     aw_ready_pct = 10;
     w_ready_pct = 60;
     feed_pct = 100;
-    for (int i = 0; i < 8; i++) begin
-      Cmd a;
-      Cmd b;
-      a = make_cmd(512 * $urandom_range(2, 6), 1, MODE_NONE, 0, 0);
-      a.tag = -1;
-      feed_q.push_back(a);
-      b = make_cmd(512 * $urandom_range(8, 32), 0, MODE_DELETE, 0, 0);
-      b.tag = -1;
-      b.del_delay = $urandom_range(10, 400);
-      b.inj_page = 0;
-      b.inj_beat = b.pg_addr[0] & ~64'd63;
-      b.inj_slverr = 0;
-      b.inj_left = 1;
-      b.inj_sent = 1;
-      b.after = a;
-      feed_q.push_back(b);
-    end
+    add_stops_behind_drain(MODE_DELETE, 10, 400);
     overlap_seen = 0;
     finish_phase("stop_while_draining", 400000, pass, failed);
     begin
@@ -1213,23 +1218,7 @@ module tb_smb_h2d;
     aw_ready_pct = 10;
     w_ready_pct = 60;
     feed_pct = 100;
-    for (int i = 0; i < 8; i++) begin
-      Cmd a;
-      Cmd b;
-      a = make_cmd(512 * $urandom_range(2, 6), 1, MODE_NONE, 0, 0);
-      a.tag = -1;
-      feed_q.push_back(a);
-      b = make_cmd(512 * $urandom_range(8, 32), 0, MODE_STOP, 0, 0);
-      b.tag = -1;
-      b.del_delay = $urandom_range(0, 200);
-      b.inj_page = 0;
-      b.inj_beat = b.pg_addr[0] & ~64'd63;
-      b.inj_slverr = 0;
-      b.inj_left = 1;
-      b.inj_sent = 1;
-      b.after = a;
-      feed_q.push_back(b);
-    end
+    add_stops_behind_drain(MODE_STOP, 0, 200);
     overlap_seen = 0;
     finish_phase("stop_tag_while_draining", 400000, pass, failed);
     begin
