@@ -340,6 +340,11 @@ Registers reset to 0 unless the table says otherwise.
    * - 0x000C
      - CTRL_STATUS
      - Read-only: CC.EN [0], CSTS.RDY [1], CSTS.CFS [2], CSTS.SHST [5:4], CC.SHN [9:8]
+   * - 0x0010
+     - QSC_DROP
+     - Read-only record of the last quiesce: admin commands removed from the mailbox
+       [4:0], queue operation cancelled [8], move cancelled [9], Abort request
+       cancelled [10]. Written when a quiesce starts, kept until the next one.
    * - 0x0100
      - MBX_STATUS
      - Number of admin commands waiting [4:0]
@@ -407,10 +412,10 @@ Registers reset to 0 unless the table says otherwise.
      - Tag of the admin command whose data is moved [9:0]
    * - 0x0604
      - MOVE_OFFSET
-     - Byte offset in the command's data and in its DRAM slot [17:0]
+     - Byte offset in the command's data and in its DRAM slot [17:0], a multiple of 4
    * - 0x0608
      - MOVE_LEN
-     - Bytes to move [17:0]
+     - Bytes to move [17:0], a multiple of 4 and not 0
    * - 0x060C
      - MOVE_CMD
      - Direction [0] (0 slot to host, 1 host to slot), busy [15] (read-only).
@@ -419,6 +424,10 @@ Registers reset to 0 unless the table says otherwise.
      - MOVE_DONE
      - Oldest move result: valid [31], status [26:16], tag [9:0]. A read that returns
        valid 1 removes the result.
+   * - 0x0614
+     - MOVE_BUFLEN
+     - Length in bytes of the command's whole data buffer [17:0]. 0 means that the
+       buffer ends where the move ends.
    * - 0x0700
      - CPL_TAG
      - Tag of the admin command to complete [9:0]
@@ -459,16 +468,25 @@ tag. The admin SQ is fetched only while fewer than 16 admin commands are in flig
 so the mailbox never overflows. The block performs no checks on admin commands.
 Firmware reads the SQE, pops it, and then acts on it.
 
+An Asynchronous Event Request (opcode 0Ch) holds no admin CQ entry and no admin
+place once it has entered the mailbox. Its CQ entry reservation is returned when it
+enters the mailbox, and it stops counting against the 16 admin places when firmware
+pops it. Its tag stays in use. When firmware completes it, the CQE waits until the
+admin CQ has an entry that is neither filled nor reserved, and completions of every
+other CQ, and of other admin commands, are posted meanwhile. Firmware must keep no
+more than 8 Asynchronous Event Requests outstanding.
+
 Data of an admin command is moved by firmware through its tag's DRAM slot. Firmware
-writes MOVE_TAG, MOVE_OFFSET, MOVE_LEN and MOVE_CMD. The block walks the command's
-PRP1 and PRP2 from the given offset and moves the bytes between the host and the
-slot at the same offset. A move must end at the end of the command's data buffer,
-because the block decides from the move's end whether PRP2 is a page or a list
-pointer. A part of a buffer that spans more than two pages can therefore be moved
-only if it ends where the buffer ends. A host-to-slot move must have an offset and a
-length that are multiples of 64 bytes, and the low six bits of its offset are
-ignored. A move neither reserves nor consumes back-end credit and sends no
-descriptor.
+writes MOVE_TAG, MOVE_OFFSET, MOVE_LEN, MOVE_BUFLEN and MOVE_CMD. The block walks the
+command's data pointer (PRP or SGL, as its PSDT says) from the given offset and moves
+the bytes between the host and the slot at the same offset. Offset and length may be
+any multiple of 4 bytes, in either direction, as long as the move lies within the
+buffer. MOVE_BUFLEN gives the length of the whole buffer, which decides whether PRP2
+is a page or a list pointer and where an SGL must end. A host-to-slot move writes
+exactly the bytes moved, with byte strobes at its ends. A move neither reserves nor
+consumes back-end credit and sends no descriptor. A move whose data pointer fails
+(a bad PRP offset, an SGL error, or a list or segment read that fails twice) ends
+with that status in MOVE_DONE.
 
 The result of a move enters MOVE_DONE only after every write response of the move is
 back, so a completion that firmware writes after the move-done cannot pass the
@@ -506,6 +524,10 @@ each operation as shown below, and an operation that fails changes nothing.
    * - 5
      - Invalid interrupt vector
      - Never, because every 7-bit vector exists
+   * - 6
+     - Cancelled
+     - A quiesce started while the operation ran (see Enable, disable and shutdown).
+       Queue state is reset by the quiesce in any case.
 
 Delete SQ stops fetching from the SQ at once, drops its fetch reads still in flight
 without a retry, sends one abort-SQ descriptor, and reports done only when every
@@ -539,12 +561,13 @@ NSID.
      - 0/0Bh Invalid Namespace or Format
    * - SLBA + NLB + 1 exceeds the namespace size
      - 0/80h LBA Out of Range
-   * - The transfer is longer than 128 KiB (MDTS), or PSDT is not 0
+   * - The transfer is longer than 128 KiB (MDTS), or PSDT is 11b
      - 0/02h Invalid Field in Command
-   * - PRP1 bits 1:0 are not 0, or PRP2 is needed and is a page pointer with bits
-       11:0 not 0 or a list pointer with bits 1:0 not 0
+   * - PSDT is 00b, and PRP1 bits 1:0 are not 0, or PRP2 is needed and is a page
+       pointer with bits 11:0 not 0 or a list pointer with bits 1:0 not 0
      - 0/13h PRP Offset Invalid
-   * - PRACT is 0 on a namespace with protection information and 8-byte metadata
+   * - The namespace has metadata and MPTR is not dword aligned (PSDT 00b) or not
+       qword aligned (PSDT 10b)
      - 0/02h Invalid Field in Command
 
 A command that passes sends a command descriptor to the back end at once, before any
@@ -571,8 +594,11 @@ In addition, a found command whose completion events have not all arrived is
 stopped. A Write in a host-to-device stream stops its data as under SQ deletion, and
 its data-done descriptor carries 0/07h, unless it has already failed or its data-done
 is already being sent. A DRAM write burst of the command that starts in the cycle of
-the stop is still written, and no later one is. An abort-tag descriptor is sent for the command. A Read is not
-stopped and still moves its data to the host before it completes. Stops are ignored
+the stop is still written, and no later one is. An abort-tag descriptor is sent for
+the command. A Read that is moving its data in a device-to-host context issues no
+host write burst after the stop, except one whose address was already issued, waits
+for the write responses of the bursts it has sent, and then completes. A Read whose
+back-end completion has not yet arrived never enters a context. Stops are ignored
 while a quiesce runs.
 
 The lookup uses a table of 512 sets of 4 ways keyed by (SQID, CID), with 8 overflow
@@ -605,6 +631,85 @@ Transfer Error at the first page that needs an entry of that line, and the pages
 before it move normally. A failed list read of a command that has already ended is
 dropped without a log entry.
 
+Scatter gather lists
+~~~~~~~~~~~~~~~~~~~~
+
+PSDT 01b and 10b select an SGL for the data. SGL1 (SQE bytes 24 to 39) holds the
+first descriptor. Each descriptor is 16 bytes: address [63:0], length [95:64] and the
+identifier in byte 15, type [7:4] and subtype [3:0]. The subtype must be 0 (address).
+
+.. list-table:: SGL descriptors
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Where it may stand
+     - Meaning
+   * - 0h
+     - Data Block
+     - SGL1, any place of a segment
+     - Host bytes at the address, of any byte alignment and any length
+   * - 1h
+     - Bit Bucket
+     - As Data Block, Reads only
+     - Bytes of the command's data that are not written to the host
+   * - 2h
+     - Segment
+     - SGL1, or the last place of a Segment
+     - The next segment, at the address, of length bytes
+   * - 3h
+     - Last Segment
+     - SGL1, or the last place of a Segment
+     - The final segment, which holds no Segment or Last Segment descriptor
+
+The command's data is laid out over the Data Block and Bit Bucket descriptors in
+order. A zero-length Data Block or Bit Bucket is skipped. The walk ends as soon as the
+command's length is covered, and descriptors past that point are not read or
+checked, so an SGL may describe more data than the command. A Data Block is cut into
+page requests at 4 KiB host boundaries. Segments are read on ID 24 with one-beat
+reads of aligned 64-byte lines, ahead of need and with the same retry rule as PRP
+lists.
+
+An SGL error fails the command with the status below at the point where the walk
+reaches the bad descriptor, so data described before it may already have moved. The
+command then completes with that status.
+
+.. list-table:: SGL errors
+   :header-rows: 1
+
+   * - Case
+     - Status
+   * - A type other than 0h to 3h, a subtype other than 0, a Segment or Last Segment
+       descriptor anywhere other than SGL1 or the last place of a Segment, or a Bit
+       Bucket in a Write or in a host-to-slot move
+     - 0/11h SGL Descriptor Type Invalid
+   * - A Segment or Last Segment of length 0 or of a length that is not a multiple
+       of 16
+     - 0/0Eh Invalid Number of SGL Descriptors
+   * - A Segment or Last Segment whose address is not a multiple of 8
+     - 0/16h SGL Offset Invalid
+   * - The SGL ends (after the last descriptor of a Last Segment, or after a Data
+       Block or Bit Bucket in SGL1) before the command's length is covered
+     - 0/0Fh Data SGL Length Invalid
+
+Metadata pointer
+~~~~~~~~~~~~~~~~
+
+On a namespace with 8-byte metadata, a command's metadata is one 8-byte entry per
+sector in host memory. With PSDT 00b and 01b, MPTR is the address of a contiguous
+buffer. It must be dword aligned with PSDT 00b and may have any byte alignment with
+PSDT 01b. With PSDT 10b, MPTR is the qword-aligned address of a metadata SGL segment
+of one descriptor, which must be a Data Block whose buffer is then used the same way.
+That descriptor is read on ID 24 before any data of the command moves, with the list
+retry rule. Another type, or a nonzero subtype, fails the command with SGL Descriptor
+Type Invalid, and a length shorter than the metadata fails it with 0/10h Metadata SGL
+Length Invalid. A longer one is accepted.
+
+Firmware reports SGLS in Identify Controller as 000F_0001h: SGLs with byte
+alignment, Bit Bucket descriptors, byte-aligned metadata buffers, SGLs longer than
+the data, and metadata SGL segments. Keyed, transport and offset descriptors are not
+supported.
+
 Host memory traffic
 -------------------
 
@@ -619,13 +724,13 @@ writes complete in order.
    * - 0 to 7
      - SQE fetch reads, one ID per fetch slot
    * - 8 to 15
-     - Write data reads, host-to-device streams 0 to 7
+     - Write data and metadata reads, host-to-device streams 0 to 7
    * - 16 to 19
-     - Read data writes, device-to-host contexts 0 to 3
+     - Read data and metadata writes, device-to-host contexts 0 to 3
    * - 20
      - CQE writes and MSI-X messages
    * - 24
-     - PRP list reads
+     - PRP list, SGL segment and metadata SGL reads
 
 .. list-table:: Host read and write sizes
    :header-rows: 1
@@ -636,13 +741,13 @@ writes complete in order.
    * - SQE fetch read
      - 1 to 8 entries (up to 512 bytes)
      - End of the queue, 4 KiB
-   * - PRP list read
+   * - PRP list, SGL segment or metadata SGL read
      - One beat
      - 64 bytes
-   * - Write data read
+   * - Write data or metadata read
      - Up to 512 bytes, at most 8 outstanding per stream
      - 512 bytes
-   * - Read data write
+   * - Read data or metadata write
      - Up to 64 beats
      - 4 KiB
    * - CQE write
@@ -692,12 +797,22 @@ command. Which stream, and so which ID from 8 to 15, a Write uses is free, excep
 that while weighted round robin is selected and an urgent-class SQ exists, stream 7
 carries only urgent-class commands. Each stream reads its pages in order.
 
-A page is committed to buffer DRAM only when every beat of it has arrived without
-poison, SLVERR or DECERR. A failed beat discards the uncommitted data of the stream,
-drops every beat still in flight on the stream, and reads the pages from the last
-commit boundary again. A failure on a page that is already on its second attempt
-fails the command with Data Transfer Error. No byte of a failed page reaches buffer
-DRAM or counts against credit.
+A page request is one host page of a PRP, or one piece of an SGL Data Block cut at
+4 KiB host boundaries, so it may be as short as one byte. A page is committed to
+buffer DRAM only when every beat of it, and of the metadata read that carries the
+tuples of the sectors it completes, has arrived without poison, SLVERR or DECERR,
+and, with PRACT clear, every sector it completes has passed its checks. A failure
+discards the uncommitted data of the stream, drops every beat still in flight on
+the stream, and reads the pages from the last commit boundary again, with their
+metadata. A failure on a page that is already on its second attempt fails the command
+with Data Transfer Error, or with the end-to-end status of a failed check. No byte of
+a failed page reaches buffer DRAM or counts against credit, and no tuple of it
+reaches the metadata slot.
+
+On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
+data and on the same ID, the host metadata entries of the sectors whose last byte
+lies in that page. A sector that spans several pages is checked when its last page
+arrives.
 
 A Write that has failed or been stopped writes no more of its data to buffer DRAM.
 
@@ -713,6 +828,13 @@ context 3 carries only urgent-class commands.
 The first error while a Read is in its context sets its status. A write error that
 arrives after the context has moved on gives Data Transfer Error if no error came
 before. A Read whose page fails sends no write for that page or any later page.
+
+Bytes described by a Bit Bucket are read from the data slot and not written to the
+host. On a namespace with metadata and PRACT clear, the command's metadata entries
+are written to the host's metadata buffer with the context's ID, in bursts split at
+4 KiB host boundaries, with byte strobes where the buffer is not 64-byte aligned.
+Those writes count among the command's data writes, so its CQE follows their write
+responses. The order of data and metadata writes of one Read is free.
 
 Back end
 --------
@@ -833,7 +955,8 @@ Credit
 The block counts the 64-byte blocks it has written to DRAM for Write commands, data
 and metadata alike, in a 32-bit consumed count that only ``rst_n`` resets. A Write
 reserves ceil(bytes/64) data blocks, plus ceil(sectors/8) metadata blocks when its
-namespace has protection information. It enters a host-to-device stream only when
+namespace has 8-byte metadata, with or without protection information and with
+PRACT set or clear. It enters a host-to-device stream only when
 ``be_credit_limit`` minus the consumed count minus the blocks reserved by other
 commands, as a signed 32-bit difference, covers its reservation. Because the limit is
 absolute, a lost or repeated update of it changes nothing.
@@ -854,7 +977,7 @@ the CRC-16 of T10 DIF (polynomial 8BB7h, initial value 0). The tuple holds the g
 (bytes 0-1), the application tag (bytes 2-3) and the reference tag (bytes 4-7), each
 big endian.
 
-Only commands with PRACT set are supported on such a namespace. On Writes the block
+With PRACT set, the host's buffers hold data only. On Writes the block
 generates a tuple for each sector and writes it to the metadata slot. The
 application tag is ELBAT. The reference tag is EILBRT plus the sector index for
 types 1 and 2, and EILBRT for type 3. On Reads it checks the tuples from the metadata slot
@@ -864,13 +987,26 @@ whole, the application tag in the bits that ELBATM selects, and the reference ta
 sector whose application tag is FFFFh (types 1 and 2) or whose application tag is
 FFFFh and reference tag FFFFFFFFh (type 3).
 
+With PRACT clear, the host's metadata buffer holds the tuples (see Metadata pointer).
+On Writes the block checks each host tuple as PRCHK asks, by the rules above for
+Reads, against the guard it computes over the sector's data, and stores the tuple
+unchanged in the metadata slot. On Reads it checks the tuples of the metadata slot
+in the same way and writes them unchanged to the host's metadata buffer.
+
+A namespace with 8-byte metadata and PI type 0 moves the metadata between the host's
+metadata buffer and the metadata slot in both directions without checks, whatever
+PRINFO holds.
+
 A Read whose check fails completes with End-to-end Guard Check Error (2/82h),
 Application Tag Check Error (2/83h) or Reference Tag Check Error (2/84h). The first
 failing sector decides, and within one sector the guard comes before the application
 tag and the application tag before the reference tag. The Read's data is still
-written to the host, because a failed Read's buffer is undefined.
+written to the host, because a failed Read's buffer is undefined. A Write whose
+check fails rolls its page back as for poison, and a second failure of the page
+fails the command with the status of that check.
 
-A namespace with PI type 0 ignores PRINFO.
+A namespace with PI type 0 ignores PRINFO. You must set EILBRT to the low 32 bits of
+SLBA for type 1, so that its reference tags are the low 32 bits of each sector's LBA.
 
 Completions and interrupts
 --------------------------
@@ -963,7 +1099,7 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - None
      - 11h
      - As for 10h
-   * - PRP list read error or poison
+   * - PRP list, SGL segment or metadata SGL read error or poison
      - Retried once, then the command fails
      - 0/04h Data Transfer Error
      - 12h, 13h
@@ -978,7 +1114,17 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - 0/04h Data Transfer Error
      - 21h
      - As for 20h
-   * - Host write error on Read data
+   * - Write PI check failure, first time
+     - Page rolled back and read again
+     - None
+     - 26h
+     - Status of the check
+   * - Write PI check failure, second time
+     - Command fails
+     - 2/82h, 2/83h or 2/84h
+     - 27h
+     - Status of the check
+   * - Host write error on Read data or metadata
      - Command fails
      - 0/04h Data Transfer Error
      - 22h
@@ -1009,8 +1155,8 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - 31h
      - Write response
    * - Back-end command timeout
-     - Abort-tag descriptor, tag kept until the back end completes it
-     - Status from the back end
+     - Data stopped, abort-tag descriptor, tag kept until the back end completes it
+     - 0/06h Internal Error unless an earlier error
      - 40h
      - Cycles since the command descriptor
    * - Command admitted unindexed
@@ -1037,9 +1183,14 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
 
 Command timeouts are checked by a sweep that reads one tag every SWEEP_INTERVAL
 cycles, so a full sweep takes 1,024 intervals. A command's age counts from the cycle
-its command descriptor was taken. A timed-out command gets an abort-tag descriptor
-(see Descriptors), and its tag stays in use until the back end completes it. The
-timeout neither stops the command's data nor changes its status.
+its command descriptor was taken, and a command whose back-end completion has arrived
+is no longer checked. A timed-out command gets an abort-tag descriptor (see
+Descriptors), and its tag stays in use until the back end completes it. Its data is
+stopped as for a found Abort: a Write in its stream writes no more data to DRAM and
+its data-done carries 0/06h Internal Error unless an earlier error set its status,
+and a Read never enters a device-to-host context. The command completes with the
+first error status in arrival order, and with 0/06h Internal Error when every event
+reports success.
 
 Enable, disable and shutdown
 ----------------------------
@@ -1061,6 +1212,14 @@ When CC.EN is written to 0, the block quiesces in this order:
    every tag is dead. Its quiesce completion ends the back-end side.
 5. Queue state, the tag pool, the CID table, the credit reservations and the CQ
    reservations are reset, and then CSTS.RDY falls.
+
+Firmware state tied to commands is dropped when the quiesce starts. The mailbox is
+emptied. A queue operation in progress ends with QOP_STATUS status 6 (Cancelled) and
+sets done. A move in progress ends with no MOVE_DONE result, and move results not yet
+read are discarded. An open Abort request ends with no answer. MOVE_CMD, ABORT_REQ and
+QOP_STATUS read not busy once the quiesce completes, and QSC_DROP records what was
+dropped. Firmware completions and move, queue operation and Abort requests written
+while the quiesce runs are ignored.
 
 No host read or write starts after CSTS.RDY has fallen. The consumed count is not reset,
 because the back end's limit is counted from the hardware reset.
@@ -1133,19 +1292,15 @@ Requests that meet on one resource
 Limitations
 -----------
 
-The block does not support the following. The first three are refused at admission
+The block does not support the following. The first two are refused at admission
 as the table under I/O commands shows, and you must not use the others.
 
-* SGL data pointers.
-* PRACT clear on a namespace with protection information.
+* PSDT 11b.
 * Broadcast Flush (NSID FFFFFFFFh).
-* Stopping the data of a Read by Abort, and stopping the data of a Write by a command
-  timeout. Such a command keeps moving its data.
+* Keyed, transport and offset SGL descriptors.
 * Per-CQ pending lists. Completions are posted through one path, and the CQ entry
-  reservation is what keeps a full CQ from holding it.
-* Early release of the reservations of an Asynchronous Event Request. Such a command
-  holds its tag, its admin CQ entry and one of the 16 admin places until firmware
-  completes it.
+  reservation is what keeps a full CQ from holding it. Only a completed Asynchronous
+  Event Request, which holds no reservation, waits apart from that path.
 * Extended-LBA formats, NVM subsystem reset, pin-based and MSI interrupts, and memory
   page sizes other than 4 KiB.
 * A count of lost error-log entries in ELOG_STATUS. Lost entries are counted in the

@@ -103,6 +103,7 @@
 `define SMB_SQE_MPTR        191:128
 `define SMB_SQE_PRP1        255:192
 `define SMB_SQE_PRP2        319:256
+`define SMB_SQE_SGL1        319:192
 `define SMB_SQE_CDW10       351:320
 `define SMB_SQE_CDW11       383:352
 `define SMB_SQE_CDW12       415:384
@@ -120,12 +121,30 @@
 `define SMB_SQE_ELBAT       495:480
 `define SMB_SQE_ELBATM      511:496
 
+// PSDT values
+`define SMB_PSDT_PRP        2'b00
+`define SMB_PSDT_SGL        2'b01
+`define SMB_PSDT_SGL_MSGL   2'b10
+
+// SGL descriptor fields (16 bytes, little endian)
+`define SMB_SGL_W           128
+`define SMB_SGL_ADDR        63:0
+`define SMB_SGL_LEN         95:64
+`define SMB_SGL_SUBTYPE     123:120
+`define SMB_SGL_TYPE        127:124
+`define SMB_SGLT_DATA       4'h0
+`define SMB_SGLT_BUCKET     4'h1
+`define SMB_SGLT_SEGMENT    4'h2
+`define SMB_SGLT_LAST       4'h3
+`define SMB_SGLS_ADDRESS    4'h0
+
 // PRCHK bits
 `define SMB_PRCHK_REF       0
 `define SMB_PRCHK_APP       1
 `define SMB_PRCHK_GUARD     2
 
 // Opcodes
+`define SMB_OPC_ADMIN_AER   8'h0C
 `define SMB_OPC_FLUSH       8'h00
 `define SMB_OPC_WRITE       8'h01
 `define SMB_OPC_READ        8'h02
@@ -185,7 +204,9 @@
 `define SMB_XF_REFTAG       288:257
 `define SMB_XF_APPTAG       304:289
 `define SMB_XF_APPMASK      320:305
-`define SMB_XF_W            321
+`define SMB_XF_TOTAL        338:321
+`define SMB_XF_MS8          339
+`define SMB_XF_W            340
 
 // Page request from smb_dptr
 `define SMB_PG_ADDR         63:0
@@ -194,7 +215,9 @@
 `define SMB_PG_LAST         95
 `define SMB_PG_ERR          96
 `define SMB_PG_STATUS       107:97
-`define SMB_PG_W            108
+`define SMB_PG_BUCKET       108
+`define SMB_PG_META         109
+`define SMB_PG_W            110
 
 // Descriptor to the back end (m_desc_data)
 `define SMB_DESC_TYPE       3:0
@@ -240,6 +263,8 @@
 `define SMB_EVC_DRAM_WRITE_ERR    8'h23
 `define SMB_EVC_DRAM_READ_ERR     8'h24
 `define SMB_EVC_PI_READ_ERR       8'h25
+`define SMB_EVC_H2D_PI_ROLLBACK   8'h26
+`define SMB_EVC_H2D_PI_FAIL       8'h27
 `define SMB_EVC_CQE_WRITE_ERR     8'h30
 `define SMB_EVC_MSIX_WRITE_ERR    8'h31
 `define SMB_EVC_BE_TIMEOUT        8'h40
@@ -260,6 +285,7 @@
 `define SMB_QOPST_INVALID_SIZE  3'd3
 `define SMB_QOPST_CQ_IN_USE     3'd4
 `define SMB_QOPST_INVALID_VEC   3'd5
+`define SMB_QOPST_CANCELLED     3'd6
 
 // Namespace table entry (flattened per namespace)
 `define SMB_NS_SIZE         63:0
@@ -322,6 +348,7 @@
 `define SMB_APB_IRQ_STATUS      16'h0004
 `define SMB_APB_IRQ_ENABLE      16'h0008
 `define SMB_APB_CTRL_STATUS     16'h000C
+`define SMB_APB_QSC_DROP        16'h0010
 `define SMB_APB_MBX_STATUS      16'h0100
 `define SMB_APB_MBX_TAG         16'h0104
 `define SMB_APB_MBX_POP         16'h0108
@@ -348,6 +375,7 @@
 `define SMB_APB_MOVE_LEN        16'h0608
 `define SMB_APB_MOVE_CMD        16'h060C
 `define SMB_APB_MOVE_DONE       16'h0610
+`define SMB_APB_MOVE_BUFLEN     16'h0614
 `define SMB_APB_CPL_TAG         16'h0700
 `define SMB_APB_CPL_DW0         16'h0704
 `define SMB_APB_CPL_STATUS      16'h0708
