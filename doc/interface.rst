@@ -482,7 +482,8 @@ command's data pointer (PRP or SGL, as its PSDT says) from the given offset and 
 the bytes between the host and the slot at the same offset. Offset and length may be
 any multiple of 4 bytes, in either direction, as long as the move lies within the
 buffer. MOVE_BUFLEN gives the length of the whole buffer, which decides whether PRP2
-is a page or a list pointer and where an SGL must end. A host-to-slot move writes
+is a page or a list pointer. An SGL must describe the bytes up to the end of the
+move. A host-to-slot move writes
 exactly the bytes moved, with byte strobes at its ends. A move neither reserves nor
 consumes back-end credit and sends no descriptor. A move whose data pointer fails
 (a bad PRP offset, an SGL error, or a list or segment read that fails twice) ends
@@ -663,16 +664,20 @@ identifier in byte 15, type [7:4] and subtype [3:0]. The subtype must be 0 (addr
      - The final segment, which holds no Segment or Last Segment descriptor
 
 The command's data is laid out over the Data Block and Bit Bucket descriptors in
-order. A zero-length Data Block or Bit Bucket is skipped. The walk ends as soon as the
-command's length is covered, and descriptors past that point are not read or
-checked, so an SGL may describe more data than the command. A Data Block is cut into
+order. A zero-length Data Block or Bit Bucket is skipped. A Segment whose last place
+holds a Data Block or Bit Bucket ends the SGL there. The walk ends as soon as the
+command's length is covered, and descriptors past that point are not checked, so an
+SGL may describe more data than the command. They may still be read as part of a
+64-byte line. A Data Block is cut into
 page requests at 4 KiB host boundaries. Segments are read on ID 24 with one-beat
 reads of aligned 64-byte lines, ahead of need and with the same retry rule as PRP
 lists.
 
 An SGL error fails the command with the status below at the point where the walk
 reaches the bad descriptor, so data described before it may already have moved. The
-command then completes with that status.
+command then completes with that status. A descriptor that breaks several rules gets
+the status of the first row that applies. A Bit Bucket in a Write is an error even
+when its length is 0.
 
 .. list-table:: SGL errors
    :header-rows: 1
