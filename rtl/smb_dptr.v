@@ -81,8 +81,9 @@ module smb_dptr (
   wire [TRACK_W-1:0] track_out;
 
   smb_dptr_walk #(
-      .N    (`SMB_NSTREAM),
-      .IDX_W(`SMB_STREAM_W)
+      .N        (`SMB_NSTREAM),
+      .IDX_W    (`SMB_STREAM_W),
+      .BUCKET_OK(0)
   ) u_h2d (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -111,8 +112,9 @@ module smb_dptr (
   );
 
   smb_dptr_walk #(
-      .N    (`SMB_NCTX),
-      .IDX_W(`SMB_CTX_W)
+      .N        (`SMB_NCTX),
+      .IDX_W    (`SMB_CTX_W),
+      .BUCKET_OK(1)
   ) u_d2h (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -3,8 +3,9 @@
 `include "smb_defs.vh"
 
 module smb_dptr_walk #(
-    parameter N     = 8,
-    parameter IDX_W = 3
+    parameter N         = 8,
+    parameter IDX_W     = 3,
+    parameter BUCKET_OK = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -86,19 +87,24 @@ module smb_dptr_walk #(
   reg     [            N-1:0] wait_chain_reg;
   reg     [            N-1:0] force_chain_reg;
   reg     [            N-1:0] fetch_err_reg;
+  reg     [            N-1:0] sgl_reg;
+  reg     [            N-1:0] meta_pend_reg;
   reg     [              1:0] mode_reg         [    0:N-1];
-  reg     [              1:0] psdt_reg         [    0:N-1];
   reg     [`SMB_STATUS_W-1:0] status_reg       [    0:N-1];
   reg     [             63:0] prp1_reg         [    0:N-1];
   reg     [             63:0] prp2_reg         [    0:N-1];
   reg     [        POS_W-1:0] pos_reg          [    0:N-1];
   reg     [        POS_W-1:0] end_reg          [    0:N-1];
+  reg     [        POS_W-1:0] total_end_reg    [    0:N-1];
+  reg     [             63:0] mptr_reg         [    0:N-1];
+  reg     [             11:0] meta_len_reg     [    0:N-1];
   reg     [   `SMB_TAG_W-1:0] tag_reg          [    0:N-1];
   reg     [   `SMB_QID_W-1:0] qid_reg          [    0:N-1];
   reg     [      LADDR_W-1:0] fetch_addr_reg   [    0:N-1];
   reg     [              2:0] fetch_first_reg  [    0:N-1];
   reg     [              7:0] fetch_left_reg   [    0:N-1];
   reg     [              8:0] chain_skip_reg   [    0:N-1];
+  reg     [              7:0] chain_left_reg   [    0:N-1];
 
   // List line state
   reg     [              1:0] line_state_reg   [0:LINES-1];
@@ -113,6 +119,11 @@ module smb_dptr_walk #(
   reg     [            N-1:0] inflight;
   reg     [            N-1:0] line_pending;
   reg     [            N-1:0] busy;
+  wire    [            N-1:0] sgl_busy;
+  wire                        sgl_pending;
+  wire    [            N-1:0] sgl_head_valid;
+  wire                        sgl_fr_valid;
+  wire                        sgl_fr_grant;
 
   reg                         s1_valid_reg;
   reg     [        IDX_W-1:0] s1_idx_reg;
@@ -126,12 +137,12 @@ module smb_dptr_walk #(
           (out_valid_reg && (out_idx_reg == bw[IDX_W-1:0]));
       line_pending[bw] = (line_state_reg[2*bw] == LINE_PENDING) ||
           (line_state_reg[2*bw+1] == LINE_PENDING);
-      busy[bw] = active_reg[bw] || init_reg[bw] || line_pending[bw] || inflight[bw];
+      busy[bw] = active_reg[bw] || init_reg[bw] || line_pending[bw] || inflight[bw] || sgl_busy[bw];
     end
   end
 
   assign walk_ready = rst_n && !busy[walk_idx];
-  assign pending = |line_pending;
+  assign pending = (|line_pending) || sgl_pending;
 
   wire walk_fire = walk_valid && walk_ready;
 
@@ -141,16 +152,31 @@ module smb_dptr_walk #(
       {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_OFFSET]};
   wire [POS_W-1:0] walk_end_pos = walk_start_pos +
       {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_BYTES]};
+  wire [`SMB_BYTES_W-1:0] walk_total = walk_xfer[`SMB_XF_TOTAL];
+  wire [POS_W-1:0] walk_total_end = (walk_total == {`SMB_BYTES_W{1'b0}}) ? walk_end_pos :
+      {{(POS_W - 12) {1'b0}}, walk_prp1[11:0]} + {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_total};
+  wire [63:0] walk_mptr = walk_xfer[`SMB_XF_MPTR];
+  wire walk_sgl = (walk_xfer[`SMB_XF_PSDT] != `SMB_PSDT_PRP);
+
+  // Find host metadata, one 8-byte entry per sector
+  wire walk_host_meta = !walk_xfer[`SMB_XF_MOVE] && walk_xfer[`SMB_XF_MS8] &&
+      ((walk_xfer[`SMB_XF_PITYPE] == 2'd0) || !walk_xfer[`SMB_XF_PRACT]);
+  wire [`SMB_BYTES_W-1:0] walk_bytes = walk_xfer[`SMB_XF_BYTES];
+  wire [11:0] walk_meta_len = walk_xfer[`SMB_XF_LBA4K] ? {3'd0, walk_bytes[17:9]} : walk_bytes[17:6];
+  wire walk_meta_sgl = walk_host_meta && (walk_xfer[`SMB_XF_PSDT] == `SMB_PSDT_SGL_MSGL);
 
   // Set up the list fetch one cycle after the walk is taken
   reg setup_valid_reg;
   reg [IDX_W-1:0] setup_idx_reg;
 
   wire [POS_W-1:0] setup_end = end_reg[setup_idx_reg];
+  wire [POS_W-1:0] setup_total_end = total_end_reg[setup_idx_reg];
   wire [63:0] setup_prp2 = prp2_reg[setup_idx_reg];
-  wire [7:0] setup_entries = setup_end[POS_W-1:12] - {7'd0, (setup_end[11:0] == 12'h000)};
+  wire [7:0] setup_entries = setup_total_end[POS_W-1:12] - {7'd0, (setup_total_end[11:0] == 12'h000)};
+  wire [7:0] setup_move_entries = setup_end[POS_W-1:12] - {7'd0, (setup_end[11:0] == 12'h000)};
   wire [7:0] setup_start_page = pos_reg[setup_idx_reg][POS_W-1:12];
   wire [7:0] setup_first_entry = (setup_start_page == 8'd0) ? 8'd0 : setup_start_page - 1'b1;
+  wire [7:0] setup_move_left = (setup_move_entries > setup_first_entry) ? setup_move_entries - setup_first_entry : 8'd0;
   wire [9:0] setup_page_slots = LIST_SLOTS - {1'b0, setup_prp2[11:3]};
   wire setup_chained = {2'b00, setup_entries} > setup_page_slots;
   wire setup_skip = setup_chained && ({2'b00, setup_first_entry} >= setup_page_slots - 1'b1);
@@ -163,10 +189,8 @@ module smb_dptr_walk #(
   // Choose how the walk finds its pages
   always @(*) begin
     setup_status = `SMB_ST_SUCCESS;
-    if (psdt_reg[setup_idx_reg] != 2'b00) begin
-      // SGL descriptors are not walked yet, so the walk ends in one error page
-      setup_mode   = MODE_ERR;
-      setup_status = `SMB_ST_INVALID_FIELD;
+    if (sgl_reg[setup_idx_reg]) begin
+      setup_mode = MODE_SINGLE;
     end else if ((setup_entries == 8'd0) || (setup_end == pos_reg[setup_idx_reg])) begin
       setup_mode = MODE_SINGLE;
     end else if (setup_entries == 8'd1) begin
@@ -199,7 +223,7 @@ module smb_dptr_walk #(
   wire             fetch_any;
   wire [    N-1:0] fetch_grant;
   wire [IDX_W-1:0] fetch_idx;
-  wire             fetch_fire = fetch_any && fr_ready;
+  wire             fetch_fire = fetch_any && fr_ready && !sgl_fr_grant;
 
   smb_rr_pick #(
       .N    (N),
@@ -224,7 +248,9 @@ module smb_dptr_walk #(
   wire [3:0] fetch_room = LINE_SLOTS - {1'b0, fetch_first};
   wire fetch_page_end = (fetch_new_addr[5:0] == LAST_LINE);
   wire fetch_force = force_chain_reg[fetch_idx];
-  wire fetch_chain = fetch_page_end && (fetch_force || (fetch_left > {4'd0, fetch_room}));
+  wire [7:0] fetch_chain_left = chain_left_reg[fetch_idx];
+  wire fetch_chain = fetch_page_end && (fetch_force ||
+      ((fetch_chain_left > {4'd0, fetch_room}) && (fetch_left >= {4'd0, fetch_room})));
   reg [3:0] fetch_count;
 
   always @(*) begin
@@ -237,31 +263,53 @@ module smb_dptr_walk #(
     end
   end
 
-  wire [2:0] fetch_last = fetch_first + fetch_count[2:0] - 1'b1;
+  wire [             2:0] fetch_last = fetch_first + fetch_count[2:0] - 1'b1;
 
-  assign fr_valid = fetch_any;
-  assign fr_line  = fetch_line;
-  assign fr_addr  = {fetch_retry ? line_addr_reg[fetch_line] : fetch_new_addr, 6'b000000};
+  // Share the list read port with the segment reads, taking turns
+  wire [`SMB_HADDR_W-1:0] sgl_fr_addr;
+  wire [         IDX_W:0] sgl_fr_line;
+  reg                     prefer_sgl_reg;
+
+  assign sgl_fr_grant = sgl_fr_valid && (!fetch_any || prefer_sgl_reg);
+
+  wire sgl_fr_ready = fr_ready && sgl_fr_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      prefer_sgl_reg <= 1'b0;
+    end else if (fr_ready && (fetch_any || sgl_fr_valid)) begin
+      prefer_sgl_reg <= !sgl_fr_grant;
+    end
+  end
+
+  assign fr_valid = fetch_any || sgl_fr_valid;
+  assign fr_line = sgl_fr_grant ? sgl_fr_line : fetch_line;
+  assign fr_addr  = sgl_fr_grant ? sgl_fr_addr : {fetch_retry ? line_addr_reg[fetch_line] : fetch_new_addr, 6'b000000};
 
   // Take a returned line
-  wire [  IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
-  wire               rw_taken = rw_valid && (line_state_reg[rw_line] == LINE_PENDING);
-  wire               rw_good = rw_taken && !rw_error;
-  wire               rw_active = active_reg[rw_idx];
-  wire               rw_retry = rw_taken && rw_error && rw_active && !line_retried_reg[rw_line];
-  wire               rw_fail = rw_taken && rw_error && !rw_retry;
+  wire [IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
+  wire rw_sgl = rw_valid && sgl_reg[rw_idx];
+  wire rw_taken = rw_valid && !sgl_reg[rw_idx] && (line_state_reg[rw_line] == LINE_PENDING);
+  wire rw_good = rw_taken && !rw_error;
+  wire rw_active = active_reg[rw_idx];
+  wire rw_retry = rw_taken && rw_error && rw_active && !line_retried_reg[rw_line];
+  wire rw_fail = rw_taken && rw_error && !rw_retry;
   wire [ENTRY_W-1:0] rw_chain_entry = rw_data[`SMB_DATA_W-1-:ENTRY_W];
-  wire               rw_chain = rw_good && line_chain_reg[rw_line];
-  wire               rw_chain_bad = rw_chain && (rw_chain_entry[11:0] != 12'h000);
-  wire [        8:0] rw_skip = chain_skip_reg[rw_idx];
+  wire rw_chain = rw_good && line_chain_reg[rw_line];
+  wire rw_chain_bad = rw_chain && (rw_chain_entry[11:0] != 12'h000);
+  wire [8:0] rw_skip = chain_skip_reg[rw_idx];
 
   // Pick the next page to send
-  reg  [      N-1:0] page_req;
+  reg [N-1:0] page_req;
 
   always @(*) begin
     for (pw = 0; pw < N; pw = pw + 1) begin
       page_req[pw] = active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw];
-      if ((mode_reg[pw] == MODE_LIST) && (pos_reg[pw][POS_W-1:12] != 8'd0)) begin
+      if (meta_pend_reg[pw]) begin
+        page_req[pw] = page_req[pw];
+      end else if (sgl_reg[pw]) begin
+        page_req[pw] = page_req[pw] && sgl_head_valid[pw];
+      end else if ((mode_reg[pw] == MODE_LIST) && (pos_reg[pw][POS_W-1:12] != 8'd0)) begin
         page_req[pw] = page_req[pw] &&
             ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_VALID) ||
             ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_EMPTY) && fetch_err_reg[pw]));
@@ -306,6 +354,41 @@ module smb_dptr_walk #(
       (line_next_reg[page_line] == line_last_reg[page_line]);
   wire [1:0] page_src = page_first ? SRC_PRP1 : (page_use_list ? SRC_LIST : SRC_PRP2);
 
+  // Take the metadata page or an SGL piece as it stands
+  wire page_meta = meta_pend_reg[page_idx];
+  wire page_sgl = sgl_reg[page_idx] && !page_meta;
+  wire page_direct = page_meta || sgl_reg[page_idx];
+  wire page_prp_fire = page_fire && !page_direct;
+  wire sgl_pick_fire = page_fire && page_sgl;
+
+  wire [63:0] sgl_pick_addr;
+  wire [12:0] sgl_pick_len;
+  wire sgl_pick_last;
+  wire sgl_pick_err;
+  wire [`SMB_STATUS_W-1:0] sgl_pick_status;
+  wire sgl_pick_bucket;
+  wire sgl_pick_meta;
+  wire sgl_pick_end = sgl_pick_last || sgl_pick_err;
+  reg [`SMB_PG_W-1:0] page_direct_data;
+
+  always @(*) begin
+    page_direct_data = {`SMB_PG_W{1'b0}};
+    if (page_meta) begin
+      page_direct_data[`SMB_PG_ADDR] = mptr_reg[page_idx];
+      page_direct_data[`SMB_PG_LEN]  = {1'b0, meta_len_reg[page_idx]};
+      page_direct_data[`SMB_PG_META] = 1'b1;
+    end else begin
+      page_direct_data[`SMB_PG_ADDR] = sgl_pick_err ? 64'd0 : sgl_pick_addr;
+      page_direct_data[`SMB_PG_LEN] = sgl_pick_len;
+      page_direct_data[`SMB_PG_OFFSET] = sgl_pick_meta ? {`SMB_BYTES_W{1'b0}} : page_pos[`SMB_BYTES_W-1:0];
+      page_direct_data[`SMB_PG_LAST] = sgl_pick_end;
+      page_direct_data[`SMB_PG_ERR] = sgl_pick_err;
+      page_direct_data[`SMB_PG_STATUS] = sgl_pick_status;
+      page_direct_data[`SMB_PG_BUCKET] = sgl_pick_bucket;
+      page_direct_data[`SMB_PG_META] = sgl_pick_meta;
+    end
+  end
+
   // Hold the picked page for one stage
   reg [`SMB_BYTES_W-1:0] s1_pos_reg;
   reg [11:0] s1_prp1_offset_reg;
@@ -316,6 +399,8 @@ module smb_dptr_walk #(
   reg [1:0] s1_src_reg;
   reg [63:0] s1_base_reg;
   reg [2:0] s1_slot_reg;
+  reg s1_direct_reg;
+  reg [`SMB_PG_W-1:0] s1_direct_page_reg;
 
   // Read the list line alongside
   wire [`SMB_DATA_W-1:0] line_data;
@@ -329,16 +414,17 @@ module smb_dptr_walk #(
       .wr_en  (rw_good),
       .wr_addr(rw_line),
       .wr_data(rw_data),
-      .rd_en  (page_fire && page_use_list),
+      .rd_en  (page_prp_fire && page_use_list),
       .rd_addr(page_line),
       .rd_data(line_data)
   );
 
   // Resolve the page address
   wire [ENTRY_W-1:0] s1_entry = (s1_src_reg == SRC_LIST) ? line_data[{s1_slot_reg, 6'b000000}+:ENTRY_W] : s1_base_reg;
-  wire s1_offset_err = !s1_err_reg && (s1_src_reg != SRC_PRP1) && (s1_entry[11:0] != 12'h000);
+  wire s1_offset_err = !s1_direct_reg && !s1_err_reg && (s1_src_reg != SRC_PRP1) && (s1_entry[11:0] != 12'h000);
   wire out_load = s1_valid_reg && (!out_valid_reg || pg_ready);
   wire [`SMB_PG_W-1:0] s1_page;
+  wire [`SMB_PG_W-1:0] s1_out = s1_direct_reg ? s1_direct_page_reg : s1_page;
   wire [`SMB_BYTES_W-1:0] s1_offset = s1_pos_reg -
       {{(`SMB_BYTES_W - 12) {1'b0}}, s1_prp1_offset_reg};
 
@@ -350,6 +436,8 @@ module smb_dptr_walk #(
   assign s1_page[`SMB_PG_LAST] = s1_last_reg || s1_offset_err;
   assign s1_page[`SMB_PG_ERR] = s1_err_reg || s1_offset_err;
   assign s1_page[`SMB_PG_STATUS] = s1_offset_err ? `SMB_ST_PRP_OFFSET : s1_status_reg;
+  assign s1_page[`SMB_PG_BUCKET] = 1'b0;
+  assign s1_page[`SMB_PG_META] = 1'b0;
 
   // Advance the page pipeline
   always @(posedge clk) begin
@@ -385,9 +473,11 @@ module smb_dptr_walk #(
       s1_src_reg         <= page_src;
       s1_base_reg        <= page_first ? prp1_reg[page_idx] : prp2_reg[page_idx];
       s1_slot_reg        <= line_next_reg[page_line];
+      s1_direct_reg      <= page_direct;
+      s1_direct_page_reg <= page_direct_data;
     end
     if (out_load) begin
-      out_data_reg <= s1_page;
+      out_data_reg <= s1_out;
     end
   end
 
@@ -405,6 +495,8 @@ module smb_dptr_walk #(
       wait_chain_reg  <= {N{1'b0}};
       force_chain_reg <= {N{1'b0}};
       fetch_err_reg   <= {N{1'b0}};
+      sgl_reg         <= {N{1'b0}};
+      meta_pend_reg   <= {N{1'b0}};
       setup_valid_reg <= 1'b0;
       setup_idx_reg   <= {IDX_W{1'b0}};
       for (cw = 0; cw < N; cw = cw + 1) begin
@@ -428,6 +520,8 @@ module smb_dptr_walk #(
           force_chain_reg[cw] <= 1'b0;
           fetch_err_reg[cw]   <= 1'b0;
           status_reg[cw]      <= `SMB_ST_SUCCESS;
+          sgl_reg[cw]         <= walk_sgl;
+          meta_pend_reg[cw]   <= walk_host_meta && !walk_meta_sgl;
         end
 
         // Finish the setup
@@ -464,13 +558,19 @@ module smb_dptr_walk #(
         end
 
         // Send a page
-        if (page_fire && page_grant[cw]) begin
+        if (page_prp_fire && page_grant[cw]) begin
           if (page_final || page_err) begin
             active_reg[cw] <= 1'b0;
           end
           if (page_line_done) begin
             head_reg[cw] <= ~head_reg[cw];
           end
+        end
+        if (page_fire && page_meta && page_grant[cw]) begin
+          meta_pend_reg[cw] <= 1'b0;
+        end
+        if (sgl_pick_fire && page_grant[cw] && sgl_pick_end) begin
+          active_reg[cw] <= 1'b0;
         end
 
         // Stop at a bad list entry
@@ -485,17 +585,20 @@ module smb_dptr_walk #(
   always @(posedge clk) begin
     for (lw = 0; lw < N; lw = lw + 1) begin
       if (walk_fire && (walk_idx == lw[IDX_W-1:0])) begin
-        psdt_reg[lw] <= walk_xfer[`SMB_XF_PSDT];
+        mptr_reg[lw] <= walk_mptr;
+        meta_len_reg[lw] <= walk_meta_len;
+        total_end_reg[lw] <= walk_total_end;
         prp1_reg[lw] <= walk_prp1;
         prp2_reg[lw] <= walk_xfer[`SMB_XF_PRP2];
-        tag_reg[lw]  <= walk_xfer[`SMB_XF_TAG];
-        qid_reg[lw]  <= walk_xfer[`SMB_XF_QID];
-        pos_reg[lw]  <= walk_start_pos;
-        end_reg[lw]  <= walk_end_pos;
+        tag_reg[lw] <= walk_xfer[`SMB_XF_TAG];
+        qid_reg[lw] <= walk_xfer[`SMB_XF_QID];
+        pos_reg[lw]  <= walk_sgl ? {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_OFFSET]} : walk_start_pos;
+        end_reg[lw] <= walk_end_pos;
       end
 
       if (setup_valid_reg && (setup_idx_reg == lw[IDX_W-1:0])) begin
-        fetch_left_reg[lw] <= setup_entries - setup_first_entry;
+        fetch_left_reg[lw] <= setup_move_left;
+        chain_left_reg[lw] <= setup_entries - setup_first_entry;
         chain_skip_reg[lw] <= setup_skip ? setup_chain_skip : 9'd0;
         if (setup_skip) begin
           fetch_addr_reg[lw]  <= {setup_prp2[63:12], LAST_LINE};
@@ -508,6 +611,7 @@ module smb_dptr_walk #(
 
       if (fetch_fire && !fetch_retry && fetch_grant[lw]) begin
         fetch_left_reg[lw] <= fetch_left - {4'd0, fetch_count};
+        chain_left_reg[lw] <= fetch_chain_left - {4'd0, fetch_count};
         if (!fetch_chain) begin
           fetch_addr_reg[lw]  <= fetch_new_addr + 1'b1;
           fetch_first_reg[lw] <= 3'd0;
@@ -519,8 +623,11 @@ module smb_dptr_walk #(
         fetch_first_reg[lw] <= rw_skip[2:0];
       end
 
-      if (page_fire && page_grant[lw]) begin
+      if (page_prp_fire && page_grant[lw]) begin
         pos_reg[lw] <= page_pos_next;
+      end
+      if (sgl_pick_fire && page_grant[lw] && !sgl_pick_meta) begin
+        pos_reg[lw] <= page_pos + {{(POS_W - 13) {1'b0}}, sgl_pick_len};
       end
     end
   end
@@ -553,7 +660,7 @@ module smb_dptr_walk #(
             line_state_reg[sl] <= LINE_VALID;
           end
         end
-        if (page_fire && page_line_done && (page_line == sl[IDX_W:0])) begin
+        if (page_prp_fire && page_line_done && (page_line == sl[IDX_W:0])) begin
           line_state_reg[sl] <= LINE_EMPTY;
         end
       end
@@ -570,7 +677,7 @@ module smb_dptr_walk #(
         line_chain_reg[dl] <= fetch_chain;
         line_zero_reg[dl]  <= (fetch_count == 4'd0);
       end
-      if (page_fire && page_use_list && !page_err && (page_line == dl[IDX_W:0])) begin
+      if (page_prp_fire && page_use_list && !page_err && (page_line == dl[IDX_W:0])) begin
         line_next_reg[dl] <= line_next_reg[dl] + 1'b1;
       end
     end
@@ -589,7 +696,7 @@ module smb_dptr_walk #(
   end
 
   always @(posedge clk) begin
-    if (rw_taken) begin
+    if (rw_valid) begin
       ev_data_reg               <= {`SMB_EV_W{1'b0}};
       ev_data_reg[`SMB_EV_CODE] <= rw_retry ? `SMB_EVC_LIST_RETRY : `SMB_EVC_LIST_FAIL;
       ev_data_reg[`SMB_EV_QID]  <= qid_reg[rw_idx];
@@ -598,7 +705,64 @@ module smb_dptr_walk #(
     end
   end
 
-  assign ev_valid = ev_valid_reg;
-  assign ev_data  = ev_data_reg;
+  // Walk SGL descriptors
+  wire                 sgl_ev_valid;
+  wire [`SMB_EV_W-1:0] sgl_ev_data;
+  wire [    IDX_W-1:0] sgl1_idx;
+
+  smb_dptr_sgl #(
+      .N        (N),
+      .IDX_W    (IDX_W),
+      .BUCKET_OK(BUCKET_OK)
+  ) u_sgl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qsc_stop      (qsc_stop),
+      .qsc_clear     (qsc_clear),
+      .start_valid   (walk_fire && walk_sgl),
+      .start_idx     (walk_idx),
+      .start_meta    (walk_meta_sgl),
+      .start_mptr    (walk_mptr[63:3]),
+      .start_offset  (walk_xfer[`SMB_XF_OFFSET]),
+      .start_bytes   (walk_bytes),
+      .start_meta_len(walk_meta_len),
+      .live          (active_reg),
+      .sgl1_idx      (sgl1_idx),
+      .sgl1_desc     ({prp2_reg[sgl1_idx], prp1_reg[sgl1_idx]}),
+      .head_valid    (sgl_head_valid),
+      .busy          (sgl_busy),
+      .pending       (sgl_pending),
+      .pick_idx      (page_idx),
+      .pick_fire     (sgl_pick_fire),
+      .pick_addr     (sgl_pick_addr),
+      .pick_len      (sgl_pick_len),
+      .pick_last     (sgl_pick_last),
+      .pick_err      (sgl_pick_err),
+      .pick_status   (sgl_pick_status),
+      .pick_bucket   (sgl_pick_bucket),
+      .pick_meta     (sgl_pick_meta),
+      .fr_valid      (sgl_fr_valid),
+      .fr_ready      (sgl_fr_ready),
+      .fr_addr       (sgl_fr_addr),
+      .fr_line       (sgl_fr_line),
+      .rw_valid      (rw_sgl),
+      .rw_line       (rw_line),
+      .rw_data       (rw_data),
+      .rw_error      (rw_error),
+      .ev_valid      (sgl_ev_valid),
+      .ev_data       (sgl_ev_data)
+  );
+
+  // Name the command in a segment read event
+  reg [`SMB_EV_W-1:0] sgl_ev_full;
+
+  always @(*) begin
+    sgl_ev_full              = sgl_ev_data;
+    sgl_ev_full[`SMB_EV_QID] = ev_data_reg[`SMB_EV_QID];
+    sgl_ev_full[`SMB_EV_TAG] = ev_data_reg[`SMB_EV_TAG];
+  end
+
+  assign ev_valid = ev_valid_reg || sgl_ev_valid;
+  assign ev_data  = sgl_ev_valid ? sgl_ev_full : ev_data_reg;
 
 endmodule

@@ -62,17 +62,85 @@ module smb_dptr_chk (
       d2h_pg_data
   )));
 
-  // Pages never cross a host page, and only a last page may be empty
+  // Data pages never cross a host page, and only a last page may be empty
   a_h2d_pg_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (h2d_pg_valid && !h2d_pg_data[`SMB_PG_ERR]) |->
+      (h2d_pg_valid && !h2d_pg_data[`SMB_PG_ERR] && !h2d_pg_data[`SMB_PG_META]) |->
       (((h2d_pg_data[`SMB_PG_LEN] != 13'd0) || h2d_pg_data[`SMB_PG_LAST]) &&
       ({1'b0, h2d_pg_data[11:0]} + h2d_pg_data[`SMB_PG_LEN] <= 13'd4096)));
   a_d2h_pg_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d2h_pg_valid && !d2h_pg_data[`SMB_PG_ERR]) |->
+      (d2h_pg_valid && !d2h_pg_data[`SMB_PG_ERR] && !d2h_pg_data[`SMB_PG_META] && !d2h_pg_data[`SMB_PG_BUCKET]) |->
       (((d2h_pg_data[`SMB_PG_LEN] != 13'd0) || d2h_pg_data[`SMB_PG_LAST]) &&
       ({1'b0, d2h_pg_data[11:0]} + d2h_pg_data[`SMB_PG_LEN] <= 13'd4096)));
+
+  // Bit Bucket pieces are for Reads only and never longer than 4 KiB
+  a_h2d_no_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_pg_valid |-> !h2d_pg_data[`SMB_PG_BUCKET]);
+  a_d2h_bucket_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_pg_valid && d2h_pg_data[`SMB_PG_BUCKET]) |->
+      ((d2h_pg_data[`SMB_PG_LEN] != 13'd0) && (d2h_pg_data[`SMB_PG_LEN] <= 13'd4096) &&
+      !d2h_pg_data[`SMB_PG_META] && !d2h_pg_data[`SMB_PG_ERR]));
+
+  // The metadata page is neither the last nor an error, and covers at most 256 sectors
+  a_h2d_meta_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (h2d_pg_valid && h2d_pg_data[`SMB_PG_META]) |->
+      (!h2d_pg_data[`SMB_PG_LAST] && !h2d_pg_data[`SMB_PG_ERR] && (h2d_pg_data[`SMB_PG_OFFSET] == '0) &&
+      (h2d_pg_data[`SMB_PG_LEN] != 13'd0) && (h2d_pg_data[`SMB_PG_LEN] <= 13'd2048)));
+  a_d2h_meta_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (d2h_pg_valid && d2h_pg_data[`SMB_PG_META]) |->
+      (!d2h_pg_data[`SMB_PG_LAST] && !d2h_pg_data[`SMB_PG_ERR] && (d2h_pg_data[`SMB_PG_OFFSET] == '0) &&
+      (d2h_pg_data[`SMB_PG_LEN] != 13'd0) && (d2h_pg_data[`SMB_PG_LEN] <= 13'd2048)));
+
+  // Pages belong to a walk, and a metadata page comes only first
+  logic [`SMB_NSTREAM-1:0] h2d_open;
+  logic [`SMB_NSTREAM-1:0] h2d_first;
+  logic [`SMB_NCTX-1:0] d2h_open;
+  logic [`SMB_NCTX-1:0] d2h_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      h2d_open  <= '0;
+      h2d_first <= '0;
+      d2h_open  <= '0;
+      d2h_first <= '0;
+    end else begin
+      if (h2d_pg_valid && h2d_pg_ready) begin
+        h2d_first[h2d_pg_stream] <= 1'b0;
+        if (h2d_pg_data[`SMB_PG_LAST]) h2d_open[h2d_pg_stream] <= 1'b0;
+      end
+      if (h2d_walk_valid && h2d_walk_ready) begin
+        h2d_open[h2d_walk_stream]  <= 1'b1;
+        h2d_first[h2d_walk_stream] <= 1'b1;
+      end
+      if (d2h_pg_valid && d2h_pg_ready) begin
+        d2h_first[d2h_pg_ctx] <= 1'b0;
+        if (d2h_pg_data[`SMB_PG_LAST]) d2h_open[d2h_pg_ctx] <= 1'b0;
+      end
+      if (d2h_walk_valid && d2h_walk_ready) begin
+        d2h_open[d2h_walk_ctx]  <= 1'b1;
+        d2h_first[d2h_walk_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  a_h2d_pg_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      h2d_pg_valid |-> (h2d_open[h2d_pg_stream] && (!h2d_pg_data[`SMB_PG_META] || h2d_first[h2d_pg_stream])));
+  a_d2h_pg_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      d2h_pg_valid |-> (d2h_open[d2h_pg_ctx] && (!d2h_pg_data[`SMB_PG_META] || d2h_first[d2h_pg_ctx])));
+
+  // A walk is taken only when the walker's previous walk has ended
+  a_h2d_walk_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (h2d_walk_valid && h2d_walk_ready) |-> !h2d_open[h2d_walk_stream]);
+  a_d2h_walk_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (d2h_walk_valid && d2h_walk_ready) |-> !d2h_open[d2h_walk_ctx]);
 
   // Error pages end the walk
   a_h2d_err_last :

@@ -113,6 +113,8 @@ module tb_smb_dptr;
     bit last;
     bit err;
     logic [10:0] status;
+    bit bucket;
+    bit meta;
   } page_t;
 
   class transfer_t;
@@ -123,6 +125,13 @@ module tb_smb_dptr;
     int bytes;
     int offset;
     logic [1:0] psdt;
+    int total;
+    bit move;
+    bit ms8;
+    logic [1:0] pitype;
+    bit pract;
+    bit lba4k;
+    logic [63:0] mptr;
     page_t expected[$];
     bit failed;
     int received;
@@ -136,6 +145,13 @@ module tb_smb_dptr;
       value[`SMB_XF_OFFSET] = 18'(offset);
       value[`SMB_XF_PRP1] = prp1;
       value[`SMB_XF_PRP2] = prp2;
+      value[`SMB_XF_MOVE] = move;
+      value[`SMB_XF_TOTAL] = 18'(total);
+      value[`SMB_XF_MS8] = ms8;
+      value[`SMB_XF_PITYPE] = pitype;
+      value[`SMB_XF_PRACT] = pract;
+      value[`SMB_XF_LBA4K] = lba4k;
+      value[`SMB_XF_MPTR] = mptr;
       value[`SMB_XF_REFTAG] = $urandom;
       value[`SMB_XF_APPTAG] = 16'($urandom);
       return value;
@@ -145,30 +161,31 @@ module tb_smb_dptr;
   // Reference model: PRP entries of a command, read as the host laid them out
   function automatic void model_pages(transfer_t t);
     int off1 = int'(t.prp1[11:0]);
-    int total = t.offset + t.bytes;
+    int total = (t.total != 0) ? t.total : t.offset + t.bytes;
     int pages = (off1 + total + PageBytes - 1) / PageBytes;
+    int needed = (off1 + t.offset + t.bytes + PageBytes - 1) / PageBytes;
     int position = off1 + t.offset;
     int first_index = (position / PageBytes > 1) ? position / PageBytes : 1;
-    int finish = off1 + total;
+    int finish = off1 + t.offset + t.bytes;
     logic [63:0] pointers[$];
     int stop_page = -1;
     logic [10:0] stop_status;
     logic [63:0] cursor;
     page_t page;
 
+    // Metadata comes first
+    void'(model_meta(t));
+
     // Collect the data page pointers up to the first fault
     pointers.push_back(t.prp1);
-    if (t.psdt != 2'b00) begin
-      stop_page   = 0;
-      stop_status = `SMB_ST_INVALID_FIELD;
-    end else if (pages == 2) begin
+    if (pages == 2) begin
       pointers.push_back(t.prp2);
     end else if (pages > 2 && t.prp2[2:0] != 3'b000) begin
       stop_page   = 0;
       stop_status = `SMB_ST_PRP_OFFSET;
     end else if (pages > 2) begin
       cursor = t.prp2;
-      for (int index = 1; index < pages; index++) begin
+      for (int index = 1; index < needed; index++) begin
         if (cursor[11:0] == 12'hFF8 && index < pages - 1) begin
           if (line_dead(cursor)) begin
             stop_page   = index;
@@ -198,8 +215,10 @@ module tb_smb_dptr;
       page.len = 0;
       page.offset = t.offset;
       page.last = 1'b1;
-      page.err = (t.psdt != 2'b00);
-      page.status = page.err ? `SMB_ST_INVALID_FIELD : `SMB_ST_SUCCESS;
+      page.err = 1'b0;
+      page.status = `SMB_ST_SUCCESS;
+      page.bucket = 1'b0;
+      page.meta = 1'b0;
       t.expected.push_back(page);
       return;
     end
@@ -216,6 +235,8 @@ module tb_smb_dptr;
         page.last = 1'b1;
         page.err = 1'b1;
         page.status = (stop_page >= 0 && index >= stop_page) ? stop_status : `SMB_ST_PRP_OFFSET;
+        page.bucket = 1'b0;
+        page.meta = 1'b0;
         if (stop_page == 0) page.offset = t.offset;
         t.expected.push_back(page);
         return;
@@ -225,6 +246,8 @@ module tb_smb_dptr;
       page.last = (stop == finish);
       page.err = 1'b0;
       page.status = `SMB_ST_SUCCESS;
+      page.bucket = 1'b0;
+      page.meta = 1'b0;
       t.expected.push_back(page);
       position = stop;
     end
@@ -234,12 +257,373 @@ module tb_smb_dptr;
   int next_id = 0;
   int region = 0;
 
+  // Reference model: metadata and SGL rules of the interface specification
+  function automatic bit host_meta(transfer_t t);
+    return !t.move && t.ms8 && (t.pitype == 2'd0 || !t.pract);
+  endfunction
+
+  function automatic int meta_bytes(transfer_t t);
+    return 8 * (t.lba4k ? t.bytes / 4096 : t.bytes / 512);
+  endfunction
+
+  function automatic logic [127:0] desc_read(logic [63:0] addr);
+    return {mem_read(addr + 8), mem_read(addr)};
+  endfunction
+
+  function automatic bit desc_dead(logic [63:0] addr);
+    return line_dead(addr) || line_dead(addr + 8);
+  endfunction
+
+  function automatic void push_page(transfer_t t, logic [63:0] addr, int len, int offset, bit last,
+                                    bit bucket, bit meta);
+    page_t page;
+    page.addr = addr;
+    page.len = len;
+    page.offset = offset;
+    page.last = last;
+    page.err = 1'b0;
+    page.status = `SMB_ST_SUCCESS;
+    page.bucket = bucket;
+    page.meta = meta;
+    t.expected.push_back(page);
+  endfunction
+
+  function automatic void push_error(transfer_t t, int offset, logic [10:0] status);
+    page_t page;
+    page.addr = '0;
+    page.len = 0;
+    page.offset = offset;
+    page.last = 1'b1;
+    page.err = 1'b1;
+    page.status = status;
+    page.bucket = 1'b0;
+    page.meta = 1'b0;
+    t.expected.push_back(page);
+  endfunction
+
+  // The metadata page, or an error page that ends the walk (returns 0)
+  function automatic bit model_meta(transfer_t t);
+    logic [127:0] desc;
+    if (!host_meta(t)) return 1'b1;
+    if (t.psdt != 2'b10) begin
+      push_page(t, t.mptr, meta_bytes(t), 0, 1'b0, 1'b0, 1'b1);
+      return 1'b1;
+    end
+    if (desc_dead(t.mptr)) begin
+      push_error(t, t.offset, `SMB_ST_DATA_XFER_ERROR);
+      return 1'b0;
+    end
+    desc = desc_read(t.mptr);
+    if (desc[127:124] != 4'h0 || desc[123:120] != 4'h0) begin
+      push_error(t, t.offset, `SMB_ST_SGL_TYPE);
+      return 1'b0;
+    end
+    if (longint'(desc[95:64]) < longint'(meta_bytes(t))) begin
+      push_error(t, t.offset, `SMB_ST_SGL_META_LEN);
+      return 1'b0;
+    end
+    push_page(t, desc[63:0], meta_bytes(t), 0, 1'b0, 1'b0, 1'b1);
+    return 1'b1;
+  endfunction
+
+  // Walk the SGL as the host laid it out
+  function automatic void model_sgl(transfer_t t);
+    longint skip = t.offset;
+    longint need = t.bytes;
+    int position = t.offset;
+    logic [127:0] desc = {t.prp2, t.prp1};
+    logic [63:0] cursor = '0;
+    longint left = 0;
+    bit in_sgl1 = 1'b1;
+    bit last_segment = 1'b1;
+    bit write = (t.walker < NumStream);
+    if (!model_meta(t)) return;
+    if (t.bytes == 0) begin
+      push_page(t, '0, 0, t.offset, 1'b1, 1'b0, 1'b0);
+      return;
+    end
+    forever begin
+      logic [3:0] kind = desc[127:124];
+      logic [3:0] subtype = desc[123:120];
+      longint len = longint'(desc[95:64]);
+      logic [63:0] addr = desc[63:0];
+      bit segment_place = in_sgl1 || (left == 0 && !last_segment);
+      if (subtype != 4'h0 || kind > 4'h3 || (kind == 4'h1 && write) || (kind >= 4'h2 && !segment_place)) begin
+        push_error(t, position, `SMB_ST_SGL_TYPE);
+        return;
+      end
+      if (kind >= 4'h2) begin
+        if (len == 0 || len % 16 != 0) begin
+          push_error(t, position, `SMB_ST_SGL_COUNT);
+          return;
+        end
+        if (addr[2:0] != 3'b000) begin
+          push_error(t, position, `SMB_ST_SGL_OFFSET);
+          return;
+        end
+        cursor = addr;
+        left = len / 16;
+        last_segment = (kind == 4'h3);
+        in_sgl1 = 1'b0;
+      end else begin
+        if (len > skip) begin
+          longint take = len - skip;
+          logic [63:0] piece_addr = ((kind == 4'h1) ? 64'd0 : addr) + 64'(skip);
+          skip = 0;
+          if (take > need) take = need;
+          while (take > 0) begin
+            longint room = PageBytes - int'(piece_addr[11:0]);
+            longint piece = (take < room) ? take : room;
+            need -= piece;
+            take -= piece;
+            push_page(t, piece_addr, int'(piece), position, (need == 0), (kind == 4'h1), 1'b0);
+            position += int'(piece);
+            piece_addr += 64'(piece);
+          end
+          if (need == 0) return;
+        end else begin
+          skip -= len;
+        end
+        if (in_sgl1) begin
+          push_error(t, position, `SMB_ST_SGL_DATA_LEN);
+          return;
+        end
+      end
+      if (left == 0) begin
+        push_error(t, position, `SMB_ST_SGL_DATA_LEN);
+        return;
+      end
+      if (desc_dead(cursor)) begin
+        push_error(t, position, `SMB_ST_DATA_XFER_ERROR);
+        return;
+      end
+      desc = desc_read(cursor);
+      cursor += 16;
+      left--;
+    end
+  endfunction
+
+  // Lay out an SGL in host memory
+  int sgl_region = 0;
+
+  typedef struct {
+    logic [63:0] addr;
+    longint len;
+    logic [3:0] kind;
+  } block_t;
+
+  function automatic void put_desc(logic [63:0] at, logic [63:0] addr, longint len,
+                                   logic [3:0] kind);
+    host_mem[at]   = addr;
+    host_mem[at+8] = {kind, 4'h0, 24'h0, 32'(len)};
+  endfunction
+
+  // Styles: 0 one block, 1 one block per 4 KiB, 2 random blocks, 3 tiny blocks
+  function automatic transfer_t build_sgl(int walker, int bytes, int move_offset, int total,
+                                          int style, int fault, bit meta = 1'b0,
+                                          logic [1:0] psdt = 2'b01, bit one_segment = 1'b0);
+    transfer_t t = new();
+    logic [63:0] base = 64'h0000_0080_0000_0000 + 64'(sgl_region) * 64'h1_0000;
+    block_t blocks[$];
+    int group_sizes[$];
+    logic [63:0] seg_addr[$];
+    logic [63:0] desc_addr[$];
+    logic [63:0] link_addr[$];
+    longint covered;
+    longint sum = 0;
+    int group_max;
+    int group_min;
+    int index;
+    bit write = (walker < NumStream);
+    sgl_region++;
+    t.id = next_id % 1024;
+    next_id++;
+    t.walker = walker;
+    t.bytes = bytes;
+    t.offset = move_offset;
+    t.total = total;
+    t.move = (move_offset != 0 || total != 0);
+    t.psdt = psdt;
+    t.ms8 = meta;
+    t.pitype = meta ? 2'($urandom_range(0, 3)) : 2'd0;
+    t.pract = 1'b0;
+    t.lba4k = meta && (bytes % 4096 == 0) && $urandom_range(0, 1);
+    covered = t.move ? ((total != 0) ? total : move_offset + bytes) : bytes;
+
+    // Data blocks that covered the buffer, sometimes with more behind
+    while (sum < covered || (blocks.size() != 0 && sum == covered && $urandom_range(
+        0, 3
+    ) == 0 && style != 1)) begin
+      block_t b;
+      b.kind = 4'h0;
+      case (style)
+        0: begin
+          b.len  = covered - sum + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 5000) : 0);
+          b.addr = {20'h0, $urandom, 12'($urandom)};
+        end
+        1: begin
+          b.len  = PageBytes;
+          b.addr = {20'h0, $urandom, 12'h000};
+        end
+        2: begin
+          b.len  = $urandom_range(1, 9000);
+          b.addr = {20'h0, $urandom, 12'($urandom)};
+        end
+        4: begin
+          b.len  = 1;
+          b.addr = {20'h0, $urandom, 12'($urandom)};
+        end
+        default: begin
+          b.len  = $urandom_range(1, 64);
+          b.addr = {20'h0, $urandom, 12'($urandom)};
+          if ($urandom_range(0, 7) == 0) b.addr[11:0] = 12'hFFF - 12'($urandom_range(0, 8));
+        end
+      endcase
+      if (style >= 2 && !write && $urandom_range(0, 5) == 0) b.kind = 4'h1;
+      if (style >= 2 && $urandom_range(0, 9) == 0) b.len = 0;
+      sum += b.len;
+      blocks.push_back(b);
+    end
+
+    // Group the blocks into segments
+    // Keep to 30 segments, which fit the region
+    group_max = (style == 1) ? 32 : 6;
+    group_min = 1;
+    if (blocks.size() > 30) begin
+      if (group_max < (blocks.size() + 13) / 14) group_max = (blocks.size() + 13) / 14;
+      group_min = group_max / 2;
+    end
+    if (one_segment) group_max = blocks.size();
+    if (one_segment) group_min = group_max;
+    index = 0;
+    while (index < blocks.size()) begin
+      int size = $urandom_range(group_min, group_max);
+      if (size > blocks.size() - index) size = blocks.size() - index;
+      group_sizes.push_back(size);
+      index += size;
+    end
+
+    // SGL1 holds the only block, or points to the first segment
+    for (int g = 0; g < group_sizes.size(); g++) begin
+      seg_addr.push_back(base + 64'(g) * 64'h800 + 64'(8 * $urandom_range(0, 31)));
+    end
+    if (blocks.size() == 1 && !one_segment && $urandom_range(0, 1) == 0) begin
+      t.prp1 = blocks[0].addr;
+      t.prp2 = {blocks[0].kind, 4'h0, 24'h0, 32'(blocks[0].len)};
+    end else begin
+      logic [3:0] kind = (group_sizes.size() == 1 && (one_segment || $urandom_range(
+          0, 4
+      ) != 0)) ? 4'h3 : 4'h2;
+      t.prp1 = seg_addr[0];
+      t.prp2 = {kind, 4'h0, 24'h0, 32'(16 * (group_sizes[0] + ((group_sizes.size() > 1) ? 1 : 0)))};
+      index = 0;
+      for (int g = 0; g < group_sizes.size(); g++) begin
+        logic [63:0] at = seg_addr[g];
+        for (int k = 0; k < group_sizes[g]; k++) begin
+          put_desc(at, blocks[index].addr, blocks[index].len, blocks[index].kind);
+          desc_addr.push_back(at);
+          at += 16;
+          index++;
+        end
+        if (g + 1 < group_sizes.size()) begin
+          int next_len = 16 * (group_sizes[g+1] + ((g + 2 < group_sizes.size()) ? 1 : 0));
+          logic [3:0] link = (g + 2 == group_sizes.size() && $urandom_range(
+              0, 4
+          ) != 0) ? 4'h3 : 4'h2;
+          put_desc(at, seg_addr[g+1], next_len, link);
+          link_addr.push_back(at);
+        end
+      end
+    end
+
+    // Metadata buffer or its one-descriptor segment
+    if (psdt == 2'b10) begin
+      logic [63:0] meta_buffer = {20'h0, $urandom, 12'($urandom)};
+      t.mptr = base + 64'hFF00 + 64'(8 * $urandom_range(0, 15));
+      put_desc(t.mptr, meta_buffer, meta_bytes(t) + (($urandom_range(0, 1
+               ) == 0) ? 0 : $urandom_range(1, 64)), 4'h0);
+    end else begin
+      t.mptr = {20'h0, $urandom, 12'($urandom)};
+    end
+
+    // Break one rule
+    case (fault)
+      1:
+      if (desc_addr.size() != 0)
+        host_mem[desc_addr[$urandom_range(
+            0, desc_addr.size()-1
+        )]+8][63:60] = 4'($urandom_range(
+            4, 15
+        ));
+      2:
+      if (desc_addr.size() != 0)
+        host_mem[desc_addr[$urandom_range(
+            0, desc_addr.size()-1
+        )]+8][59:56] = 4'($urandom_range(
+            1, 15
+        ));
+      3:
+      if (desc_addr.size() != 0)
+        host_mem[desc_addr[$urandom_range(
+            0, desc_addr.size()-1
+        )]+8][63:60] = 4'($urandom_range(
+            2, 3
+        ));
+      4:
+      if (desc_addr.size() != 0)
+        host_mem[desc_addr[$urandom_range(0, desc_addr.size()-1)]+8][63:60] = 4'h1;
+      5:
+      if (link_addr.size() != 0) begin
+        logic [63:0] at = link_addr[$urandom_range(0, link_addr.size()-1)] + 8;
+        host_mem[at][31:0] = ($urandom_range(0, 1) == 0) ? 32'd0 :
+            host_mem[at][31:0] | 32'(8 >> $urandom_range(0, 3));
+      end else if (t.prp2[63:60] >= 4'h2) begin
+        t.prp2[31:0] = 32'd0;
+      end
+      6:
+      if (link_addr.size() != 0)
+        host_mem[link_addr[$urandom_range(0, link_addr.size()-1)]][2:0] = 3'($urandom_range(1, 7));
+      else if (t.prp2[63:60] >= 4'h2) t.prp1[2:0] = 3'($urandom_range(1, 7));
+      7:
+      if (desc_addr.size() != 0) begin
+        logic [63:0] at = desc_addr[desc_addr.size()-1] + 8;
+        longint last_len = blocks[blocks.size()-1].len;
+        longint cut = sum - covered + 1;
+        if (cut <= last_len)
+          host_mem[at][31:0] = 32'(last_len - cut - $urandom_range(0, int'(last_len - cut)));
+      end else begin
+        t.prp2[31:0] = 32'($urandom_range(0, int'(covered) - 1));
+      end
+      8:
+      if (desc_addr.size() != 0)
+        line_failures[{desc_addr[$urandom_range(0, desc_addr.size()-1)][63:6], 6'b0}] = 1;
+      9:
+      if (desc_addr.size() != 0)
+        line_failures[{desc_addr[$urandom_range(0, desc_addr.size()-1)][63:6], 6'b0}] = 2;
+      10:
+      if (desc_addr.size() != 0)
+        line_failures[{desc_addr[desc_addr.size()-1][63:6]+58'd1, 6'b0}] = 2;
+      11:
+      if (psdt == 2'b10) host_mem[t.mptr+8][63:56] = ($urandom_range(0, 1) == 0) ? 8'h01 : 8'h20;
+      12: if (psdt == 2'b10) host_mem[t.mptr+8][31:0] = 32'($urandom_range(0, meta_bytes(t) - 1));
+      13:
+      if (psdt == 2'b10)
+        line_failures[{t.mptr[63:6]+58'(t.mptr[5:3]==3'd7&&$urandom_range(0, 1)), 6'b0}] = 2;
+      14: if (psdt == 2'b10) line_failures[{t.mptr[63:6], 6'b0}] = 1;
+      15: if (desc_addr.size() != 0) line_failures[{desc_addr[0][63:6], 6'b0}] = 1;
+      16: if (desc_addr.size() != 0) line_failures[{desc_addr[0][63:6], 6'b0}] = 2;
+      default: ;
+    endcase
+    model_sgl(t);
+    return t;
+  endfunction
+
   function automatic logic [63:0] data_page();
     return {12'h0, 20'($urandom), $urandom & 32'hFFFF_F000};
   endfunction
 
   function automatic transfer_t build(int walker, int bytes, int prp1_offset, int list_slot,
-                                      int move_offset, int fault);
+                                      int move_offset, int fault, int buffer = 0);
     transfer_t t = new();
     int off1 = prp1_offset;
     int total;
@@ -256,8 +640,11 @@ module tb_smb_dptr;
     t.bytes = bytes;
     t.offset = move_offset;
     t.psdt = 2'b00;
+    t.total = buffer;
+    t.move = (move_offset != 0 || buffer != 0);
+    t.mptr = {20'h0, $urandom, 12'($urandom)} & ~64'h3;
     t.prp1 = data_page() | 64'(off1);
-    total = move_offset + bytes;
+    total = (buffer != 0) ? buffer : move_offset + bytes;
     pages = (off1 + total + PageBytes - 1) / PageBytes;
     entries = pages - 1;
     if (pages <= 1) begin
@@ -278,7 +665,13 @@ module tb_smb_dptr;
       end
     end
     case (fault)
-      1: t.psdt = 2'b01;
+      1:
+      if (!t.move && bytes >= 512) begin
+        t.ms8 = 1'b1;
+        t.pitype = 2'($urandom_range(0, 3));
+        t.pract = (t.pitype != 0) && $urandom_range(0, 1);
+        t.lba4k = (bytes % 4096 == 0) && $urandom_range(0, 1);
+      end
       2: if (pages == 2) t.prp2 |= 64'(1) << $urandom_range(2, 11);
       3: if (pages > 2) t.prp2 |= 64'h4;
       4: if (pages > 3) host_mem[t.prp2+8] |= 64'h800 >> $urandom_range(0, 9);
@@ -360,6 +753,13 @@ module tb_smb_dptr;
   int failed = 0;
   int pg_ready_pct = 80;
   bit pages_held = 1'b0;
+
+  // Data movers that take 64 bytes per cycle, for the throughput cases
+  localparam int MoverRate = 64;
+  localparam int MoverDepth = 8192;
+  bit paced = 1'b0;
+  int mover[2] = '{0, 0};
+  longint moved[2] = '{0, 0};
   int credit_pct = 50;
   longint last_progress = 0;
 
@@ -390,11 +790,13 @@ module tb_smb_dptr;
     exp = t.expected.pop_front();
     if (data[`SMB_PG_ERR] !== exp.err || data[`SMB_PG_LAST] !== exp.last ||
         data[`SMB_PG_OFFSET] !== 18'(exp.offset) ||
-        (!exp.err && (data[`SMB_PG_ADDR] !== exp.addr || data[`SMB_PG_LEN] !== 13'(exp.len))) ||
+        data[`SMB_PG_BUCKET] !== exp.bucket || data[`SMB_PG_META] !== exp.meta ||
+        (!exp.err && !exp.bucket && data[`SMB_PG_ADDR] !== exp.addr) ||
+        (!exp.err && data[`SMB_PG_LEN] !== 13'(exp.len)) ||
         (exp.err && data[`SMB_PG_STATUS] !== exp.status)) begin
       if (!t.failed)
         $error(
-            "walker %0d transfer %0d: page addr %h len %0d off %0d last %b err %b st %h, expected %h %0d %0d %b %b %h",
+            "walker %0d transfer %0d: page addr %h len %0d off %0d last %b err %b st %h bucket %b meta %b, expected %h %0d %0d %b %b %h %b %b",
             walker,
             t.id,
             data[`SMB_PG_ADDR],
@@ -403,12 +805,16 @@ module tb_smb_dptr;
             data[`SMB_PG_LAST],
             data[`SMB_PG_ERR],
             data[`SMB_PG_STATUS],
+            data[`SMB_PG_BUCKET],
+            data[`SMB_PG_META],
             exp.addr,
             exp.len,
             exp.offset,
             exp.last,
             exp.err,
-            exp.status
+            exp.status,
+            exp.bucket,
+            exp.meta
         );
       t.failed = 1'b1;
     end
@@ -430,8 +836,19 @@ module tb_smb_dptr;
     end else begin
       int pick;
       // Take pages
-      if (h2d_pg_valid && h2d_pg_ready) check_page(int'(h2d_pg_stream), h2d_pg_data);
-      if (d2h_pg_valid && d2h_pg_ready) check_page(NumStream + int'(d2h_pg_ctx), d2h_pg_data);
+      if (h2d_pg_valid && h2d_pg_ready) begin
+        check_page(int'(h2d_pg_stream), h2d_pg_data);
+        mover[0] -= int'(h2d_pg_data[`SMB_PG_LEN]);
+        moved[0] += int'(h2d_pg_data[`SMB_PG_LEN]);
+      end
+      if (d2h_pg_valid && d2h_pg_ready) begin
+        check_page(NumStream + int'(d2h_pg_ctx), d2h_pg_data);
+        mover[1] -= int'(d2h_pg_data[`SMB_PG_LEN]);
+        moved[1] += int'(d2h_pg_data[`SMB_PG_LEN]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (mover[k] < MoverDepth) mover[k] += MoverRate;
+      end
 
       // Start walks
       if (h2d_walk_valid && h2d_walk_ready) begin
@@ -475,8 +892,12 @@ module tb_smb_dptr;
       end
       for (int w = 0; w < NumStream; w++) h2d_pg_room[w] <= (credit[w] > 0);
       for (int c = 0; c < NumCtx; c++) d2h_pg_room[c] <= (credit[NumStream+c] > 0);
-      h2d_pg_ready <= !pages_held && ($urandom_range(0, 99) < pg_ready_pct);
-      d2h_pg_ready <= !pages_held && ($urandom_range(0, 99) < pg_ready_pct);
+      h2d_pg_ready <= !pages_held && ($urandom_range(
+          0, 99
+      ) < pg_ready_pct) && (!paced || mover[0] > 0);
+      d2h_pg_ready <= !pages_held && ($urandom_range(
+          0, 99
+      ) < pg_ready_pct) && (!paced || mover[1] > 0);
     end
   end
 
@@ -623,6 +1044,193 @@ module tb_smb_dptr;
     end
   endtask
 
+
+  // Moves over PRPs at dword offsets, with the buffer length apart from the move
+  task automatic prp_moves();
+    int start_passed = passed;
+    enqueue(build(0, 4, 0, 0, 4, 0, 8192));
+    enqueue(build(1, 1020, 8, 0, 4092, 0, 16384));
+    enqueue(build(2, 8192, 4, 300, 12, 0, 131072));
+    enqueue(build(8, 4, 0, 0, 0, 0, 65536));
+    enqueue(build(9, 65532, 2044, 509, 4, 0, 131072));
+    enqueue(build(10, 4096, 512, 505, 122876, 0, 131072));
+    enqueue(build(11, 12, 0, 511, 131060, 0, 131072));
+    enqueue(build(3, 60, 0, 480, 65536, 0, 131072));
+    enqueue(build(4, 4092, 4092, 0, 0, 0, 8192));
+    enqueue(build(5, 2048, 0, 0, 1024, 3, 131072));
+    wait_done();
+    for (int n = 0; n < 60; n++) begin
+      int buffer = 4 * $urandom_range(1, 32768);
+      int offset = 4 * $urandom_range(0, buffer / 4 - 1);
+      int bytes = 4 * $urandom_range(1, (buffer - offset) / 4);
+      int off1 = 4 * $urandom_range(0, 1023);
+      int entries = (off1 + buffer + PageBytes - 1) / PageBytes - 1;
+      int slot = ($urandom_range(
+          0, 1
+      ) == 0) ? $urandom_range(
+          0, 511
+      ) : 512 - entries + $urandom_range(
+          0, 3
+      ) - 1;
+      if (slot < 0) slot = 0;
+      if (slot > 511) slot = 511;
+      enqueue(build($urandom_range(0, NumWalker - 1), bytes, off1, slot, offset, 0, buffer));
+    end
+    wait_done();
+    $display("  PRP moves: %0d passed", passed - start_passed);
+  endtask
+
+  // SGL layouts, every rule break and the metadata page
+  task automatic directed_sgl();
+    int start_passed = passed;
+    int start_retry = retry_events;
+    int start_fail = fail_events;
+    for (int style = 0; style <= 4; style++) begin
+      int bytes = (style >= 3) ? 512 : 131072;
+      enqueue(build_sgl(2, bytes, 0, 0, style, 0));
+      enqueue(build_sgl(9, bytes, 0, 0, style, 0));
+      enqueue(build_sgl(5, bytes / 2, 0, 0, style, 0, 1'b0, 2'b10));
+      enqueue(build_sgl(11, bytes / 2, 0, 0, style, 0, 1'b0, 2'b10));
+    end
+    enqueue(build_sgl(0, 32768, 0, 0, 1, 0, 1'b0, 2'b01, 1'b1));
+    enqueue(build_sgl(8, 32768, 0, 0, 2, 0, 1'b0, 2'b01, 1'b1));
+    enqueue(build_sgl(1, 1, 0, 0, 4, 0));
+    enqueue(build_sgl(10, 3, 0, 0, 4, 0, 1'b0, 2'b10));
+    enqueue(build_sgl(6, 0, 0, 0, 0, 0));
+    wait_done();
+    $display("  SGL layouts: %0d passed", passed - start_passed);
+
+    // Metadata page with PSDT 00b, 01b and 10b
+    enqueue(build(3, 65536, 512, 100, 0, 1));
+    enqueue(build(10, 4096, 0, 0, 0, 1));
+    enqueue(build_sgl(4, 65536, 0, 0, 2, 0, 1'b1, 2'b01));
+    enqueue(build_sgl(9, 65536, 0, 0, 1, 0, 1'b1, 2'b01));
+    enqueue(build_sgl(5, 131072, 0, 0, 1, 0, 1'b1, 2'b10));
+    enqueue(build_sgl(11, 8192, 0, 0, 2, 0, 1'b1, 2'b10));
+    wait_done();
+    $display("  metadata: %0d passed", passed - start_passed);
+
+    // Each rule break on both walker groups
+    for (int fault = 1; fault <= 14; fault++) begin
+      for (int side = 0; side < 2; side++) begin
+        int walker = (side == 0) ? $urandom_range(
+            0, NumStream - 1
+        ) : NumStream + $urandom_range(
+            0, NumCtx - 1
+        );
+        int style = (fault == 4) ? 2 : $urandom_range(1, 2);
+        enqueue(build_sgl(
+                walker,
+                16384 * $urandom_range(
+                    1, 4
+                ),
+                0,
+                0,
+                style,
+                fault,
+                fault >= 11,
+                (fault >= 11 || side == 1) ? 2'b10 : 2'b01
+                ));
+        wait_done();
+      end
+    end
+    $display("  SGL faults: %0d passed", passed - start_passed);
+
+    // Segment reads that fail once and twice
+    start_retry = retry_events;
+    start_fail  = fail_events;
+    enqueue(build_sgl(3, 131072, 0, 0, 1, 15, 1'b0, 2'b01, 1'b1));
+    wait_done();
+    enqueue(build_sgl(10, 131072, 0, 0, 1, 16, 1'b0, 2'b01, 1'b1));
+    wait_done();
+    repeat (400) @(posedge clk);
+    if (retry_events - start_retry != 2 || fail_events - start_fail != 1) begin
+      $error("segment read events: %0d retry, %0d fail, expected 2 and 1",
+             retry_events - start_retry, fail_events - start_fail);
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    // Moves over SGLs
+    enqueue(build_sgl(1, 4, 4, 8192, 2, 0));
+    enqueue(build_sgl(9, 4092, 8, 131072, 3, 0));
+    enqueue(build_sgl(2, 65536, 65536, 0, 1, 0));
+    enqueue(build_sgl(10, 1024, 4096, 16384, 0, 0, 1'b0, 2'b10));
+    enqueue(build_sgl(4, 128, 124, 0, 4, 0));
+    wait_done();
+    $display("  SGL moves: %0d passed", passed - start_passed);
+  endtask
+
+  // Random SGL commands and moves
+  function automatic transfer_t random_sgl(int walker, int fault_pct);
+    int style = $urandom_range(0, 3);
+    bit meta = $urandom_range(0, 2) == 0;
+    logic [1:0] psdt = ($urandom_range(0, 1) == 0) ? 2'b01 : 2'b10;
+    int bytes = (style == 3) ? $urandom_range(1, 2048) : 512 * $urandom_range(1, 256);
+    int offset = 0;
+    int buffer = 0;
+    int fault = 0;
+    if (meta && bytes % 512 != 0) bytes = 512;
+    if ($urandom_range(0, 5) == 0) begin
+      meta   = 1'b0;
+      buffer = 4 * $urandom_range(1, (style == 3) ? 512 : 32768);
+      offset = 4 * $urandom_range(0, buffer / 4 - 1);
+      bytes  = 4 * $urandom_range(1, (buffer - offset) / 4);
+      if ($urandom_range(0, 1) == 0) buffer = 0;
+    end
+    if ($urandom_range(0, 99) < fault_pct) fault = $urandom_range(1, 14);
+    return build_sgl(walker, bytes, offset, buffer, style, fault, meta, psdt);
+  endfunction
+
+  task automatic random_sgl_traffic(int count, int fault_pct);
+    for (int n = 0; n < count; n++)
+      enqueue(random_sgl($urandom_range(0, NumWalker - 1), fault_pct));
+    wait_done();
+  endtask
+
+  // Page throughput of 128 KiB commands behind 320-cycle segment reads
+  task automatic sgl_throughput(int style);
+    longint start;
+    longint cycles;
+    longint bytes[2];
+    int saved_min = lat_min;
+    int saved_max = lat_max;
+    lat_min = 320;
+    lat_max = 320;
+    credit_pct = 100;
+    pg_ready_pct = 100;
+    ar_ready_pct = 100;
+    paced = 1'b1;
+    mover[0] = 0;
+    mover[1] = 0;
+    moved[0] = 0;
+    moved[1] = 0;
+    start = now;
+    for (int n = 0; n < 32; n++) begin
+      enqueue(build_sgl(n % NumStream, 131072, 0, 0, style, 0, 1'b0, 2'b01, 1'b1));
+      enqueue(build_sgl(NumStream + n % NumCtx, 131072, 0, 0, style, 0, 1'b0, 2'b01, 1'b1));
+    end
+    wait_done();
+    cycles = now - start;
+    bytes[0] = moved[0];
+    bytes[1] = moved[1];
+    paced = 1'b0;
+    lat_min = saved_min;
+    lat_max = saved_max;
+    credit_pct = 50;
+    pg_ready_pct = 80;
+    ar_ready_pct = 80;
+    $display("  style %0d: %0.1f bytes per cycle to streams, %0.1f to contexts", style,
+             real'(bytes[0]) / real'(cycles), real'(bytes[1]) / real'(cycles));
+    if (real'(bytes[0]) / real'(cycles) < 40.0 || real'(bytes[1]) / real'(cycles) < 40.0) begin
+      $error("SGL page throughput below 40 bytes per cycle");
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
   task automatic random_traffic(int count, int fault_pct);
     for (int n = 0; n < count; n++) begin
       int w = $urandom_range(0, NumWalker - 1);
@@ -704,6 +1312,14 @@ module tb_smb_dptr;
     directed();
     $display("  %0d passed, %0d failed", passed, failed);
 
+    $display("PRP moves with a buffer length");
+    prp_moves();
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("SGL cases");
+    directed_sgl();
+    $display("  %0d passed, %0d failed", passed, failed);
+
     $display("random transfers, many walkers, short latency");
     random_traffic(300, 0);
     $display("  %0d passed, %0d failed", passed, failed);
@@ -712,6 +1328,20 @@ module tb_smb_dptr;
     lat_min = 280;
     lat_max = 360;
     random_traffic(200, 20);
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("random SGL commands and moves");
+    random_sgl_traffic(300, 0);
+    lat_min = 280;
+    lat_max = 360;
+    random_sgl_traffic(200, 25);
+    lat_min = 2;
+    lat_max = 40;
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("SGL page throughput");
+    sgl_throughput(0);
+    sgl_throughput(1);
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("heavy backpressure");
