@@ -205,9 +205,11 @@ event arise in the same cycle, the parity event is kept.
 smb_dptr
 --------
 
-``smb_dptr`` walks PRPs and emits page requests. It has one walker per host-to-device
-stream (8) and one per device-to-host context (4), and each group has its own picker
-that sends at most one page per cycle.
+``smb_dptr`` walks PRPs and SGLs and emits page requests. It has one walker per
+host-to-device stream (8) and one per device-to-host context (4), and each group has
+its own picker that sends at most one page per cycle. PRP list lines and SGL segment
+lines are read through one port on ID 24, with the two groups and, within a group,
+the list and segment readers taking turns.
 
 .. list-table:: Memories of ``smb_dptr``
    :header-rows: 1
@@ -217,18 +219,86 @@ that sends at most one page per cycle.
      - Use
    * - Host-to-device list lines
      - 16 x 512 bits
-     - Two prefetched list lines per walker
+     - Two prefetched PRP list lines per walker
+   * - Host-to-device segment lines
+     - 16 x 512 bits
+     - Two prefetched SGL segment lines per walker
    * - Device-to-host list lines
      - 8 x 512 bits, flops
-     - Two prefetched list lines per walker
+     - Two prefetched PRP list lines per walker
+   * - Device-to-host segment lines
+     - 8 x 512 bits, flops
+     - Two prefetched SGL segment lines per walker
+   * - Segment line heads
+     - 24 x 64 bits, flops
+     - First 8 bytes of each segment line, for descriptors that straddle two lines
 
 A walker is picked only when its previous page has left the unit, and the room bit of
 its data unit is sampled at the pick, two cycles before ``pg_valid``. A room bit that
 is registered and falls in the cycle after a page is taken is therefore safe. One
 walker gets at most one page every three cycles. ``walk_ready`` is low while the
-walker has a walk running, a page inside the unit or a list read outstanding, so a
-walker can stay busy after an error page until its prefetched reads return. An SGL
-walk ends at once with one error page, as a guard behind the admission check.
+walker has a walk running, a page inside the unit, a descriptor being decoded or a
+line read outstanding, so a walker can stay busy after an error page until its
+prefetched reads return.
+
+A PRP walk takes the number of list entries, and so whether PRP2 is a page or a list
+pointer and where the chain pointer stands, from the buffer length in ``XF_TOTAL``
+(offset plus length when it is 0). It reads only the list lines that the pages from
+``XF_OFFSET`` to the end of the move need.
+
+An SGL walk decodes descriptors in a pipeline per group of three stages: a round-robin
+pick of a walker whose next descriptor is available, the read of its segment line, and
+the decode. The decode checks the descriptor, places a Data Block or Bit Bucket
+against the bytes still to skip (a move) and to cover, and puts the piece it yields
+into the walker's queue of two pieces. The page picker cuts the head piece at the next
+4 KiB host boundary. Because the queue holds the next piece while the current one is
+being cut, a Segment descriptor found ahead starts the reads of the next segment while
+the data of the current block is still leaving. The decoder stops at the descriptor
+that covers the command, so no later descriptor is decoded and no later segment is
+read. Segment lines are read in order, at most two per walker, only within the
+segment's length and only while the command is not yet covered. A line may therefore
+bring in descriptors past the end of the command, and they are never decoded.
+
+The SGL rules that the interface specification leaves open are settled as follows.
+
+* A Bit Bucket is cut as if its address were 0, so its pieces end at multiples of 4 KiB
+  of its own bytes, and its page address carries no meaning.
+* A descriptor that breaks several rules gives the first status in this order: SGL
+  Descriptor Type Invalid, Invalid Number of SGL Descriptors, SGL Offset Invalid.
+* A Bit Bucket in a host-to-device walk is a type error even when its length is 0.
+* A Data Block or Bit Bucket in the last place of a Segment (type 2h) ends the SGL, so
+  the command fails with Data SGL Length Invalid if it is not yet covered.
+* A move skips ``XF_OFFSET`` bytes of the SGL before its first piece. Only the bytes up
+  to the end of the move must be described.
+
+An I/O command with host metadata first gets one page request with ``PG_META`` set.
+With PSDT 00b and 01b its address is MPTR and it is sent at once. With PSDT 10b the
+walker first reads the descriptor at MPTR as a segment of one descriptor, and only then
+sends the metadata page, or the error page, before it decodes SGL1.
+
+.. list-table:: Limits of ``smb_dptr``
+   :header-rows: 1
+
+   * - Limit
+     - Value
+   * - Pages per group
+     - One per cycle, one per walker every three cycles
+   * - Descriptor decodes per group
+     - One per cycle, one per walker every three cycles
+   * - Pieces decoded ahead per walker
+     - Two
+   * - Segment lines per walker
+     - Two (up to 8 descriptors)
+   * - Segment length
+     - Up to 2^32 - 16 bytes
+   * - List and segment reads outstanding
+     - 32, shared by both groups
+
+The unit testbench measures the page rate of 128 KiB SGL commands behind 320-cycle
+segment reads, with 8 streams and 4 contexts each served by a data mover of 64 bytes
+per cycle. With one Data Block per command and with one per 4 KiB, each group sends
+about 63.8 bytes of pages per cycle, so the walker does not limit the sequential
+target.
 
 smb_h2d
 -------

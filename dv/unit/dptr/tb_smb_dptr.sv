@@ -1241,7 +1241,10 @@ module tb_smb_dptr;
 
   // Reset in the middle of walks, then walk at once
   task automatic reset_mid_walk();
-    for (int n = 0; n < 24; n++) enqueue(random_transfer($urandom_range(0, NumWalker - 1), 5));
+    for (int n = 0; n < 24; n++) begin
+      int w = $urandom_range(0, NumWalker - 1);
+      enqueue(($urandom_range(0, 1) == 0) ? random_transfer(w, 5) : random_sgl(w, 5));
+    end
     repeat ($urandom_range(20, 600)) @(posedge clk);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -1273,7 +1276,10 @@ module tb_smb_dptr;
     int saved_max = lat_max;
     lat_min = 200;
     lat_max = 320;
-    for (int w = 0; w < NumWalker; w++) enqueue(build(w, 131072, 0, 0, 0, 0));
+    for (int w = 0; w < NumWalker; w++) begin
+      if (w % 2 == 0) enqueue(build(w, 131072, 0, 0, 0, 0));
+      else enqueue(build_sgl(w, 131072, 0, 0, 2, 0, 1'b1, 2'b10));
+    end
     repeat (30) @(posedge clk);
     qsc_stop <= 1'b1;
     @(posedge clk);
@@ -1298,6 +1304,7 @@ module tb_smb_dptr;
     lat_min = saved_min;
     lat_max = saved_max;
     for (int w = 0; w < NumWalker; w++) enqueue(build(w, 32768, 4 * w, 505, 0, 0));
+    for (int w = 0; w < NumWalker; w++) enqueue(build_sgl(w, 32768, 0, 0, 1, 0, 1'b1, 2'b01));
     wait_done();
     passed++;
   endtask
