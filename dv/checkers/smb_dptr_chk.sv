@@ -142,6 +142,44 @@ module smb_dptr_chk (
   assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
       (d2h_walk_valid && d2h_walk_ready) |-> !d2h_open[d2h_walk_ctx]);
 
+  // SGL decode and segment reads inside each walker group
+  a_h2d_sgl_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_h2d.u_sgl.d2_valid_reg && u_h2d.u_sgl.d2_push) |->
+      !u_h2d.u_sgl.q1_valid_reg[u_h2d.u_sgl.d2_idx_reg]);
+  a_d2h_sgl_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_d2h.u_sgl.d2_valid_reg && u_d2h.u_sgl.d2_push) |->
+      !u_d2h.u_sgl.q1_valid_reg[u_d2h.u_sgl.d2_idx_reg]);
+  a_h2d_sgl_one_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_h2d.u_sgl.dec_any |-> !u_h2d.u_sgl.dec_busy[u_h2d.u_sgl.dec_idx]);
+  a_d2h_sgl_one_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_d2h.u_sgl.dec_any |-> !u_d2h.u_sgl.dec_busy[u_d2h.u_sgl.dec_idx]);
+  a_h2d_sgl_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_h2d.u_sgl.fetch_fire && !u_h2d.u_sgl.fetch_retry) |->
+      (u_h2d.u_sgl.line_state_reg[u_h2d.u_sgl.fetch_line] == 2'd0));
+  a_d2h_sgl_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_d2h.u_sgl.fetch_fire && !u_d2h.u_sgl.fetch_retry) |->
+      (u_d2h.u_sgl.line_state_reg[u_d2h.u_sgl.fetch_line] == 2'd0));
+  a_h2d_sgl_piece_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_h2d.u_sgl.pick_fire |-> u_h2d.u_sgl.q0_valid_reg[u_h2d.u_sgl.pick_idx]);
+  a_d2h_sgl_piece_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_d2h.u_sgl.pick_fire |-> u_d2h.u_sgl.q0_valid_reg[u_d2h.u_sgl.pick_idx]);
+
+  // Segment reads start only for a walker that is running and never in a stop
+  a_h2d_sgl_fetch_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_h2d.u_sgl.fr_valid |-> (u_h2d.u_sgl.live[u_h2d.u_sgl.fetch_idx] && !qsc_stop));
+  a_d2h_sgl_fetch_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_d2h.u_sgl.fr_valid |-> (u_d2h.u_sgl.live[u_d2h.u_sgl.fetch_idx] && !qsc_stop));
+
   // Error pages end the walk
   a_h2d_err_last :
   assert property (@(posedge clk) disable iff (!rst_n)
