@@ -503,12 +503,9 @@ module smb_dptr_sgl #(
         if (pick_fire && (pick_idx == qw[IDX_W-1:0]) && pick_done) begin
           q0_valid_reg[qw] <= q1_valid_reg[qw];
           q1_valid_reg[qw] <= 1'b0;
+          // A push finds entry 1 empty, because a decode starts only then
           if (d2_fire && d2_push && (d2_idx_reg == qw[IDX_W-1:0])) begin
-            if (q1_valid_reg[qw]) begin
-              q1_valid_reg[qw] <= 1'b1;
-            end else begin
-              q0_valid_reg[qw] <= 1'b1;
-            end
+            q0_valid_reg[qw] <= 1'b1;
           end
         end else if (d2_fire && d2_push && (d2_idx_reg == qw[IDX_W-1:0])) begin
           if (q0_valid_reg[qw]) begin
@@ -585,7 +582,7 @@ module smb_dptr_sgl #(
         end
       end
       if (d2_fire && d2_push && (d2_idx_reg == dl[IDX_W-1:0])) begin
-        if (q0_valid_reg[dl] && !(pick_fire && (pick_idx == dl[IDX_W-1:0]) && pick_done && !q1_valid_reg[dl])) begin
+        if (q0_valid_reg[dl] && !(pick_fire && (pick_idx == dl[IDX_W-1:0]) && pick_done)) begin
           q1_kind_reg[dl]   <= d2_kind;
           q1_addr_reg[dl]   <= d2_entry_addr;
           q1_len_reg[dl]    <= d2_entry_len;
