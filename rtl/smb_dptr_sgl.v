@@ -12,7 +12,8 @@ module smb_dptr_sgl #(
     input wire qsc_stop,
     input wire qsc_clear,
 
-    // Walk start
+    // Walk start, of any walk and of an SGL walk
+    input wire                    clear_valid,
     input wire                    start_valid,
     input wire [       IDX_W-1:0] start_idx,
     input wire                    start_meta,
@@ -609,7 +610,9 @@ module smb_dptr_sgl #(
       end
     end else begin
       for (sl = 0; sl < LINES; sl = sl + 1) begin
-        if (start_valid && (start_idx == sl[IDX_W:1])) begin
+        // Drop a retry left by the previous walk. It would otherwise be issued during a
+        // PRP walk of the same walker, and its line would reach the list reader.
+        if (clear_valid && (start_idx == sl[IDX_W:1])) begin
           line_state_reg[sl] <= LINE_EMPTY;
           line_bad_reg[sl]   <= 1'b0;
         end

@@ -719,6 +719,7 @@ module smb_dptr_walk #(
       .rst_n         (rst_n),
       .qsc_stop      (qsc_stop),
       .qsc_clear     (qsc_clear),
+      .clear_valid   (walk_fire),
       .start_valid   (walk_fire && walk_sgl),
       .start_idx     (walk_idx),
       .start_meta    (walk_meta_sgl),

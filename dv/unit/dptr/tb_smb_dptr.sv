@@ -702,6 +702,7 @@ module tb_smb_dptr;
   int outstanding = 0;
   int list_reads = 0;
   int bad_beats = 0;
+  int fail_kinds[3] = '{0, 0, 0};
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -728,17 +729,21 @@ module tb_smb_dptr;
         automatic read_t item = reads.pop_front();
         automatic logic [511:0] beat;
         automatic bit fail = 1'b0;
+        automatic int fail_kind;
         for (int k = 0; k < 8; k++) beat[64*k+:64] = mem_read(item.addr + 64'(8 * k));
         if (line_failures.exists(item.addr) && line_failures[item.addr] > 0) begin
           fail = 1'b1;
           if (line_failures[item.addr] == 1) line_failures[item.addr] = 0;
           bad_beats++;
         end
-        r_valid  <= 1'b1;
-        r_data   <= beat;
-        r_last   <= 1'b1;
-        r_resp   <= (fail && $urandom_range(0, 1)) ? `SMB_RESP_SLVERR : `SMB_RESP_OKAY;
-        r_poison <= fail;
+        r_valid <= 1'b1;
+        r_data  <= beat;
+        r_last  <= 1'b1;
+        // Fail a read by poison, SLVERR or DECERR
+        fail_kind = fail ? $urandom_range(1, 3) : 0;
+        r_resp <= (fail_kind == 2) ? `SMB_RESP_SLVERR : (fail_kind == 3) ? `SMB_RESP_DECERR : `SMB_RESP_OKAY;
+        r_poison <= (fail_kind == 1);
+        if (fail_kind != 0) fail_kinds[fail_kind-1]++;
         outstanding--;
       end
       ar_ready <= ($urandom_range(0, 99) < ar_ready_pct);
@@ -1371,7 +1376,8 @@ module tb_smb_dptr;
     stop_and_clear();
     $display("  %0d passed, %0d failed", passed, failed);
 
-    $display("%0d list reads, %0d faulted beats", list_reads, bad_beats);
+    $display("%0d list reads, %0d faulted beats (%0d poison, %0d SLVERR, %0d DECERR)", list_reads,
+             bad_beats, fail_kinds[0], fail_kinds[1], fail_kinds[2]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "smb_dptr unit test failed");
     $finish;
