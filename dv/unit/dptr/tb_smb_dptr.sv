@@ -419,9 +419,9 @@ module tb_smb_dptr;
   endfunction
 
   // Styles: 0 one block, 1 one block per 4 KiB, 2 random blocks, 3 tiny blocks
-  function automatic transfer_t build_sgl(int walker, int bytes, int move_offset, int total,
-                                          int style, int fault, bit meta = 1'b0,
-                                          logic [1:0] psdt = 2'b01, bit one_segment = 1'b0);
+  function automatic transfer_t build_sgl(
+      int walker, int bytes, int move_offset, int total, int style, int fault, bit meta = 1'b0,
+      logic [1:0] psdt = 2'b01, bit one_segment = 1'b0, int chain = 0);
     transfer_t t = new();
     logic [63:0] base = 64'h0000_0080_0000_0000 + 64'(sgl_region) * 64'h1_0000;
     block_t blocks[$];
@@ -495,6 +495,10 @@ module tb_smb_dptr;
     end
     if (one_segment) group_max = blocks.size();
     if (one_segment) group_min = group_max;
+    if (chain != 0) begin
+      group_max = chain;
+      group_min = chain;
+    end
     index = 0;
     while (index < blocks.size()) begin
       int size = $urandom_range(group_min, group_max);
@@ -1195,7 +1199,7 @@ module tb_smb_dptr;
   endtask
 
   // Page throughput of 128 KiB commands behind 320-cycle segment reads
-  task automatic sgl_throughput(int style);
+  task automatic sgl_throughput(int style, int chain);
     longint start;
     longint cycles;
     longint bytes[2];
@@ -1213,8 +1217,9 @@ module tb_smb_dptr;
     moved[1] = 0;
     start = now;
     for (int n = 0; n < 32; n++) begin
-      enqueue(build_sgl(n % NumStream, 131072, 0, 0, style, 0, 1'b0, 2'b01, 1'b1));
-      enqueue(build_sgl(NumStream + n % NumCtx, 131072, 0, 0, style, 0, 1'b0, 2'b01, 1'b1));
+      enqueue(build_sgl(n % NumStream, 131072, 0, 0, style, 0, 1'b0, 2'b01, chain == 0, chain));
+      enqueue(build_sgl(
+              NumStream + n % NumCtx, 131072, 0, 0, style, 0, 1'b0, 2'b01, chain == 0, chain));
     end
     wait_done();
     cycles = now - start;
@@ -1226,7 +1231,8 @@ module tb_smb_dptr;
     credit_pct = 50;
     pg_ready_pct = 80;
     ar_ready_pct = 80;
-    $display("  style %0d: %0.1f bytes per cycle to streams, %0.1f to contexts", style,
+    $display("  style %0d, %s: %0.1f bytes per cycle to streams, %0.1f to contexts", style,
+             (chain == 0) ? "one segment" : "one block per segment",
              real'(bytes[0]) / real'(cycles), real'(bytes[1]) / real'(cycles));
     if (real'(bytes[0]) / real'(cycles) < 40.0 || real'(bytes[1]) / real'(cycles) < 40.0) begin
       $error("SGL page throughput below 40 bytes per cycle");
@@ -1352,8 +1358,9 @@ module tb_smb_dptr;
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("SGL page throughput");
-    sgl_throughput(0);
-    sgl_throughput(1);
+    sgl_throughput(0, 0);
+    sgl_throughput(1, 0);
+    sgl_throughput(1, 1);
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("heavy backpressure");
