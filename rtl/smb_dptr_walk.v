@@ -162,7 +162,7 @@ module smb_dptr_walk #(
   wire walk_host_meta = !walk_xfer[`SMB_XF_MOVE] && walk_xfer[`SMB_XF_MS8] &&
       ((walk_xfer[`SMB_XF_PITYPE] == 2'd0) || !walk_xfer[`SMB_XF_PRACT]);
   wire [`SMB_BYTES_W-1:0] walk_bytes = walk_xfer[`SMB_XF_BYTES];
-  wire [11:0] walk_meta_len = walk_xfer[`SMB_XF_LBA4K] ? {3'd0, walk_bytes[17:9]} : walk_bytes[17:6];
+  wire [11:0] walk_meta_len = walk_xfer[`SMB_XF_LBA4K] ? {3'd0, walk_bytes[17:12], 3'b000} : {walk_bytes[17:9], 3'b000};
   wire walk_meta_sgl = walk_host_meta && (walk_xfer[`SMB_XF_PSDT] == `SMB_PSDT_SGL_MSGL);
 
   // Set up the list fetch one cycle after the walk is taken

@@ -1116,6 +1116,8 @@ module tb_smb_dptr;
     enqueue(build_sgl(9, 65536, 0, 0, 1, 0, 1'b1, 2'b01));
     enqueue(build_sgl(5, 131072, 0, 0, 1, 0, 1'b1, 2'b10));
     enqueue(build_sgl(11, 8192, 0, 0, 2, 0, 1'b1, 2'b10));
+    enqueue(build_sgl(10, 1000, 0, 0, 2, 0, 1'b1, 2'b01));
+    enqueue(build_sgl(1, 12800, 0, 0, 2, 0, 1'b1, 2'b10));
     wait_done();
     $display("  metadata: %0d passed", passed - start_passed);
 
