@@ -125,16 +125,14 @@ module smb_dptr_walk #(
   wire                        sgl_fr_valid;
   wire                        sgl_fr_grant;
 
-  reg                         s1_valid_reg;
-  reg     [        IDX_W-1:0] s1_idx_reg;
-  reg                         out_valid_reg;
-  reg     [        IDX_W-1:0] out_idx_reg;
-  reg     [    `SMB_PG_W-1:0] out_data_reg;
+  wire                        s1_valid;
+  wire    [        IDX_W-1:0] s1_idx;
+  wire                        s1_stop;
 
   always @(*) begin
     for (bw = 0; bw < N; bw = bw + 1) begin
-      inflight[bw] = (s1_valid_reg && (s1_idx_reg == bw[IDX_W-1:0])) ||
-          (out_valid_reg && (out_idx_reg == bw[IDX_W-1:0]));
+      inflight[bw] = (s1_valid && (s1_idx == bw[IDX_W-1:0])) ||
+          (pg_valid && (pg_idx == bw[IDX_W-1:0]));
       line_pending[bw] = (line_state_reg[2*bw] == LINE_PENDING) ||
           (line_state_reg[2*bw+1] == LINE_PENDING);
       busy[bw] = active_reg[bw] || init_reg[bw] || line_pending[bw] || inflight[bw] || sgl_busy[bw];
@@ -317,8 +315,7 @@ module smb_dptr_walk #(
     end
   end
 
-  wire             s1_advance;
-  wire             s0_ready = !s1_valid_reg || s1_advance;
+  wire             s0_ready;
   wire             page_any;
   wire [    N-1:0] page_grant;
   wire [IDX_W-1:0] page_idx;
@@ -389,19 +386,6 @@ module smb_dptr_walk #(
     end
   end
 
-  // Hold the picked page for one stage
-  reg [`SMB_BYTES_W-1:0] s1_pos_reg;
-  reg [11:0] s1_prp1_offset_reg;
-  reg [12:0] s1_len_reg;
-  reg s1_last_reg;
-  reg s1_err_reg;
-  reg [`SMB_STATUS_W-1:0] s1_status_reg;
-  reg [1:0] s1_src_reg;
-  reg [63:0] s1_base_reg;
-  reg [2:0] s1_slot_reg;
-  reg s1_direct_reg;
-  reg [`SMB_PG_W-1:0] s1_direct_page_reg;
-
   // Read the list line alongside
   wire [`SMB_DATA_W-1:0] line_data;
 
@@ -419,71 +403,36 @@ module smb_dptr_walk #(
       .rd_data(line_data)
   );
 
-  // Resolve the page address
-  wire [ENTRY_W-1:0] s1_entry = (s1_src_reg == SRC_LIST) ? line_data[{s1_slot_reg, 6'b000000}+:ENTRY_W] : s1_base_reg;
-  wire s1_offset_err = !s1_direct_reg && !s1_err_reg && (s1_src_reg != SRC_PRP1) && (s1_entry[11:0] != 12'h000);
-  wire out_load = s1_valid_reg && (!out_valid_reg || pg_ready);
-  wire [`SMB_PG_W-1:0] s1_page;
-  wire [`SMB_PG_W-1:0] s1_out = s1_direct_reg ? s1_direct_page_reg : s1_page;
-  wire [`SMB_BYTES_W-1:0] s1_offset = s1_pos_reg -
-      {{(`SMB_BYTES_W - 12) {1'b0}}, s1_prp1_offset_reg};
-
-  assign s1_advance = out_load;
-
-  assign s1_page[`SMB_PG_ADDR] = (s1_err_reg || s1_offset_err) ? 64'd0 : {s1_entry[63:12], s1_pos_reg[11:0]};
-  assign s1_page[`SMB_PG_LEN] = (s1_err_reg || s1_offset_err) ? 13'd0 : s1_len_reg;
-  assign s1_page[`SMB_PG_OFFSET] = s1_offset;
-  assign s1_page[`SMB_PG_LAST] = s1_last_reg || s1_offset_err;
-  assign s1_page[`SMB_PG_ERR] = s1_err_reg || s1_offset_err;
-  assign s1_page[`SMB_PG_STATUS] = s1_offset_err ? `SMB_ST_PRP_OFFSET : s1_status_reg;
-  assign s1_page[`SMB_PG_BUCKET] = 1'b0;
-  assign s1_page[`SMB_PG_META] = 1'b0;
-
-  // Advance the page pipeline
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      s1_valid_reg  <= 1'b0;
-      s1_idx_reg    <= {IDX_W{1'b0}};
-      out_valid_reg <= 1'b0;
-      out_idx_reg   <= {IDX_W{1'b0}};
-    end else begin
-      if (s0_ready) begin
-        s1_valid_reg <= page_fire;
-      end
-      if (page_fire) begin
-        s1_idx_reg <= page_idx;
-      end
-      if (out_load) begin
-        out_valid_reg <= 1'b1;
-        out_idx_reg   <= s1_idx_reg;
-      end else if (pg_ready) begin
-        out_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (page_fire) begin
-      s1_pos_reg         <= page_pos[`SMB_BYTES_W-1:0];
-      s1_prp1_offset_reg <= prp1_reg[page_idx][11:0];
-      s1_len_reg         <= page_len;
-      s1_last_reg        <= page_final || page_err;
-      s1_err_reg         <= page_err;
-      s1_status_reg      <= status_reg[page_idx];
-      s1_src_reg         <= page_src;
-      s1_base_reg        <= page_first ? prp1_reg[page_idx] : prp2_reg[page_idx];
-      s1_slot_reg        <= line_next_reg[page_line];
-      s1_direct_reg      <= page_direct;
-      s1_direct_page_reg <= page_direct_data;
-    end
-    if (out_load) begin
-      out_data_reg <= s1_out;
-    end
-  end
-
-  assign pg_valid = out_valid_reg;
-  assign pg_idx   = out_idx_reg;
-  assign pg_data  = out_data_reg;
+  // Resolve and send the page
+  smb_dptr_page #(
+      .IDX_W(IDX_W)
+  ) u_page (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qsc_clear     (qsc_clear),
+      .in_valid      (page_fire),
+      .in_ready      (s0_ready),
+      .in_idx        (page_idx),
+      .in_pos        (page_pos[`SMB_BYTES_W-1:0]),
+      .in_prp1_offset(prp1_reg[page_idx][11:0]),
+      .in_len        (page_len),
+      .in_last       (page_final || page_err),
+      .in_err        (page_err),
+      .in_status     (status_reg[page_idx]),
+      .in_src        (page_src),
+      .in_base       (page_first ? prp1_reg[page_idx] : prp2_reg[page_idx]),
+      .in_slot       (line_next_reg[page_line]),
+      .in_direct     (page_direct),
+      .in_direct_page(page_direct_data),
+      .line_data     (line_data),
+      .s1_valid      (s1_valid),
+      .s1_idx        (s1_idx),
+      .s1_stop       (s1_stop),
+      .pg_valid      (pg_valid),
+      .pg_ready      (pg_ready),
+      .pg_idx        (pg_idx),
+      .pg_data       (pg_data)
+  );
 
   // Update walker control state
   always @(posedge clk) begin
@@ -574,7 +523,7 @@ module smb_dptr_walk #(
         end
 
         // Stop at a bad list entry
-        if (s1_valid_reg && s1_offset_err && (s1_idx_reg == cw[IDX_W-1:0])) begin
+        if (s1_stop && (s1_idx == cw[IDX_W-1:0])) begin
           active_reg[cw] <= 1'b0;
         end
       end
