@@ -295,13 +295,15 @@ sends the metadata page, or the error page, before it decodes SGL1.
      - 32, shared by both groups
 
 The unit testbench measures the page rate of 128 KiB SGL commands behind 320-cycle
-segment reads, with 8 streams and 4 contexts each served by a data mover of 64 bytes
-per cycle. With one Data Block per command, or with one per 4 KiB in a single Last
-Segment, each group sends about 63.8 bytes of pages per cycle. With one 4 KiB block per
-segment in a chain of 32 segments it sends 49.7, because the next segment is read only
-once its Segment descriptor has been decoded, and the one block ahead covers only part
-of the 320-cycle read. All three stay above the 40 bytes per cycle of
-the sequential target.
+segment reads, with each group feeding one data mover that takes 64 bytes per cycle.
+With one Data Block per command, or with one per 4 KiB in a single Last Segment, each
+group sends about 63.8 bytes of pages per cycle. With one 4 KiB block per segment in a
+chain of 32 segments it sends 49.7, because the next segment is read only once its
+Segment descriptor has been decoded, and the one block ahead covers only part of the
+320-cycle read. All three stay above the 40 bytes per cycle of the sequential target.
+SGL walks and metadata pages have so far run only in the unit testbench, because
+admission still refuses PSDT 01b and 10b and no transfer record yet carries
+``XF_MS8`` or ``XF_TOTAL``.
 
 smb_h2d
 -------
