@@ -258,6 +258,19 @@ module tb_smb_dptr;
   int region = 0;
 
   // Reference model: metadata and SGL rules of the interface specification
+  int straddled = 0;
+  int meta_straddled = 0;
+  int one_byte_pieces = 0;
+  int crossing_blocks = 0;
+  int sgl_errors[logic [10:0]];
+  logic [10:0] planned_errors[6] = '{
+      `SMB_ST_SGL_TYPE,
+      `SMB_ST_SGL_COUNT,
+      `SMB_ST_SGL_OFFSET,
+      `SMB_ST_SGL_DATA_LEN,
+      `SMB_ST_SGL_META_LEN,
+      `SMB_ST_DATA_XFER_ERROR
+  };
   function automatic bit host_meta(transfer_t t);
     return !t.move && t.ms8 && (t.pitype == 2'd0 || !t.pract);
   endfunction
@@ -290,6 +303,8 @@ module tb_smb_dptr;
 
   function automatic void push_error(transfer_t t, int offset, logic [10:0] status);
     page_t page;
+    if (sgl_errors.exists(status)) sgl_errors[status]++;
+    else sgl_errors[status] = 1;
     page.addr = '0;
     page.len = 0;
     page.offset = offset;
@@ -314,6 +329,7 @@ module tb_smb_dptr;
       return 1'b0;
     end
     desc = desc_read(t.mptr);
+    if (t.mptr[5:3] == 3'd7) meta_straddled++;
     if (desc[127:124] != 4'h0 || desc[123:120] != 4'h0) begin
       push_error(t, t.offset, `SMB_ST_SGL_TYPE);
       return 1'b0;
@@ -371,6 +387,8 @@ module tb_smb_dptr;
           logic [63:0] piece_addr = ((kind == 4'h1) ? 64'd0 : addr) + 64'(skip);
           skip = 0;
           if (take > need) take = need;
+          if (take > PageBytes - int'(piece_addr[11:0]) && kind == 4'h0) crossing_blocks++;
+          if (take == 1) one_byte_pieces++;
           while (take > 0) begin
             longint room = PageBytes - int'(piece_addr[11:0]);
             longint piece = (take < room) ? take : room;
@@ -398,6 +416,7 @@ module tb_smb_dptr;
         return;
       end
       desc = desc_read(cursor);
+      if (cursor[5:3] == 3'd7) straddled++;
       cursor += 16;
       left--;
     end
@@ -1387,6 +1406,23 @@ module tb_smb_dptr;
 
     $display("%0d list reads, %0d faulted beats (%0d poison, %0d SLVERR, %0d DECERR)", list_reads,
              bad_beats, fail_kinds[0], fail_kinds[1], fail_kinds[2]);
+    $display("model: %0d straddling descriptors, %0d straddling metadata descriptors", straddled,
+             meta_straddled);
+    $display("model: %0d one-byte pieces, %0d blocks crossing 4 KiB", one_byte_pieces,
+             crossing_blocks);
+    foreach (sgl_errors[status]) begin
+      $display("model: %0d SGL walks end with status %h", sgl_errors[status], status);
+    end
+    foreach (planned_errors[k]) begin
+      if (!sgl_errors.exists(planned_errors[k])) begin
+        $error("SGL error status %h was never drawn", planned_errors[k]);
+        failed++;
+      end
+    end
+    if (straddled == 0 || meta_straddled == 0 || one_byte_pieces == 0 || crossing_blocks == 0) begin
+      $error("a planned SGL case was never drawn");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "smb_dptr unit test failed");
     $finish;
