@@ -113,6 +113,8 @@ module smb_h2d (
   reg [`SMB_STATUS_W-1:0] slot_status_reg[0:NSLOT-1];
   reg [16:0] slot_off_reg[0:NSLOT-1];
   reg [11:0] slot_rem_reg[0:NSLOT-1];
+  reg [5:0] slot_lo_reg[0:NSLOT-1];
+  reg [5:0] slot_hi_reg[0:NSLOT-1];
   reg [NSLOT-1:0] slot_drained_reg;
   reg [4:0] slot_pending_reg[0:NSLOT-1];
   reg [`SMB_BLK_W-1:0] slot_used_reg[0:NSLOT-1];
@@ -136,11 +138,18 @@ module smb_h2d (
   wire in_urgent = in_xfer_reg[`SMB_XF_URGENT];
   wire [`SMB_BYTES_W-1:0] in_bytes = in_xfer_reg[`SMB_XF_BYTES];
   wire in_pi = in_xfer_reg[`SMB_XF_PRACT] && (in_xfer_reg[`SMB_XF_PITYPE] != 2'd0);
+  wire in_ms8 = in_xfer_reg[`SMB_XF_MS8] || in_pi;
   wire [8:0] in_sectors = in_xfer_reg[`SMB_XF_LBA4K] ? {3'd0, in_bytes[17:12]} : in_bytes[17:9];
   wire in_sectors_part = (in_sectors[2:0] != 3'd0);
   wire [`SMB_BLK_W-1:0] in_tuple_blocks = {6'd0, in_sectors[8:3]} + {11'd0, in_sectors_part};
-  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_pi ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
+  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_ms8 ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
   wire [`SMB_BLK_W-1:0] in_data_blocks = in_bytes[17:6] + {11'd0, in_bytes[5:0] != 6'd0};
+
+  // Slot blocks touched by a move at a dword offset
+  wire [`SMB_BYTES_W-1:0] in_span = in_bytes + {12'd0, in_offset[5:0]} + 18'd63;
+  wire [`SMB_BLK_W-1:0] in_move_blocks = in_span[17:6];
+  wire [`SMB_BLK_W-1:0] in_slot_blocks = in_move ? in_move_blocks : in_data_blocks;
+  wire [5:0] in_last_lane = in_offset[5:0] + in_bytes[5:0] - 6'd1;
   wire [`SMB_BLK_W-1:0] in_blocks = in_data_blocks + in_meta_blocks;
 
   wire [`SMB_NSTREAM-1:0] stream_ready;
@@ -285,6 +294,8 @@ module smb_h2d (
           .stop         (qsc_stop),
           .start_valid  (start && (in_stream_reg == g)),
           .start_ready  (stream_ready[g]),
+          .start_lane   (in_offset[5:0]),
+          .start_bytes  (in_bytes),
           .open_failed  (s_open_failed[g]),
           .fail_valid   (s_fail_valid[g]),
           .fail_status  (s_fail_status[g*`SMB_STATUS_W+:`SMB_STATUS_W]),
@@ -507,6 +518,8 @@ module smb_h2d (
   reg     [`SMB_NSTREAM*`SMB_TAG_W-1:0] head_tag;
   reg     [        `SMB_NSTREAM*17-1:0] head_off;
   reg     [        `SMB_NSTREAM*12-1:0] head_rem;
+  reg     [         `SMB_NSTREAM*6-1:0] head_lo;
+  reg     [         `SMB_NSTREAM*6-1:0] head_hi;
   reg     [         `SMB_NSTREAM*2-1:0] head_slot;
   reg     [                        4:0] hk;
   integer                               h;
@@ -521,6 +534,8 @@ module smb_h2d (
       head_tag[h*`SMB_TAG_W+:`SMB_TAG_W] = slot_tag_reg[hk];
       head_off[h*17+:17] = slot_off_reg[hk];
       head_rem[h*12+:12] = slot_rem_reg[hk];
+      head_lo[h*6+:6] = slot_lo_reg[hk];
+      head_hi[h*6+:6] = slot_hi_reg[hk];
       head_slot[h*2+:2] = drain_ptr_reg[h][1:0];
     end
   end
@@ -551,6 +566,8 @@ module smb_h2d (
       .head_tag      (head_tag),
       .head_off      (head_off),
       .head_rem      (head_rem),
+      .head_lo       (head_lo),
+      .head_hi       (head_hi),
       .head_slot     (head_slot),
       .boundary_ptr  (s_boundary_ptr),
       .rd_ptr        (s_rd_ptr),
@@ -760,6 +777,8 @@ module smb_h2d (
         slot_used_reg[k]       <= {`SMB_BLK_W{1'b0}};
         slot_status_reg[k]     <= `SMB_ST_SUCCESS;
         slot_rem_reg[k]        <= 12'd0;
+        slot_lo_reg[k]         <= 6'd0;
+        slot_hi_reg[k]         <= 6'd0;
         slot_meta_rem_reg[k]   <= 9'd0;
         slot_meta_block_reg[k] <= 5'd0;
       end
@@ -793,8 +812,10 @@ module smb_h2d (
         slot_failed_reg[start_slot]       <= 1'b0;
         slot_status_reg[start_slot]       <= `SMB_ST_SUCCESS;
         slot_off_reg[start_slot]          <= in_offset[16:0] & 17'h1ffc0;
-        slot_rem_reg[start_slot]          <= in_data_blocks;
-        slot_drained_reg[start_slot]      <= (in_data_blocks == {`SMB_BLK_W{1'b0}});
+        slot_rem_reg[start_slot]          <= in_slot_blocks;
+        slot_lo_reg[start_slot]           <= in_offset[5:0];
+        slot_hi_reg[start_slot]           <= in_last_lane;
+        slot_drained_reg[start_slot]      <= (in_bytes == {`SMB_BYTES_W{1'b0}});
         slot_used_reg[start_slot]         <= {`SMB_BLK_W{1'b0}};
         slot_meta_rem_reg[start_slot]     <= (in_pi && !in_move) ? in_sectors : 9'd0;
         slot_meta_block_reg[start_slot]   <= 5'd0;
@@ -831,6 +852,7 @@ module smb_h2d (
           slot_drained_reg[take_slot] <= 1'b1;
         end else begin
           slot_off_reg[take_slot] <= slot_off_reg[take_slot] + {4'd0, take_beats, 6'd0};
+          slot_lo_reg[take_slot]  <= 6'd0;
           slot_rem_reg[take_slot] <= slot_rem_reg[take_slot] - {5'd0, take_beats};
           if (slot_rem_reg[take_slot] == {5'd0, take_beats}) begin
             slot_drained_reg[take_slot] <= 1'b1;
@@ -921,6 +943,6 @@ module smb_h2d (
 
   assign idle = (s_busy == {`SMB_NSTREAM{1'b0}}) && !ar_valid_reg && !beat_valid_reg && drain_idle;
 
-  wire unused_ok = &{1'b0, ar_pick_grant, finish_pick_grant, s_wr_ptr, r_resp[0], in_offset[17]};
+  wire unused_ok = &{1'b0, ar_pick_grant, finish_pick_grant, s_wr_ptr, r_resp[0], in_offset[17], in_span[5:0]};
 
 endmodule

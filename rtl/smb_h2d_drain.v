@@ -18,6 +18,8 @@ module smb_h2d_drain (
     input wire [`SMB_NSTREAM*`SMB_TAG_W-1:0] head_tag,
     input wire [`SMB_NSTREAM*17-1:0] head_off,
     input wire [`SMB_NSTREAM*12-1:0] head_rem,
+    input wire [`SMB_NSTREAM*6-1:0] head_lo,
+    input wire [`SMB_NSTREAM*6-1:0] head_hi,
     input wire [`SMB_NSTREAM*2-1:0] head_slot,
 
     // Staging pointers
@@ -75,7 +77,7 @@ module smb_h2d_drain (
 );
 
   localparam MAX_BURST = 7'd16;
-  localparam BURST_W = 2 + 3 + 2 + 7;
+  localparam BURST_W = 2 + 3 + 2 + 7 + 13;
 
   reg     [             6:0] claim_ptr_reg     [0:`SMB_NSTREAM-1];
   reg     [             6:0] rd_ptr_reg        [0:`SMB_NSTREAM-1];
@@ -93,6 +95,7 @@ module smb_h2d_drain (
   reg                        inflight_meta_reg;
   reg     [ `SMB_DATA_W-1:0] meta_data_reg;
   reg     [ `SMB_STRB_W-1:0] meta_strb_reg;
+  reg     [ `SMB_STRB_W-1:0] inflight_strb_reg;
 
   // Burst candidates per stream
   reg     [`SMB_NSTREAM-1:0] data_req;
@@ -105,6 +108,8 @@ module smb_h2d_drain (
   reg     [             6:0] beats;
   reg     [  `SMB_TAG_W-1:0] offer_tag         [0:`SMB_NSTREAM-1];
   reg     [            16:0] offer_off         [0:`SMB_NSTREAM-1];
+  reg     [            11:0] offer_rem         [0:`SMB_NSTREAM-1];
+  reg     [            11:0] offer_lanes       [0:`SMB_NSTREAM-1];
   integer                    s;
 
   always @(*) begin
@@ -125,6 +130,8 @@ module smb_h2d_drain (
       offer_beats[s] = beats;
       offer_tag[s] = head_tag[s*`SMB_TAG_W+:`SMB_TAG_W];
       offer_off[s] = head_off[s*17+:17];
+      offer_rem[s] = head_rem[s*12+:12];
+      offer_lanes[s] = {head_lo[s*6+:6], head_hi[s*6+:6]};
       offer_skip[s] = head_end[s*7+:7] - claim_ptr_reg[s];
       data_req[s] = head_valid[s] && !head_failed[s] && (beats != 7'd0);
       skip_req[s] = head_valid[s] && head_failed[s] && head_closed[s];
@@ -166,6 +173,9 @@ module smb_h2d_drain (
   wire pick_skip = skip_req[pick_idx];
   wire [6:0] pick_beats = pick_skip ? offer_skip[pick_idx] : offer_beats[pick_idx];
   wire [4:0] pick_slot = {pick_idx, head_slot[pick_idx*2+:2]};
+  wire [12:0] pick_lanes = {
+    {5'd0, offer_beats[pick_idx]} == offer_rem[pick_idx], offer_lanes[pick_idx]
+  };
   wire [`SMB_DADDR_W-1:0] pick_addr = data_base +
       {{(`SMB_DADDR_W - `SMB_TAG_W - 17) {1'b0}}, offer_tag[pick_idx], offer_off[pick_idx]};
   wire take_data = pick_valid && !pick_skip;
@@ -186,8 +196,8 @@ module smb_h2d_drain (
       .clear(clear),
       .in_valid(pick_valid || meta_go),
       .in_ready(burst_in_ready),
-      .in_data  (meta_go ? {2'b01, block_slot, 7'd1} :
-                 {pick_skip, 1'b0, pick_idx, head_slot[pick_idx*2+:2], pick_beats}),
+      .in_data  (meta_go ? {2'b01, block_slot, 7'd1, 13'h003f} :
+                 {pick_skip, 1'b0, pick_idx, head_slot[pick_idx*2+:2], pick_beats, pick_lanes}),
       .out_valid(burst_out_valid),
       .out_ready(burst_pop),
       .out_data(burst_out_data),
@@ -275,8 +285,11 @@ module smb_h2d_drain (
   wire       burst_skip = burst_out_data[BURST_W-1];
   wire       burst_meta = burst_out_data[BURST_W-2];
   wire [2:0] burst_stream = burst_out_data[BURST_W-3-:3];
-  wire [1:0] burst_slot = burst_out_data[8:7];
-  wire [6:0] burst_beats = burst_out_data[6:0];
+  wire [1:0] burst_slot = burst_out_data[21:20];
+  wire [6:0] burst_beats = burst_out_data[19:13];
+  wire       burst_end = burst_out_data[12];
+  wire [5:0] burst_lo = burst_out_data[11:6];
+  wire [5:0] burst_hi = burst_out_data[5:0];
   wire [2:0] wdata_count;
   wire       wdata_room = ({1'b0, wdata_count} + {3'd0, inflight_reg}) <= 4'd2;
   wire       aw_seen = started_reg || (aw_credit_reg != 3'd0);
@@ -334,6 +347,24 @@ module smb_h2d_drain (
     end
   end
 
+  // Strobes of a move that starts or ends inside a block
+  wire [5:0] strb_lo = (wbeat_reg == 7'd0) ? burst_lo : 6'd0;
+  wire [5:0] strb_hi = (burst_read_last && burst_end) ? burst_hi : 6'd63;
+  reg [`SMB_STRB_W-1:0] strb_next;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < `SMB_STRB_W; lane = lane + 1) begin
+      strb_next[lane] = (lane[5:0] >= strb_lo) && (lane[5:0] <= strb_hi);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (burst_read) begin
+      inflight_strb_reg <= strb_next;
+    end
+  end
+
   // Hold the block across the staging read latency
   always @(posedge clk) begin
     if (block_pull) begin
@@ -358,7 +389,7 @@ module smb_h2d_drain (
       .in_valid(inflight_reg),
       .in_ready(wdata_in_ready),
       .in_data  (inflight_meta_reg ? {1'b1, meta_strb_reg, meta_data_reg} :
-                 {inflight_last_reg, {`SMB_STRB_W{1'b1}}, ram_rd_data}),
+                 {inflight_last_reg, inflight_strb_reg, ram_rd_data}),
       .out_valid(wdata_out_valid),
       .out_ready(m_dram_wready),
       .out_data(wdata_out_data),

@@ -11,6 +11,8 @@ module smb_h2d_stream (
     // Command start, stop and close
     input  wire                     start_valid,
     output wire                     start_ready,
+    input  wire [              5:0] start_lane,
+    input  wire [ `SMB_BYTES_W-1:0] start_bytes,
     input  wire                     open_failed,
     output wire                     fail_valid,
     output wire [`SMB_STATUS_W-1:0] fail_status,
@@ -69,6 +71,7 @@ module smb_h2d_stream (
   reg [6:0] boundary_ptr_reg;
   reg [5:0] boundary_fill_reg;
   reg [12:0] issue_pos_reg;
+  reg [12:0] end_pos_reg;
   reg seen_last_reg;
 
   // Page records since the boundary
@@ -113,7 +116,13 @@ module smb_h2d_stream (
 
   // Read candidate
   wire [12:0] page_left = {3'd0, MAX_READ} - {4'd0, issue_addr_reg[8:0]};
-  wire [12:0] len_full = (issue_left_reg < page_left) ? issue_left_reg : page_left;
+  wire [12:0] len_page = (issue_left_reg < page_left) ? issue_left_reg : page_left;
+
+  // Cut a read at the last entry boundary of a command that ends inside an entry, so
+  // that its closing beat never spills into a second entry. Only moves end that way.
+  wire [12:0] tail_dist = {end_pos_reg[12:6], 6'd0} - issue_pos_reg;
+  wire tail_cut = (end_pos_reg[5:0] != 6'd0) && (tail_dist != 13'd0) && (tail_dist < len_page);
+  wire [12:0] len_full = tail_cut ? tail_dist : len_page;
   // A read may end partway into the entry past the room, because that partial beat
   // stays in the carry register and is written only with the next read's bytes.
   wire [12:0] room_end = {rd_ptr ^ 7'h40, 6'd0};
@@ -137,11 +146,13 @@ module smb_h2d_stream (
   wire [5:0] hi = head_end ? queue_last_reg[head] : 6'd63;
   wire [6:0] count = {1'b0, hi} - {1'b0, lo} + 7'd1;
   wire [6:0] sum = {1'b0, fill_reg} + count;
-  wire [6:0] wr_ptr_next = wr_ptr_reg + {6'd0, sum[6]};
   wire [1:0] head_page = queue_page_reg[head];
   wire head_retried = page_retried_reg[head_page];
   wire head_page_end = head_end && queue_page_end_reg[head];
   wire head_cmd_last = head_page_end && page_last_reg[head_page];
+  wire tail_write = head_cmd_last && (sum[5:0] != 6'd0);
+  wire entry_done = sum[6] || tail_write;
+  wire [6:0] wr_ptr_next = wr_ptr_reg + {6'd0, entry_done};
 
   wire taking = beat_valid && (state_reg == ST_ACTIVE) && (drop_reg == 7'd0);
   wire clean = taking && !beat_error;
@@ -159,7 +170,7 @@ module smb_h2d_stream (
   wire [5:0] boundary_fill_now = commit ? sum[5:0] : boundary_fill_reg;
 
   assign beat_accept = clean;
-  assign beat_write = clean && sum[6];
+  assign beat_write = clean && entry_done;
   assign beat_entry = wr_ptr_reg[5:0];
   assign beat_lo = lo;
   assign beat_fill = fill_reg;
@@ -190,7 +201,8 @@ module smb_h2d_stream (
   assign bnd_ptr = boundary_ptr_reg;
   assign busy = (out_reads_reg != 4'd0);
 
-  wire unused_ok = &{1'b0, pg_data[`SMB_PG_OFFSET], span[9], len_full[12:10]};
+  wire unused_ok = &{1'b0, pg_data[`SMB_PG_OFFSET], pg_data[`SMB_PG_BUCKET], pg_data[`SMB_PG_META],
+                     span[9], len_full[12:10], start_bytes[`SMB_BYTES_W-1:13]};
 
   // State, pointers and counters
   always @(posedge clk) begin
@@ -201,6 +213,7 @@ module smb_h2d_stream (
       boundary_ptr_reg  <= 7'd0;
       boundary_fill_reg <= 6'd0;
       issue_pos_reg     <= 13'd0;
+      end_pos_reg       <= 13'd0;
       seen_last_reg     <= 1'b0;
       page_head_reg     <= 3'd0;
       page_issue_reg    <= 3'd0;
@@ -234,9 +247,10 @@ module smb_h2d_stream (
       if (start_valid && (state_reg == ST_IDLE)) begin
         state_reg         <= ST_ACTIVE;
         seen_last_reg     <= 1'b0;
-        fill_reg          <= 6'd0;
-        boundary_fill_reg <= 6'd0;
-        issue_pos_reg     <= {wr_ptr_reg, 6'd0};
+        fill_reg          <= start_lane;
+        boundary_fill_reg <= start_lane;
+        issue_pos_reg     <= {wr_ptr_reg, start_lane};
+        end_pos_reg       <= {wr_ptr_reg, start_lane} + start_bytes[12:0];
         page_head_reg     <= 3'd0;
         page_issue_reg    <= 3'd0;
         page_tail_reg     <= 3'd0;

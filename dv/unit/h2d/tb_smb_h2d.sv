@@ -205,6 +205,7 @@ module tb_smb_h2d;
   int dd_ready_pct = 70;
   int feed_pct = 50;
   bit in_order_host = 0;
+  bit move_dword = 0;
 
   // Scoreboard state
   Cmd cmds[$];
@@ -322,6 +323,11 @@ module tb_smb_h2d;
     end
   endfunction
 
+  // Slot blocks that a command touches
+  function automatic int blocks_of(Cmd c);
+    return (c.offset % 64 + c.bytes + 63) / 64;
+  endfunction
+
   function automatic int meta_blocks_of(Cmd c);
     int sectors = c.bytes / (c.lba4k ? 4096 : 512);
     return c.pi ? (sectors + 7) / 8 : 0;
@@ -347,7 +353,7 @@ module tb_smb_h2d;
     c.bytes = bytes;
     c.move = move;
     c.urgent = urgent;
-    c.offset = move ? 64 * $urandom_range(0, 1023) : 0;
+    c.offset = !move ? 0 : move_dword ? 4 * $urandom_range(0, 16383) : 64 * $urandom_range(0, 1023);
     c.qid = (mode == MODE_DELETE) ? 100 + $urandom_range(0, 20) : $urandom_range(1, 64);
     c.mode = mode;
     a = new_frame() + (aligned ? 0 : 4 * $urandom_range(0, 1023));
@@ -654,10 +660,21 @@ module tb_smb_h2d;
           fail($sformatf("DRAM write outside any live slot %h", a));
         else begin
           Cmd c = by_tag[tag];
-          if (m_dram_wstrb != '1) fail("partial strobe");
-          if ((off < c.offset) || (off + 64 > c.offset + c.bytes))
+          logic [63:0] want_strb;
+          logic [511:0] want_data;
+          logic [511:0] lane_mask;
+          for (int l = 0; l < 64; l++) begin
+            want_strb[l] = (off + l >= c.offset) && (off + l < c.offset + c.bytes);
+            lane_mask[l*8+:8] = {8{want_strb[l]}};
+          end
+          want_data = expect_beat(c, off);
+          if (want_strb == '0)
             fail($sformatf("tag %0d write at offset %0d outside the command", tag, off));
-          else if (m_dram_wdata != expect_beat(c, off))
+          else if (m_dram_wstrb != want_strb)
+            fail($sformatf(
+                 "tag %0d strobe %h at offset %0d, expected %h", tag, m_dram_wstrb, off, want_strb
+                 ));
+          else if ((m_dram_wdata & lane_mask) != (want_data & lane_mask))
             fail($sformatf("tag %0d data mismatch at offset %0d", tag, off));
           if (c.written.exists(off / 64))
             fail($sformatf("tag %0d offset %0d written twice", tag, off));
@@ -982,11 +999,9 @@ module tb_smb_h2d;
                  c
              )
              ));
-      if (full && (c.written.size() != (c.bytes + 63) / 64))
-        fail(
-            $sformatf(
-            "%s: tag %0d wrote %0d of %0d beats", name, c.tag, c.written.size(), (c.bytes + 63) / 64
-            ));
+      if (full && (c.written.size() != blocks_of(c)))
+        fail($sformatf(
+             "%s: tag %0d wrote %0d of %0d beats", name, c.tag, c.written.size(), blocks_of(c)));
     end
     if ((ev_rollback < exp_rollback) || (ev_rollback > exp_rollback + exp_rollback_optional))
       fail($sformatf("%s: %0d rollback events, expected %0d", name, ev_rollback, exp_rollback));
@@ -1130,6 +1145,26 @@ module tb_smb_h2d;
     end
     finish_phase("moves_urgent", 200000, pass, failed);
     urgent_active = 1'b0;
+
+    // Moves of any dword offset and length, among Writes, some with a refetched page
+    start_phase("moves_dword");
+    move_dword = 1;
+    for (int i = 0; i < 24; i++) begin
+      Cmd c;
+      int len;
+      case (i % 4)
+        0: len = 4 * $urandom_range(1, 15);
+        1: len = 4 * $urandom_range(1, 2048);
+        2: len = 4 * $urandom_range(16, 160);
+        default: len = 0;
+      endcase
+      if (len == 0) c = make_cmd(512 * $urandom_range(1, 16), 0, MODE_NONE, 0, 0);
+      else c = make_cmd(len, $urandom_range(0, 1), (i % 5 == 1) ? MODE_SINGLE : MODE_NONE, 1, 0);
+      c.tag = -1;
+      feed_q.push_back(c);
+    end
+    finish_phase("moves_dword", 200000, pass, failed);
+    move_dword = 0;
 
     start_phase("protection");
     add_pi_cmds(6, MODE_NONE, 0, 0);
