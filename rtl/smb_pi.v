@@ -3,7 +3,8 @@
 `include "smb_defs.vh"
 
 module smb_pi #(
-    parameter USER_W = 8
+    parameter USER_W     = 8,
+    parameter WRITE_SIDE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -118,6 +119,9 @@ module smb_pi #(
   wire app_err_next = check_sector && in_prchk[`SMB_PRCHK_APP] && app_mismatch;
   wire ref_err_next = check_sector && in_prchk[`SMB_PRCHK_REF] && type_12 && ref_mismatch;
 
+  // On the write side a checked tuple is the host's and is passed on unchanged
+  wire keep_tuple = (WRITE_SIDE != 0) && in_check;
+
   // Register the outputs
   reg valid_reg;
   reg last_reg;
@@ -155,7 +159,9 @@ module smb_pi #(
       data_reg <= in_data;
       user_reg <= in_user;
     end
-    if (in_valid && in_last) begin
+    if (in_valid && in_last && keep_tuple) begin
+      tuple_reg <= in_tuple;
+    end else if (in_valid && in_last) begin
       tuple_reg <= {
         in_reftag[7:0],
         in_reftag[15:8],

@@ -3,7 +3,8 @@
 `include "smb_defs.vh"
 
 module smb_pi_chk #(
-    parameter USER_W = 8
+    parameter USER_W     = 8,
+    parameter WRITE_SIDE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -63,9 +64,11 @@ module smb_pi_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (in_valid && in_pitype == 2'd3) |=> !out_ref_err);
 
   // Generated tuple carries the tags
+  wire keep = (WRITE_SIDE != 0) && in_check;
+
   a_tuple_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && in_last) |=> (out_tuple[63:16] == {
+      (in_valid && in_last && !keep) |=> (out_tuple[63:16] == {
         $past(
       in_reftag[7:0]
   ), $past(
@@ -80,6 +83,13 @@ module smb_pi_chk #(
       in_apptag[15:8]
   )}));
 
+  // Host tuple passes unchanged on the write side
+  a_tuple_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid && in_last && keep) |=> (out_tuple == $past(
+      in_tuple
+  )));
+
   // Guard holds between beats
   a_guard_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(out_guard));
@@ -90,4 +100,7 @@ module smb_pi_chk #(
 
 endmodule
 
-bind smb_pi smb_pi_chk #(.USER_W(USER_W)) u_chk (.*);
+bind smb_pi smb_pi_chk #(
+    .USER_W    (USER_W),
+    .WRITE_SIDE(WRITE_SIDE)
+) u_chk (.*);

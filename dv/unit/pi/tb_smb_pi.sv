@@ -64,6 +64,50 @@ module tb_smb_pi;
       .out_user     (out_user)
   );
 
+  // Write-side instance, which passes a checked host tuple on unchanged
+  wire w_out_valid;
+  wire [511:0] w_out_data;
+  wire w_out_last;
+  wire [15:0] w_out_guard;
+  wire [63:0] w_out_tuple;
+  wire w_out_guard_err;
+  wire w_out_app_err;
+  wire w_out_ref_err;
+  wire [UserW-1:0] w_out_user;
+
+  smb_pi #(
+      .USER_W    (UserW),
+      .WRITE_SIDE(1)
+  ) dut_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_data      (in_data),
+      .in_first     (in_first),
+      .in_last      (in_last),
+      .in_guard     (in_guard),
+      .in_check     (in_check),
+      .in_tuple     (in_tuple),
+      .in_reftag    (in_reftag),
+      .in_apptag    (in_apptag),
+      .in_appmask   (in_appmask),
+      .in_pitype    (in_pitype),
+      .in_prchk     (in_prchk),
+      .in_user      (in_user),
+      .out_valid    (w_out_valid),
+      .out_data     (w_out_data),
+      .out_last     (w_out_last),
+      .out_guard    (w_out_guard),
+      .out_tuple    (w_out_tuple),
+      .out_guard_err(w_out_guard_err),
+      .out_app_err  (w_out_app_err),
+      .out_ref_err  (w_out_ref_err),
+      .out_user     (w_out_user)
+  );
+
+  int write_checked = 0;
+  int write_failed = 0;
+
   always #5 clk = ~clk;
 
   // Stop a hung run
@@ -207,6 +251,10 @@ module tb_smb_pi;
       else failed++;
     end
     if (!exp_valid) begin
+      if (w_out_valid !== 1'b0 || w_out_last !== 1'b0) begin
+        $error("write side active without a beat");
+        failed++;
+      end
       if (out_last !== 1'b0 || out_guard_err !== 1'b0 || out_app_err !== 1'b0 || out_ref_err !== 1'b0) begin
         $error("flags set without a beat");
         failed++;
@@ -219,7 +267,20 @@ module tb_smb_pi;
     if (out_guard !== exp_sector.model_guard)
       note_fail(exp_sector, $sformatf("guard %h, expected %h", out_guard, exp_sector.model_guard));
     exp_sector.fed_guard = out_guard;
+    if (w_out_valid !== 1'b1 || w_out_data !== exp_data || w_out_user !== exp_user ||
+        w_out_last !== exp_last || w_out_guard !== exp_sector.model_guard)
+      note_fail(exp_sector, "write side beat");
     if (exp_last) begin
+      logic [63:0] want_tuple;
+      want_tuple = exp_sector.check ? exp_sector.tuple :
+          pack(exp_sector.crc, exp_sector.apptag, exp_sector.reftag);
+      if (w_out_tuple !== want_tuple)
+        note_fail(exp_sector, $sformatf("write side tuple %h, expected %h", w_out_tuple, want_tuple
+                  ));
+      if ({w_out_guard_err, w_out_app_err, w_out_ref_err} !== predict_errors(exp_sector))
+        note_fail(exp_sector, "write side errors");
+      if (exp_sector.check) write_checked++;
+      if (predict_errors(exp_sector) != 3'b000) write_failed++;
       if (out_tuple !== pack(exp_sector.crc, exp_sector.apptag, exp_sector.reftag))
         note_fail(exp_sector, $sformatf("tuple %h", out_tuple));
       if ({out_guard_err, out_app_err, out_ref_err} !== predict_errors(exp_sector))
@@ -232,7 +293,8 @@ module tb_smb_pi;
                       exp_sector
                   )
                   ));
-    end else if (out_guard_err !== 1'b0 || out_app_err !== 1'b0 || out_ref_err !== 1'b0) begin
+    end else if (out_guard_err !== 1'b0 || out_app_err !== 1'b0 || out_ref_err !== 1'b0 ||
+                 w_out_guard_err !== 1'b0 || w_out_app_err !== 1'b0 || w_out_ref_err !== 1'b0) begin
       note_fail(exp_sector, "error flag before the last beat");
     end
   endtask
@@ -461,6 +523,11 @@ module tb_smb_pi;
     $display("reset in mid-sector");
     for (int n = 0; n < 10; n++) reset_mid_sector();
 
+    $display("write side: %0d sectors checked, %0d of them failing", write_checked, write_failed);
+    if ((write_checked == 0) || (write_failed == 0)) begin
+      $error("write side checks not reached");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "smb_pi unit test failed");
     $finish;
