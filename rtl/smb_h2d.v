@@ -139,6 +139,9 @@ module smb_h2d (
   wire [`SMB_BYTES_W-1:0] in_bytes = in_xfer_reg[`SMB_XF_BYTES];
   wire in_pi = in_xfer_reg[`SMB_XF_PRACT] && (in_xfer_reg[`SMB_XF_PITYPE] != 2'd0);
   wire in_ms8 = in_xfer_reg[`SMB_XF_MS8] || in_pi;
+  wire in_host = in_xfer_reg[`SMB_XF_MS8] && !in_move &&
+      (!in_xfer_reg[`SMB_XF_PRACT] || (in_xfer_reg[`SMB_XF_PITYPE] == 2'd0));
+  wire in_tuples = (in_pi || in_host) && !in_move;
   wire [8:0] in_sectors = in_xfer_reg[`SMB_XF_LBA4K] ? {3'd0, in_bytes[17:12]} : in_bytes[17:9];
   wire in_sectors_part = (in_sectors[2:0] != 3'd0);
   wire [`SMB_BLK_W-1:0] in_tuple_blocks = {6'd0, in_sectors[8:3]} + {11'd0, in_sectors_part};
@@ -267,6 +270,11 @@ module smb_h2d (
   wire [              `SMB_NSTREAM-1:0] s_complete;
   wire [              `SMB_NSTREAM-1:0] s_commit;
   wire [              `SMB_NSTREAM-1:0] s_rollback;
+  wire [              `SMB_NSTREAM-1:0] s_meta;
+  wire [              `SMB_NSTREAM-1:0] s_meta_accept;
+  wire [              `SMB_NSTREAM-1:0] s_meta_load;
+  wire [              `SMB_NSTREAM-1:0] check_fail;
+  wire [             `SMB_STATUS_W-1:0] check_status;
   wire [              `SMB_NSTREAM-1:0] s_ev_valid;
   wire [            `SMB_NSTREAM*8-1:0] s_ev_code;
   wire [           `SMB_NSTREAM*32-1:0] s_ev_info;
@@ -296,6 +304,8 @@ module smb_h2d (
           .start_ready  (stream_ready[g]),
           .start_lane   (in_offset[5:0]),
           .start_bytes  (in_bytes),
+          .start_host   (in_host),
+          .start_lba4k  (in_xfer_reg[`SMB_XF_LBA4K]),
           .open_failed  (s_open_failed[g]),
           .fail_valid   (s_fail_valid[g]),
           .fail_status  (s_fail_status[g*`SMB_STATUS_W+:`SMB_STATUS_W]),
@@ -317,10 +327,15 @@ module smb_h2d (
           .beat_lo      (s_lo[g*6+:6]),
           .beat_fill    (s_fill[g*6+:6]),
           .beat_complete(s_complete[g]),
+          .beat_meta    (s_meta[g]),
+          .meta_accept  (s_meta_accept[g]),
+          .meta_load    (s_meta_load[g]),
           .beat_commit  (s_commit[g]),
           .beat_rollback(s_rollback[g]),
           .discard      (s_discard[g]),
           .tuple_room   (tuple_room[g]),
+          .check_fail   (check_fail[g]),
+          .check_status (check_status),
           .ev_valid     (s_ev_valid[g]),
           .ev_code      (s_ev_code[g*8+:8]),
           .ev_info      (s_ev_info[g*32+:32]),
@@ -378,10 +393,12 @@ module smb_h2d (
   assign ar_addr  = ar_addr_reg;
   assign ar_len   = ar_len_reg;
 
-  // Align and stage the beat
+  // Align and stage the beat, or gather it into the stream's metadata block
   reg [`SMB_DATA_W-1:0] carry_reg[0:`SMB_NSTREAM-1];
   reg [`SMB_DATA_W-1:0] checkpoint_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_DATA_W-1:0] host_block_reg[0:`SMB_NSTREAM-1];
   wire beat_accepted = s_accept[beat_stream_reg];
+  wire beat_meta = s_meta[beat_stream_reg];
   wire [5:0] beat_fill_level = s_fill[beat_stream_reg*6+:6];
   wire [5:0] beat_shift = beat_fill_level - s_lo[beat_stream_reg*6+:6];
   wire [`SMB_DATA_W-1:0] rotated;
@@ -391,22 +408,54 @@ module smb_h2d (
   smb_h2d_rotate u_rotate (
       .beat_data   (beat_data_reg),
       .shift       (beat_shift),
-      .carry_data  (carry_reg[beat_stream_reg]),
+      .carry_data  (beat_meta ? host_block_reg[beat_stream_reg] : carry_reg[beat_stream_reg]),
       .fill        (beat_fill_level),
       .rotated_data(rotated),
       .merged_data (merged)
   );
 
+  // Carry after each beat, kept until the stream commits or drops it
+  reg     [`SMB_STREAM_W-1:0] carry1_stream_reg;
+  reg     [`SMB_STREAM_W-1:0] carry2_stream_reg;
+  reg     [  `SMB_DATA_W-1:0] carry1_data_reg;
+  reg     [  `SMB_DATA_W-1:0] carry2_data_reg;
+  integer                     r;
+
   always @(posedge clk) begin
-    if (beat_valid_reg) begin
-      if (beat_accepted) begin
-        carry_reg[beat_stream_reg] <= carry_next;
+    carry1_stream_reg <= beat_stream_reg;
+    carry1_data_reg   <= carry_next;
+    carry2_stream_reg <= carry1_stream_reg;
+    carry2_data_reg   <= carry1_data_reg;
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid_reg && beat_accepted) begin
+      carry_reg[beat_stream_reg] <= carry_next;
+    end
+    if (beat_valid_reg && s_meta_accept[beat_stream_reg]) begin
+      host_block_reg[beat_stream_reg] <= merged;
+    end
+    if (s_commit[carry2_stream_reg]) begin
+      checkpoint_reg[carry2_stream_reg] <= carry2_data_reg;
+    end
+    for (r = 0; r < `SMB_NSTREAM; r = r + 1) begin
+      if (s_rollback[r]) begin
+        carry_reg[r] <= checkpoint_reg[r];
       end
-      if (s_commit[beat_stream_reg]) begin
-        checkpoint_reg[beat_stream_reg] <= carry_next;
-      end
-      if (s_rollback[beat_stream_reg]) begin
-        carry_reg[beat_stream_reg] <= checkpoint_reg[beat_stream_reg];
+    end
+  end
+
+  // Gather the blocks for the metadata unit
+  reg [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_blocks;
+  reg [`SMB_STREAM_W-1:0] load_stream;
+  integer b;
+
+  always @(*) begin
+    load_stream = 3'd0;
+    for (b = 0; b < `SMB_NSTREAM; b = b + 1) begin
+      host_blocks[b*`SMB_DATA_W+:`SMB_DATA_W] = host_block_reg[b];
+      if (s_meta_load[b]) begin
+        load_stream = b[2:0];
       end
     end
   end
@@ -478,15 +527,23 @@ module smb_h2d (
       .start_valid   (start),
       .start_stream  (in_stream_reg),
       .start_pi      (in_pi && !in_move),
+      .start_host    (in_host),
       .start_lba4k   (in_xfer_reg[`SMB_XF_LBA4K]),
       .start_pitype  (in_xfer_reg[`SMB_XF_PITYPE]),
+      .start_prchk   (in_xfer_reg[`SMB_XF_PRCHK]),
       .start_reftag  (in_xfer_reg[`SMB_XF_REFTAG]),
       .start_apptag  (in_xfer_reg[`SMB_XF_APPTAG]),
+      .start_appmask (in_xfer_reg[`SMB_XF_APPMASK]),
       .write_valid   (beat_valid_reg && s_write[beat_stream_reg]),
       .write_stream  (beat_stream_reg),
       .write_data    (merged),
       .commit        (s_commit),
       .discard       (s_discard),
+      .load_valid    (|s_meta_load),
+      .load_stream   (load_stream),
+      .host_block    (host_blocks),
+      .check_fail    (check_fail),
+      .check_status  (check_status),
       .tuple_room    (tuple_room),
       .tuple_boundary(tuple_boundary),
       .head_valid    (meta_head_valid),
@@ -817,9 +874,9 @@ module smb_h2d (
         slot_hi_reg[start_slot]           <= in_last_lane;
         slot_drained_reg[start_slot]      <= (in_bytes == {`SMB_BYTES_W{1'b0}});
         slot_used_reg[start_slot]         <= {`SMB_BLK_W{1'b0}};
-        slot_meta_rem_reg[start_slot]     <= (in_pi && !in_move) ? in_sectors : 9'd0;
+        slot_meta_rem_reg[start_slot]     <= in_tuples ? in_sectors : 9'd0;
         slot_meta_block_reg[start_slot]   <= 5'd0;
-        slot_meta_drained_reg[start_slot] <= !(in_pi && !in_move) || (in_sectors == 9'd0);
+        slot_meta_drained_reg[start_slot] <= !in_tuples || (in_sectors == 9'd0);
         alloc_ptr_reg[in_stream_reg]      <= alloc_ptr_reg[in_stream_reg] + 3'd1;
       end
 

@@ -13,10 +13,13 @@ module smb_h2d_meta (
     input wire                     start_valid,
     input wire [`SMB_STREAM_W-1:0] start_stream,
     input wire                     start_pi,
+    input wire                     start_host,
     input wire                     start_lba4k,
     input wire [              1:0] start_pitype,
+    input wire [              2:0] start_prchk,
     input wire [             31:0] start_reftag,
     input wire [             15:0] start_apptag,
+    input wire [             15:0] start_appmask,
 
     // Staging writes and boundary moves
     input wire                     write_valid,
@@ -24,6 +27,15 @@ module smb_h2d_meta (
     input wire [  `SMB_DATA_W-1:0] write_data,
     input wire [ `SMB_NSTREAM-1:0] commit,
     input wire [ `SMB_NSTREAM-1:0] discard,
+
+    // Host metadata blocks, one per stream, and the beat that completes one
+    input wire                                load_valid,
+    input wire [           `SMB_STREAM_W-1:0] load_stream,
+    input wire [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_block,
+
+    // Check result of each stream's staging write two cycles back
+    output wire [ `SMB_NSTREAM-1:0] check_fail,
+    output wire [`SMB_STATUS_W-1:0] check_status,
 
     output wire [  `SMB_NSTREAM-1:0] tuple_room,
     output wire [`SMB_NSTREAM*6-1:0] tuple_boundary,
@@ -58,15 +70,20 @@ module smb_h2d_meta (
   reg                     start_valid_reg;
   reg [`SMB_STREAM_W-1:0] start_stream_reg;
   reg                     start_pi_reg;
+  reg                     start_host_reg;
   reg                     start_lba4k_reg;
   reg [              1:0] start_pitype_reg;
+  reg [              2:0] start_prchk_reg;
   reg [             31:0] start_reftag_reg;
   reg [             15:0] start_apptag_reg;
+  reg [             15:0] start_appmask_reg;
   reg                     write_valid_reg;
   reg [`SMB_STREAM_W-1:0] write_stream_reg;
   reg [  `SMB_DATA_W-1:0] write_data_reg;
   reg [ `SMB_NSTREAM-1:0] commit_reg;
   reg [ `SMB_NSTREAM-1:0] discard_reg;
+  reg                     load_valid_reg;
+  reg [`SMB_STREAM_W-1:0] load_stream_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -74,22 +91,28 @@ module smb_h2d_meta (
       write_valid_reg <= 1'b0;
       commit_reg      <= {`SMB_NSTREAM{1'b0}};
       discard_reg     <= {`SMB_NSTREAM{1'b0}};
+      load_valid_reg  <= 1'b0;
     end else begin
       start_valid_reg <= start_valid;
       write_valid_reg <= write_valid;
       commit_reg      <= commit;
       discard_reg     <= discard;
+      load_valid_reg  <= load_valid;
     end
   end
 
   always @(posedge clk) begin
-    start_stream_reg <= start_stream;
-    start_pi_reg     <= start_pi;
-    start_lba4k_reg  <= start_lba4k;
-    start_pitype_reg <= start_pitype;
-    start_reftag_reg <= start_reftag;
-    start_apptag_reg <= start_apptag;
-    write_stream_reg <= write_stream;
+    start_stream_reg  <= start_stream;
+    start_pi_reg      <= start_pi;
+    start_host_reg    <= start_host;
+    start_lba4k_reg   <= start_lba4k;
+    start_pitype_reg  <= start_pitype;
+    start_prchk_reg   <= start_prchk;
+    start_reftag_reg  <= start_reftag;
+    start_apptag_reg  <= start_apptag;
+    start_appmask_reg <= start_appmask;
+    write_stream_reg  <= write_stream;
+    load_stream_reg   <= load_stream;
     if (write_valid) begin
       write_data_reg <= write_data;
     end
@@ -102,10 +125,14 @@ module smb_h2d_meta (
 
   // Stream protection state
   reg [`SMB_NSTREAM-1:0] pi_en_reg;
+  reg [`SMB_NSTREAM-1:0] host_reg;
   reg [`SMB_NSTREAM-1:0] lba4k_reg;
   reg [1:0] pitype_reg[0:`SMB_NSTREAM-1];
+  reg [2:0] prchk_reg[0:`SMB_NSTREAM-1];
   reg [31:0] reftag_reg[0:`SMB_NSTREAM-1];
   reg [15:0] apptag_reg[0:`SMB_NSTREAM-1];
+  reg [15:0] appmask_reg[0:`SMB_NSTREAM-1];
+  reg [2:0] host_index_reg[0:`SMB_NSTREAM-1];
   reg [10:0] entry_reg[0:`SMB_NSTREAM-1];
   reg [10:0] entry_checkpoint_reg[0:`SMB_NSTREAM-1];
   reg [15:0] guard_reg[0:`SMB_NSTREAM-1];
@@ -113,7 +140,14 @@ module smb_h2d_meta (
   reg [5:0] tuple_wr_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_boundary_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_rd_reg[0:`SMB_NSTREAM-1];
-  reg [`SMB_NSTREAM-1:0] checkpoint_pending_reg;
+
+  // State after each staging write, kept until the stream commits or drops that beat
+  reg [`SMB_STREAM_W-1:0] snap1_stream_reg;
+  reg [10:0] snap1_entry_reg;
+  reg [10:0] snap2_entry_reg;
+  reg [15:0] snap2_guard_reg;
+  reg [5:0] snap2_tuple_reg;
+  reg [`SMB_STREAM_W-1:0] snap2_stream_reg;
 
   // Guard engine input
   wire [2:0] stream_in = write_stream_reg;
@@ -138,23 +172,29 @@ module smb_h2d_meta (
   // Forward the guard of a beat still in the engine
   wire [15:0] guard_in = (pi_out_valid && (stream_out == stream_in)) ? pi_out_guard : guard_reg[stream_in];
 
+  // Host tuple of the sector, from the stream's block
+  wire [`SMB_DATA_W-1:0] host_block_in = host_block[{stream_in, 9'd0}+:`SMB_DATA_W];
+  wire [63:0] host_tuple = host_block_in[{host_index_reg[stream_in], 6'd0}+:64];
+  wire sector_end = entry_in_sector == sector_mask;
+
   smb_pi #(
-      .USER_W(8)
+      .USER_W    (8),
+      .WRITE_SIDE(1)
   ) u_pi (
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid     (pi_write),
       .in_data      (write_data_reg),
       .in_first     (entry_in_sector == 6'd0),
-      .in_last      (entry_in_sector == sector_mask),
+      .in_last      (sector_end),
       .in_guard     (guard_in),
-      .in_check     (1'b0),
-      .in_tuple     (64'd0),
+      .in_check     (host_reg[stream_in]),
+      .in_tuple     (host_tuple),
       .in_reftag    (sector_reftag),
       .in_apptag    (apptag_reg[stream_in]),
-      .in_appmask   (16'd0),
+      .in_appmask   (appmask_reg[stream_in]),
       .in_pitype    (pitype_reg[stream_in]),
-      .in_prchk     (3'd0),
+      .in_prchk     (prchk_reg[stream_in]),
       .in_user      ({5'd0, stream_in}),
       .out_valid    (pi_out_valid),
       .out_data     (pi_out_data),
@@ -167,7 +207,18 @@ module smb_h2d_meta (
       .out_user     (pi_out_user)
   );
 
-  // Tuples of checked sectors, 32 per stream
+  // Failed checks, guard first
+  wire check_any = pi_out_valid && (pi_guard_err || pi_app_err || pi_ref_err);
+  genvar f;
+  generate
+    for (f = 0; f < `SMB_NSTREAM; f = f + 1) begin : g_fail
+      assign check_fail[f] = check_any && (stream_out == f);
+    end
+  endgenerate
+  assign check_status = pi_guard_err ? `SMB_ST_GUARD_ERROR :
+      pi_app_err ? `SMB_ST_APPTAG_ERROR : `SMB_ST_REFTAG_ERROR;
+
+  // Tuples of finished sectors, 32 per stream
   wire        tuple_write = pi_out_valid && pi_out_last;
   wire        ram_rd_en;
   wire [ 7:0] ram_rd_addr;
@@ -330,13 +381,22 @@ module smb_h2d_meta (
   integer k;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      pi_en_reg              <= {`SMB_NSTREAM{1'b0}};
-      lba4k_reg              <= {`SMB_NSTREAM{1'b0}};
-      checkpoint_pending_reg <= {`SMB_NSTREAM{1'b0}};
+      pi_en_reg        <= {`SMB_NSTREAM{1'b0}};
+      host_reg         <= {`SMB_NSTREAM{1'b0}};
+      lba4k_reg        <= {`SMB_NSTREAM{1'b0}};
+      snap1_stream_reg <= 3'd0;
+      snap1_entry_reg  <= 11'd0;
+      snap2_stream_reg <= 3'd0;
+      snap2_entry_reg  <= 11'd0;
+      snap2_guard_reg  <= 16'd0;
+      snap2_tuple_reg  <= 6'd0;
       for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
         pitype_reg[k]           <= 2'd0;
+        prchk_reg[k]            <= 3'd0;
         reftag_reg[k]           <= 32'd0;
         apptag_reg[k]           <= 16'd0;
+        appmask_reg[k]          <= 16'd0;
+        host_index_reg[k]       <= 3'd0;
         entry_reg[k]            <= 11'd0;
         entry_checkpoint_reg[k] <= 11'd0;
         guard_reg[k]            <= 16'd0;
@@ -346,29 +406,40 @@ module smb_h2d_meta (
         tuple_rd_reg[k]         <= 6'd0;
       end
     end else begin
-      checkpoint_pending_reg <= commit_reg;
+      // Snapshot the written stream as its guard and tuple settle. A commit of the stream
+      // comes two cycles after its staging write, with the snapshot of that write.
+      snap1_stream_reg <= stream_in;
+      snap1_entry_reg  <= entry_next[stream_in];
+      snap2_stream_reg <= snap1_stream_reg;
+      snap2_entry_reg  <= snap1_entry_reg;
+      snap2_guard_reg  <= guard_now[snap1_stream_reg];
+      snap2_tuple_reg  <= tuple_wr_now[snap1_stream_reg];
 
       for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
         entry_reg[k] <= entry_next[k];
         guard_reg[k] <= guard_now[k];
         tuple_wr_reg[k] <= tuple_wr_now[k];
 
-        // Entry count moves with the boundary at once
+        // Move the checkpoint with the boundary
         if (commit_reg[k]) begin
-          entry_checkpoint_reg[k] <= entry_next[k];
-        end
-
-        // Guard and tuples settle one cycle after the boundary moves
-        if (checkpoint_pending_reg[k]) begin
-          guard_checkpoint_reg[k] <= guard_now[k];
-          tuple_boundary_reg[k]   <= tuple_wr_now[k];
+          entry_checkpoint_reg[k] <= snap2_entry_reg;
+          guard_checkpoint_reg[k] <= snap2_guard_reg;
+          tuple_boundary_reg[k]   <= snap2_tuple_reg;
         end
 
         // Restore on rollback or stop
         if (discard_reg[k]) begin
-          entry_reg[k] <= commit_reg[k] ? entry_next[k] : entry_checkpoint_reg[k];
-          guard_reg[k] <= checkpoint_pending_reg[k] ? guard_now[k] : guard_checkpoint_reg[k];
-          tuple_wr_reg[k] <= checkpoint_pending_reg[k] ? tuple_wr_now[k] : tuple_boundary_reg[k];
+          entry_reg[k] <= commit_reg[k] ? snap2_entry_reg : entry_checkpoint_reg[k];
+          guard_reg[k] <= commit_reg[k] ? snap2_guard_reg : guard_checkpoint_reg[k];
+          tuple_wr_reg[k] <= commit_reg[k] ? snap2_tuple_reg : tuple_boundary_reg[k];
+        end
+
+        // Count host tuples of the block, from its first entry once it is loaded
+        if (pi_write && sector_end && (stream_in == k[2:0])) begin
+          host_index_reg[k] <= host_index_reg[k] + 3'd1;
+        end
+        if (load_valid_reg && (load_stream_reg == k[2:0])) begin
+          host_index_reg[k] <= 3'd0;
         end
 
         // Read tuples into a block, or skip those of a failed command
@@ -381,11 +452,14 @@ module smb_h2d_meta (
 
         // Start a command
         if (start_valid_reg && (start_stream_reg == k[2:0])) begin
-          pi_en_reg[k]            <= start_pi_reg;
+          pi_en_reg[k]            <= start_pi_reg || start_host_reg;
+          host_reg[k]             <= start_host_reg;
           lba4k_reg[k]            <= start_lba4k_reg;
           pitype_reg[k]           <= start_pitype_reg;
+          prchk_reg[k]            <= start_prchk_reg;
           reftag_reg[k]           <= start_reftag_reg;
           apptag_reg[k]           <= start_apptag_reg;
+          appmask_reg[k]          <= start_appmask_reg;
           entry_reg[k]            <= 11'd0;
           entry_checkpoint_reg[k] <= 11'd0;
           tuple_wr_reg[k]         <= tuple_boundary_reg[k];
@@ -405,7 +479,6 @@ module smb_h2d_meta (
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, pi_out_data, pi_guard_err, pi_app_err, pi_ref_err, pi_out_user[7:3],
-                     pick_grant};
+  wire unused_ok = &{1'b0, pi_out_data, pi_out_user[7:3], pick_grant, snap2_stream_reg};
 
 endmodule

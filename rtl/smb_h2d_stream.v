@@ -13,6 +13,8 @@ module smb_h2d_stream (
     output wire                     start_ready,
     input  wire [              5:0] start_lane,
     input  wire [ `SMB_BYTES_W-1:0] start_bytes,
+    input  wire                     start_host,
+    input  wire                     start_lba4k,
     input  wire                     open_failed,
     output wire                     fail_valid,
     output wire [`SMB_STATUS_W-1:0] fail_status,
@@ -40,10 +42,17 @@ module smb_h2d_stream (
     output wire [5:0] beat_lo,
     output wire [5:0] beat_fill,
     output wire       beat_complete,
+    output wire       beat_meta,
+    output wire       meta_accept,
+    output wire       meta_load,
     output wire       beat_commit,
     output wire       beat_rollback,
     output wire       discard,
     input  wire       tuple_room,
+
+    // Tuple check of the beat taken two cycles earlier
+    input wire                     check_fail,
+    input wire [`SMB_STATUS_W-1:0] check_status,
 
     // Events
     output wire        ev_valid,
@@ -74,25 +83,40 @@ module smb_h2d_stream (
   reg [12:0] end_pos_reg;
   reg seen_last_reg;
 
+  // Host metadata of the command
+  reg host_reg;
+  reg lba4k_reg;
+  reg [`SMB_HADDR_W-1:0] meta_base_reg;
+  reg [`SMB_BYTES_W-1:0] pos_tail_reg;
+  reg [5:0] meta_fill_reg;
+
   // Page records since the boundary
   reg [`SMB_HADDR_W-1:0] page_addr_reg[0:NPAGE-1];
   reg [`SMB_PGLEN_W-1:0] page_len_reg[0:NPAGE-1];
+  reg [8:0] page_sector_reg[0:NPAGE-1];
+  reg [3:0] page_entries_reg[0:NPAGE-1];
   reg [NPAGE-1:0] page_last_reg;
   reg [NPAGE-1:0] page_retried_reg;
   reg [2:0] page_head_reg;
   reg [2:0] page_issue_reg;
   reg [2:0] page_tail_reg;
 
-  // Read being cut from the current page
+  // Read being cut from the current page, metadata first
   reg issue_loaded_reg;
+  reg issue_meta_reg;
+  reg issue_meta_done_reg;
+  reg issue_meta_first_reg;
   reg [`SMB_HADDR_W-1:0] issue_addr_reg;
   reg [`SMB_PGLEN_W-1:0] issue_left_reg;
 
-  // Reads outstanding that will land in staging
+  // Reads outstanding that will land in staging or the metadata block
   reg [5:0] queue_first_reg[0:NQUEUE-1];
   reg [5:0] queue_last_reg[0:NQUEUE-1];
   reg [2:0] queue_beats_reg[0:NQUEUE-1];
   reg [NQUEUE-1:0] queue_page_end_reg;
+  reg [NQUEUE-1:0] queue_meta_reg;
+  reg [NQUEUE-1:0] queue_meta_first_reg;
+  reg [NQUEUE-1:0] queue_meta_end_reg;
   reg [1:0] queue_page_reg[0:NQUEUE-1];
   reg [3:0] queue_head_reg;
   reg [3:0] queue_tail_reg;
@@ -103,6 +127,20 @@ module smb_h2d_stream (
   reg [6:0] out_beats_reg;
   reg [6:0] drop_reg;
 
+  // Data beats waiting for their tuple check
+  reg check1_valid_reg;
+  reg check1_end_reg;
+  reg check1_close_reg;
+  reg [1:0] check1_page_reg;
+  reg [6:0] check1_ptr_reg;
+  reg [5:0] check1_fill_reg;
+  reg check2_valid_reg;
+  reg check2_end_reg;
+  reg check2_close_reg;
+  reg [1:0] check2_page_reg;
+  reg [6:0] check2_ptr_reg;
+  reg [5:0] check2_fill_reg;
+
   reg fail_valid_reg;
   reg [`SMB_STATUS_W-1:0] fail_status_reg;
   reg ev_valid_reg;
@@ -112,7 +150,16 @@ module smb_h2d_stream (
   // Page request fields
   wire pg_last = pg_data[`SMB_PG_LAST];
   wire pg_err = pg_data[`SMB_PG_ERR];
+  wire pg_meta = pg_data[`SMB_PG_META] && host_reg;
+  wire [`SMB_PGLEN_W-1:0] pg_len = pg_data[`SMB_PG_LEN];
   wire [2:0] page_count = page_tail_reg - page_head_reg;
+  wire pg_data_page = pg_valid && (state_reg == ST_ACTIVE) && !pg_err && !pg_meta;
+
+  // Sectors whose last byte lies in the new page
+  wire [`SMB_BYTES_W-1:0] pg_end_pos = pos_tail_reg + {5'd0, pg_len};
+  wire [8:0] pg_first_sector = lba4k_reg ? {3'd0, pos_tail_reg[17:12]} : pos_tail_reg[17:9];
+  wire [8:0] pg_end_sector = lba4k_reg ? {3'd0, pg_end_pos[17:12]} : pg_end_pos[17:9];
+  wire [8:0] pg_entries = pg_end_sector - pg_first_sector;
 
   // Read candidate
   wire [12:0] page_left = {3'd0, MAX_READ} - {4'd0, issue_addr_reg[8:0]};
@@ -121,13 +168,14 @@ module smb_h2d_stream (
   // Cut a read at the last entry boundary of a command that ends inside an entry, so
   // that its closing beat never spills into a second entry. Only moves end that way.
   wire [12:0] tail_dist = {end_pos_reg[12:6], 6'd0} - issue_pos_reg;
-  wire tail_cut = (end_pos_reg[5:0] != 6'd0) && (tail_dist != 13'd0) && (tail_dist < len_page);
+  wire tail_cut = !issue_meta_reg && (end_pos_reg[5:0] != 6'd0) && (tail_dist != 13'd0) &&
+      (tail_dist < len_page);
   wire [12:0] len_full = tail_cut ? tail_dist : len_page;
   // A read may end partway into the entry past the room, because that partial beat
   // stays in the carry register and is written only with the next read's bytes.
   wire [12:0] room_end = {rd_ptr ^ 7'h40, 6'd0};
   wire [12:0] room_floor = room_end + 13'd63 - issue_pos_reg;
-  wire fits = (len_full <= room_floor);
+  wire fits = issue_meta_reg || (len_full <= room_floor);
   wire [9:0] span = {4'd0, issue_addr_reg[5:0]} + len_full[9:0] - 10'd1;
   wire [5:0] request_last_lane = span[5:0];
   wire [2:0] request_beats = span[8:6];
@@ -142,39 +190,53 @@ module smb_h2d_stream (
   wire [2:0] head = queue_head_reg[2:0];
   wire head_first = (beat_idx_reg == 3'd0);
   wire head_end = (beat_idx_reg == queue_beats_reg[head]);
+  wire head_meta = queue_meta_reg[head];
   wire [5:0] lo = head_first ? queue_first_reg[head] : 6'd0;
   wire [5:0] hi = head_end ? queue_last_reg[head] : 6'd63;
   wire [6:0] count = {1'b0, hi} - {1'b0, lo} + 7'd1;
   wire [6:0] sum = {1'b0, fill_reg} + count;
+  wire [5:0] meta_fill = (queue_meta_first_reg[head] && head_first) ? 6'd0 : meta_fill_reg;
+  wire [6:0] meta_sum = {1'b0, meta_fill} + count;
   wire [1:0] head_page = queue_page_reg[head];
-  wire head_retried = page_retried_reg[head_page];
   wire head_page_end = head_end && queue_page_end_reg[head];
   wire head_cmd_last = head_page_end && page_last_reg[head_page];
   wire tail_write = head_cmd_last && (sum[5:0] != 6'd0);
   wire entry_done = sum[6] || tail_write;
   wire [6:0] wr_ptr_next = wr_ptr_reg + {6'd0, entry_done};
 
-  wire taking = beat_valid && (state_reg == ST_ACTIVE) && (drop_reg == 7'd0);
-  wire clean = taking && !beat_error;
-  wire rollback = taking && beat_error && !head_retried;
-  wire second_failure = taking && beat_error && head_retried;
-  wire commit = clean && head_page_end;
-  wire closing = commit && head_cmd_last;
+  // A failed check belongs to the beat two cycles back and wins over a beat error now
+  wire active = (state_reg == ST_ACTIVE);
+  wire taking = beat_valid && active && (drop_reg == 7'd0);
+  wire check_hit = active && check2_valid_reg && check_fail;
+  wire beat_hit = taking && beat_error;
+  wire fail_hit = check_hit || beat_hit;
+  wire [1:0] fail_page = check_hit ? check2_page_reg : head_page;
+  wire fail_retried = page_retried_reg[fail_page];
+  wire clean = taking && !beat_error && !check_hit;
+  wire clean_data = clean && !head_meta;
+  wire clean_meta = clean && head_meta;
+  wire rollback = fail_hit && !fail_retried;
+  wire second_failure = fail_hit && fail_retried;
+  wire commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
+  wire closing = commit && check2_close_reg;
 
   // An empty last page ends the command once every page before it has committed
-  wire empty_close = (state_reg == ST_ACTIVE) && seen_last_reg && (page_head_reg == page_tail_reg);
-  wire page_failure = pg_valid && (state_reg == ST_ACTIVE) && pg_err;
-  wire stopping = (state_reg == ST_ACTIVE) && !closing && !empty_close &&
+  wire empty_close = active && seen_last_reg && (page_head_reg == page_tail_reg);
+  wire page_failure = pg_valid && active && pg_err;
+  wire stopping = active && !closing && !empty_close &&
       (open_failed || second_failure || page_failure);
-  wire [6:0] boundary_ptr_now = commit ? wr_ptr_next : boundary_ptr_reg;
-  wire [5:0] boundary_fill_now = commit ? sum[5:0] : boundary_fill_reg;
+  wire [6:0] boundary_ptr_now = commit ? check2_ptr_reg : boundary_ptr_reg;
+  wire [5:0] boundary_fill_now = commit ? check2_fill_reg : boundary_fill_reg;
 
-  assign beat_accept = clean;
-  assign beat_write = clean && entry_done;
+  assign beat_accept = clean_data;
+  assign beat_write = clean_data && entry_done;
   assign beat_entry = wr_ptr_reg[5:0];
   assign beat_lo = lo;
-  assign beat_fill = fill_reg;
+  assign beat_fill = head_meta ? meta_fill : fill_reg;
   assign beat_complete = sum[6];
+  assign beat_meta = head_meta;
+  assign meta_accept = clean_meta;
+  assign meta_load = clean_meta && head_end && queue_meta_end_reg[head];
   assign beat_commit = commit;
   assign beat_rollback = rollback || second_failure;
   assign discard = rollback || stopping;
@@ -188,10 +250,10 @@ module smb_h2d_stream (
   wire fail_done = (state_reg == ST_FAIL) && seen_last_now && (out_reads_next == 4'd0);
 
   assign start_ready = (state_reg == ST_IDLE);
-  assign pg_room = ((state_reg == ST_ACTIVE) && (page_count < NPAGE[2:0])) ||
+  assign pg_room = (active && (page_count < NPAGE[2:0])) ||
       ((state_reg == ST_FAIL) && !seen_last_reg);
   assign close_valid = closing || fail_done || empty_close;
-  assign close_end = closing ? wr_ptr_next : boundary_ptr_reg;
+  assign close_end = closing ? check2_ptr_reg : boundary_ptr_reg;
   assign fail_valid = fail_valid_reg;
   assign fail_status = fail_status_reg;
   assign ev_valid = ev_valid_reg;
@@ -201,38 +263,56 @@ module smb_h2d_stream (
   assign bnd_ptr = boundary_ptr_reg;
   assign busy = (out_reads_reg != 4'd0);
 
-  wire unused_ok = &{1'b0, pg_data[`SMB_PG_OFFSET], pg_data[`SMB_PG_BUCKET], pg_data[`SMB_PG_META],
-                     span[9], len_full[12:10], start_bytes[`SMB_BYTES_W-1:13]};
+  wire unused_ok = &{
+    1'b0,
+    pg_data[`SMB_PG_OFFSET],
+    pg_data[`SMB_PG_BUCKET],
+    span[9],
+    len_full[12:10],
+    start_bytes[`SMB_BYTES_W-1:13],
+    meta_sum[6],
+    pg_entries[8:4]
+  };
 
   // State, pointers and counters
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      state_reg         <= ST_IDLE;
-      wr_ptr_reg        <= 7'd0;
-      fill_reg          <= 6'd0;
-      boundary_ptr_reg  <= 7'd0;
-      boundary_fill_reg <= 6'd0;
-      issue_pos_reg     <= 13'd0;
-      end_pos_reg       <= 13'd0;
-      seen_last_reg     <= 1'b0;
-      page_head_reg     <= 3'd0;
-      page_issue_reg    <= 3'd0;
-      page_tail_reg     <= 3'd0;
-      page_retried_reg  <= {NPAGE{1'b0}};
-      issue_loaded_reg  <= 1'b0;
-      issue_addr_reg    <= {`SMB_HADDR_W{1'b0}};
-      issue_left_reg    <= {`SMB_PGLEN_W{1'b0}};
-      queue_head_reg    <= 4'd0;
-      queue_tail_reg    <= 4'd0;
-      beat_idx_reg      <= 3'd0;
-      out_reads_reg     <= 4'd0;
-      out_beats_reg     <= 7'd0;
-      drop_reg          <= 7'd0;
-      fail_valid_reg    <= 1'b0;
-      fail_status_reg   <= `SMB_ST_SUCCESS;
-      ev_valid_reg      <= 1'b0;
-      ev_code_reg       <= 8'd0;
-      ev_info_reg       <= 32'd0;
+      state_reg            <= ST_IDLE;
+      wr_ptr_reg           <= 7'd0;
+      fill_reg             <= 6'd0;
+      boundary_ptr_reg     <= 7'd0;
+      boundary_fill_reg    <= 6'd0;
+      issue_pos_reg        <= 13'd0;
+      end_pos_reg          <= 13'd0;
+      seen_last_reg        <= 1'b0;
+      host_reg             <= 1'b0;
+      lba4k_reg            <= 1'b0;
+      meta_base_reg        <= {`SMB_HADDR_W{1'b0}};
+      pos_tail_reg         <= {`SMB_BYTES_W{1'b0}};
+      meta_fill_reg        <= 6'd0;
+      page_head_reg        <= 3'd0;
+      page_issue_reg       <= 3'd0;
+      page_tail_reg        <= 3'd0;
+      page_retried_reg     <= {NPAGE{1'b0}};
+      issue_loaded_reg     <= 1'b0;
+      issue_meta_reg       <= 1'b0;
+      issue_meta_done_reg  <= 1'b0;
+      issue_meta_first_reg <= 1'b0;
+      issue_addr_reg       <= {`SMB_HADDR_W{1'b0}};
+      issue_left_reg       <= {`SMB_PGLEN_W{1'b0}};
+      queue_head_reg       <= 4'd0;
+      queue_tail_reg       <= 4'd0;
+      beat_idx_reg         <= 3'd0;
+      out_reads_reg        <= 4'd0;
+      out_beats_reg        <= 7'd0;
+      drop_reg             <= 7'd0;
+      check1_valid_reg     <= 1'b0;
+      check2_valid_reg     <= 1'b0;
+      fail_valid_reg       <= 1'b0;
+      fail_status_reg      <= `SMB_ST_SUCCESS;
+      ev_valid_reg         <= 1'b0;
+      ev_code_reg          <= 8'd0;
+      ev_info_reg          <= 32'd0;
     end else begin
       out_reads_reg  <= out_reads_next;
       out_beats_reg  <= out_beats_next;
@@ -243,54 +323,88 @@ module smb_h2d_stream (
         drop_reg <= drop_reg - 7'd1;
       end
 
+      // Hold each clean data beat until its tuple check is known
+      check1_valid_reg <= clean_data;
+      check2_valid_reg <= check1_valid_reg;
+
       // Start a command at the current write position
       if (start_valid && (state_reg == ST_IDLE)) begin
-        state_reg         <= ST_ACTIVE;
-        seen_last_reg     <= 1'b0;
-        fill_reg          <= start_lane;
-        boundary_fill_reg <= start_lane;
-        issue_pos_reg     <= {wr_ptr_reg, start_lane};
-        end_pos_reg       <= {wr_ptr_reg, start_lane} + start_bytes[12:0];
-        page_head_reg     <= 3'd0;
-        page_issue_reg    <= 3'd0;
-        page_tail_reg     <= 3'd0;
-        issue_loaded_reg  <= 1'b0;
+        state_reg           <= ST_ACTIVE;
+        seen_last_reg       <= 1'b0;
+        fill_reg            <= start_lane;
+        boundary_fill_reg   <= start_lane;
+        issue_pos_reg       <= {wr_ptr_reg, start_lane};
+        end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[12:0];
+        host_reg            <= start_host;
+        lba4k_reg           <= start_lba4k;
+        pos_tail_reg        <= {`SMB_BYTES_W{1'b0}};
+        page_head_reg       <= 3'd0;
+        page_issue_reg      <= 3'd0;
+        page_tail_reg       <= 3'd0;
+        issue_loaded_reg    <= 1'b0;
+        issue_meta_done_reg <= 1'b0;
       end
 
-      // Record page requests
+      // Record page requests, and the metadata buffer ahead of them
       if (pg_valid) begin
         if (pg_last || pg_err) begin
           seen_last_reg <= 1'b1;
         end
-        if ((state_reg == ST_ACTIVE) && !pg_err && (pg_data[`SMB_PG_LEN] != 13'd0)) begin
+        if (active && !pg_err && pg_meta) begin
+          meta_base_reg <= pg_data[`SMB_PG_ADDR];
+        end
+        if (pg_data_page && (pg_len != {`SMB_PGLEN_W{1'b0}})) begin
           page_tail_reg <= page_tail_reg + 3'd1;
           page_retried_reg[page_tail_reg[1:0]] <= 1'b0;
+          pos_tail_reg <= pg_end_pos;
         end
       end
 
-      // Load the next page to cut into reads
-      if (!issue_loaded_reg && (page_issue_reg != page_tail_reg) && (state_reg == ST_ACTIVE)) begin
+      // Load the next page to cut into reads, its metadata entries first
+      if (!issue_loaded_reg && (page_issue_reg != page_tail_reg) && active) begin
         issue_loaded_reg <= 1'b1;
-        issue_addr_reg   <= page_addr_reg[page_issue_reg[1:0]];
-        issue_left_reg   <= page_len_reg[page_issue_reg[1:0]];
+        if (host_reg && !issue_meta_done_reg &&
+            (page_entries_reg[page_issue_reg[1:0]] != 4'd0)) begin
+          issue_meta_reg <= 1'b1;
+          issue_meta_first_reg <= 1'b1;
+          issue_addr_reg <= meta_base_reg + {52'd0, page_sector_reg[page_issue_reg[1:0]], 3'd0};
+          issue_left_reg <= {6'd0, page_entries_reg[page_issue_reg[1:0]], 3'd0};
+        end else begin
+          issue_meta_reg <= 1'b0;
+          issue_addr_reg <= page_addr_reg[page_issue_reg[1:0]];
+          issue_left_reg <= page_len_reg[page_issue_reg[1:0]];
+        end
       end
 
       // Issue a read
       if (issuing) begin
-        issue_addr_reg <= issue_addr_reg + {51'd0, len_full};
-        issue_left_reg <= issue_left_reg - len_full;
-        issue_pos_reg  <= issue_pos_reg + len_full;
+        issue_addr_reg       <= issue_addr_reg + {51'd0, len_full};
+        issue_left_reg       <= issue_left_reg - len_full;
+        issue_meta_first_reg <= 1'b0;
+        if (!issue_meta_reg) begin
+          issue_pos_reg <= issue_pos_reg + len_full;
+        end
         queue_tail_reg <= queue_tail_reg + 4'd1;
         if (request_page_end) begin
           issue_loaded_reg <= 1'b0;
-          page_issue_reg   <= page_issue_reg + 3'd1;
+          if (issue_meta_reg) begin
+            issue_meta_done_reg <= 1'b1;
+          end else begin
+            issue_meta_done_reg <= 1'b0;
+            page_issue_reg      <= page_issue_reg + 3'd1;
+          end
         end
       end
 
-      // Take a clean beat
-      if (clean) begin
+      // Take a clean beat into staging or the metadata block
+      if (clean_data) begin
         wr_ptr_reg <= wr_ptr_next;
         fill_reg   <= sum[5:0];
+      end
+      if (clean_meta) begin
+        meta_fill_reg <= meta_sum[5:0];
+      end
+      if (clean) begin
         if (head_end) begin
           beat_idx_reg   <= 3'd0;
           queue_head_reg <= queue_head_reg + 4'd1;
@@ -299,11 +413,11 @@ module smb_h2d_stream (
         end
       end
 
-      // Commit at page end, close at the command's last page
+      // Commit at page end once checked, close at the command's last page
       if (commit) begin
-        boundary_ptr_reg <= wr_ptr_next;
-        boundary_fill_reg <= sum[5:0];
-        page_head_reg <= page_head_reg + 3'd1;
+        boundary_ptr_reg  <= check2_ptr_reg;
+        boundary_fill_reg <= check2_fill_reg;
+        page_head_reg     <= page_head_reg + 3'd1;
       end
       if (closing || empty_close) begin
         state_reg <= ST_IDLE;
@@ -317,14 +431,17 @@ module smb_h2d_stream (
         issue_pos_reg               <= {boundary_ptr_reg, boundary_fill_reg};
         page_issue_reg              <= page_head_reg;
         issue_loaded_reg            <= 1'b0;
-        page_retried_reg[head_page] <= 1'b1;
+        issue_meta_done_reg         <= 1'b0;
+        page_retried_reg[fail_page] <= 1'b1;
         queue_head_reg              <= 4'd0;
         queue_tail_reg              <= 4'd0;
         beat_idx_reg                <= 3'd0;
         drop_reg                    <= out_beats_next;
+        check1_valid_reg            <= 1'b0;
+        check2_valid_reg            <= 1'b0;
         ev_valid_reg                <= 1'b1;
-        ev_code_reg                 <= `SMB_EVC_H2D_ROLLBACK;
-        ev_info_reg                 <= page_addr_reg[head_page][31:0];
+        ev_code_reg                 <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
+        ev_info_reg                 <= page_addr_reg[fail_page][31:0];
       end
 
       // Stop the command and discard what is not committed
@@ -337,14 +454,17 @@ module smb_h2d_stream (
         queue_tail_reg   <= 4'd0;
         beat_idx_reg     <= 3'd0;
         drop_reg         <= out_beats_next;
+        check1_valid_reg <= 1'b0;
+        check2_valid_reg <= 1'b0;
         if (second_failure || page_failure) begin
-          fail_valid_reg  <= 1'b1;
-          fail_status_reg <= page_failure ? pg_data[`SMB_PG_STATUS] : `SMB_ST_DATA_XFER_ERROR;
+          fail_valid_reg <= 1'b1;
+          fail_status_reg <= page_failure ? pg_data[`SMB_PG_STATUS] :
+              check_hit ? check_status : `SMB_ST_DATA_XFER_ERROR;
         end
         if (second_failure) begin
           ev_valid_reg <= 1'b1;
-          ev_code_reg  <= `SMB_EVC_H2D_FAIL;
-          ev_info_reg  <= page_addr_reg[head_page][31:0];
+          ev_code_reg  <= check_hit ? `SMB_EVC_H2D_PI_FAIL : `SMB_EVC_H2D_FAIL;
+          ev_info_reg  <= page_addr_reg[fail_page][31:0];
         end
       end
 
@@ -357,18 +477,33 @@ module smb_h2d_stream (
 
   // Record and descriptor storage, not reset
   always @(posedge clk) begin
-    if (pg_valid && (state_reg == ST_ACTIVE) && !pg_err) begin
-      page_addr_reg[page_tail_reg[1:0]] <= pg_data[`SMB_PG_ADDR];
-      page_len_reg[page_tail_reg[1:0]]  <= pg_data[`SMB_PG_LEN];
-      page_last_reg[page_tail_reg[1:0]] <= pg_last;
+    if (pg_data_page) begin
+      page_addr_reg[page_tail_reg[1:0]]    <= pg_data[`SMB_PG_ADDR];
+      page_len_reg[page_tail_reg[1:0]]     <= pg_len;
+      page_last_reg[page_tail_reg[1:0]]    <= pg_last;
+      page_sector_reg[page_tail_reg[1:0]]  <= pg_first_sector;
+      page_entries_reg[page_tail_reg[1:0]] <= pg_entries[3:0];
     end
     if (issuing) begin
-      queue_first_reg[queue_tail_reg[2:0]]    <= issue_addr_reg[5:0];
-      queue_last_reg[queue_tail_reg[2:0]]     <= request_last_lane;
-      queue_beats_reg[queue_tail_reg[2:0]]    <= request_beats;
-      queue_page_end_reg[queue_tail_reg[2:0]] <= request_page_end;
-      queue_page_reg[queue_tail_reg[2:0]]     <= page_issue_reg[1:0];
+      queue_first_reg[queue_tail_reg[2:0]]      <= issue_addr_reg[5:0];
+      queue_last_reg[queue_tail_reg[2:0]]       <= request_last_lane;
+      queue_beats_reg[queue_tail_reg[2:0]]      <= request_beats;
+      queue_page_end_reg[queue_tail_reg[2:0]]   <= request_page_end && !issue_meta_reg;
+      queue_meta_reg[queue_tail_reg[2:0]]       <= issue_meta_reg;
+      queue_meta_first_reg[queue_tail_reg[2:0]] <= issue_meta_first_reg;
+      queue_meta_end_reg[queue_tail_reg[2:0]]   <= request_page_end;
+      queue_page_reg[queue_tail_reg[2:0]]       <= page_issue_reg[1:0];
     end
+    check1_end_reg   <= head_page_end;
+    check1_close_reg <= head_cmd_last;
+    check1_page_reg  <= head_page;
+    check1_ptr_reg   <= wr_ptr_next;
+    check1_fill_reg  <= sum[5:0];
+    check2_end_reg   <= check1_end_reg;
+    check2_close_reg <= check1_close_reg;
+    check2_page_reg  <= check1_page_reg;
+    check2_ptr_reg   <= check1_ptr_reg;
+    check2_fill_reg  <= check1_fill_reg;
   end
 
 endmodule

@@ -56,7 +56,16 @@ module smb_h2d_chk (
     input logic [`SMB_NSTREAM*6-1:0] s_entry,
     input logic                      ram_rd_en,
     input logic [               8:0] ram_rd_addr,
-    input logic [              31:0] stop_hit
+    input logic [              31:0] stop_hit,
+
+    // Checked commits and metadata beats
+    input logic [`SMB_NSTREAM-1:0] s_commit,
+    input logic [`SMB_NSTREAM-1:0] s_rollback,
+    input logic [`SMB_NSTREAM-1:0] s_meta,
+    input logic [`SMB_NSTREAM-1:0] s_meta_accept,
+    input logic [`SMB_NSTREAM-1:0] s_meta_load,
+    input logic [`SMB_NSTREAM-1:0] s_accept,
+    input logic [             2:0] carry2_stream_reg
 );
 
   // Nothing accepted in reset
@@ -175,6 +184,25 @@ module smb_h2d_chk (
     end
   end
 
+  // A commit comes two beats after its own beat, one stream at a time
+  a_commit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_commit));
+  a_commit_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_commit != '0) |-> s_commit[carry2_stream_reg]);
+  a_commit_not_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_commit & s_rollback) == '0);
+
+  // Metadata beats stay out of staging and the carry
+  a_meta_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_reg && s_meta[beat_stream_reg] |-> !s_write[beat_stream_reg] &&
+      !s_accept[beat_stream_reg]);
+  a_meta_load_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_meta_load & ~s_meta_accept) == '0);
+  a_meta_load_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_meta_load));
+
   // Staging pointers: read <= boundary <= write, at most 64 entries held
   genvar g;
   for (g = 0; g < `SMB_NSTREAM; g++) begin : g_ptr
@@ -219,7 +247,19 @@ module smb_h2d_stream_chk (
     input logic [3:0] queue_tail_reg,
     input logic [3:0] out_reads_reg,
     input logic [6:0] out_beats_reg,
-    input logic [6:0] drop_reg
+    input logic [6:0] drop_reg,
+
+    // Metadata reads and the check pipeline
+    input logic                    issue_meta_reg,
+    input logic                    issue_loaded_reg,
+    input logic [`SMB_PGLEN_W-1:0] issue_left_reg,
+    input logic                    clean_meta,
+    input logic [             6:0] meta_sum,
+    input logic                    commit,
+    input logic                    rollback,
+    input logic                    stopping,
+    input logic                    check2_valid_reg,
+    input logic                    check2_end_reg
 );
 
   // Start only with nothing in flight
@@ -248,9 +288,51 @@ module smb_h2d_stream_chk (
   a_descs_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       (queue_tail_reg - queue_head_reg) <= {1'b0, out_reads_reg[2:0]} + {out_reads_reg[3], 3'd0});
+  // Entries of one page fit one block
+  a_meta_read_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_loaded_reg && issue_meta_reg |-> issue_left_reg <= 13'd64);
+  a_meta_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_meta |-> meta_sum <= 7'd64);
+
+  // Commit only a checked page end, never with a rollback
+  a_commit_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> check2_valid_reg && check2_end_reg);
+  a_commit_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
+  a_pipe_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) (rollback || stopping) |=> !check2_valid_reg);
+
   a_boundary_order :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);
 
 endmodule
 
 bind smb_h2d_stream smb_h2d_stream_chk u_chk (.*);
+
+// Host-to-device metadata unit
+
+module smb_h2d_meta_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [ `SMB_NSTREAM-1:0] commit_reg,
+    input logic [`SMB_STREAM_W-1:0] snap2_stream_reg,
+    input logic [ `SMB_NSTREAM-1:0] host_reg,
+    input logic [ `SMB_NSTREAM-1:0] check_fail
+);
+
+  // The checkpoint snapshot belongs to the committing stream
+  a_snapshot_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_reg != '0) |-> $onehot(
+      commit_reg
+  ) && commit_reg[snap2_stream_reg]);
+
+  // Host tuples are checked only for streams with host metadata
+  a_check_host :
+  assert property (@(posedge clk) disable iff (!rst_n) (check_fail & ~host_reg) == '0);
+  a_check_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_fail));
+
+endmodule
+
+bind smb_h2d_meta smb_h2d_meta_chk u_chk (.*);

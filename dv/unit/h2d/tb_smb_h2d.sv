@@ -15,6 +15,19 @@ module tb_smb_h2d;
   localparam int MODE_DRAM_ERR = 4;
   localparam int MODE_DELETE = 5;
   localparam int MODE_STOP = 6;
+  localparam int MODE_META_SINGLE = 7;
+  localparam int MODE_META_DOUBLE = 8;
+  localparam int MODE_CHECK = 9;
+
+  // Tuple faults
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_GUARD = 1;
+  localparam int FAULT_APP = 2;
+  localparam int FAULT_REF = 3;
+  localparam int FAULT_ESC_APP = 4;
+  localparam int FAULT_ESC_BOTH = 5;
+  localparam int FAULT_APP_UNMASKED = 6;
+  localparam int FAULT_ESC_REF = 7;
 
   // One command and what the models saw of it
   class Cmd;
@@ -33,6 +46,7 @@ module tb_smb_h2d;
     int inj_page;
     longint unsigned inj_beat;
     bit inj_slverr;
+    bit inj_decerr;
     int inj_left;
     int inj_sent;
     Cmd after;
@@ -42,6 +56,7 @@ module tb_smb_h2d;
     bit stop_sent;
     bit stop_walked;
     longint stop_cycle;
+    int stop_code;
     longint walk_cycle;
     longint dd_first;
     int rsv_blocks;
@@ -62,6 +77,22 @@ module tb_smb_h2d;
     logic [63:0] tuples[$];
     bit meta_written[int];
     int mblocks;
+    bit host;
+    bit ms8;
+    bit pract;
+    logic [2:0] prchk;
+    logic [15:0] appmask;
+    longint unsigned meta_addr;
+    logic [63:0] host_tuples[$];
+    int fault;
+    int fault_sec;
+    int fault_byte;
+    int fault_left;
+    bit fault_once;
+    logic [63:0] fault_tuple;
+    longint unsigned fault_read;
+    int want_status;
+    bit check_fails;
   endclass
 
   logic clk = 1'b0;
@@ -206,6 +237,7 @@ module tb_smb_h2d;
   int feed_pct = 50;
   bit in_order_host = 0;
   bit move_dword = 0;
+  int sgl_pages = 0;
 
   // Scoreboard state
   Cmd cmds[$];
@@ -221,6 +253,8 @@ module tb_smb_h2d;
   int ev_rollback = 0;
   int ev_fail = 0;
   int ev_dram = 0;
+  int ev_pi_rollback = 0;
+  int ev_pi_fail = 0;
   int stops_mid = 0;
   int stops_behind = 0;
   int stops_stray = 0;
@@ -236,6 +270,8 @@ module tb_smb_h2d;
     int beats;
     int bad_beat;
     bit slverr;
+    bit decerr;
+    longint unsigned start;
     longint unsigned due;
   } read_t;
   read_t host_q[32][$];
@@ -244,6 +280,7 @@ module tb_smb_h2d;
 
   // Walker model state
   Cmd walk_cmd[`SMB_NSTREAM];
+  Cmd meta_by_frame[longint unsigned];
   int walk_next[`SMB_NSTREAM];
   bit walk_busy[`SMB_NSTREAM];
 
@@ -278,6 +315,33 @@ module tb_smb_h2d;
     return d;
   endfunction
 
+  // Host memory beat, with the tuples of metadata buffers and a faulty tuple while it lasts
+  // A once-only fault is spent by the first read of the entries of its page, which starts at
+  // that page's first entry, and not by a neighbouring page's read of the same line.
+  function automatic logic [511:0] host_read_beat(longint unsigned base, longint unsigned start);
+    logic [511:0] d = host_beat_data(base);
+    Cmd c;
+    bit faulty;
+    if (!meta_by_frame.exists(base >> 12)) return d;
+    c = meta_by_frame[base>>12];
+    faulty = (c.fault_left > 0) && (start >= c.fault_read) &&
+        (start <= c.meta_addr + 8 * c.fault_sec + c.fault_byte) &&
+        (c.meta_addr + 8 * c.fault_sec + c.fault_byte >= base) &&
+        (c.meta_addr + 8 * c.fault_sec + c.fault_byte < base + 64);
+    for (int j = 0; j < 64; j++) begin
+      longint unsigned a = base + j;
+      if ((a >= c.meta_addr) && (a < c.meta_addr + 8 * c.host_tuples.size())) begin
+        int sec = int'((a - c.meta_addr) / 8);
+        int byte_idx = int'((a - c.meta_addr) % 8);
+        logic [63:0] t = (faulty && (sec == c.fault_sec)) ? c.fault_tuple : c.host_tuples[sec];
+        if ((sec == c.fault_sec) && !c.fault_once) t = c.fault_tuple;
+        d[j*8+:8] = t[byte_idx*8+:8];
+      end
+    end
+    if (faulty) c.fault_left--;
+    return d;
+  endfunction
+
   // Expected slot beat, from the command's own page list
   function automatic logic [511:0] expect_beat(Cmd c, int off);
     logic [511:0] d;
@@ -297,6 +361,99 @@ module tb_smb_h2d;
     return host_byte(c.pg_addr[p] + (x - c.pg_off[p]));
   endfunction
 
+  function automatic logic [63:0] pack_tuple(logic [15:0] g, logic [15:0] a, logic [31:0] r);
+    return {r[7:0], r[15:8], r[23:16], r[31:24], a[7:0], a[15:8], g[7:0], g[15:8]};
+  endfunction
+
+  // Outcome of checking one host tuple, by the rules of the specification
+  function automatic int check_tuple(Cmd c, int sec, logic [63:0] t, logic [15:0] crc);
+    logic [15:0] g = {t[7:0], t[15:8]};
+    logic [15:0] a = {t[23:16], t[31:24]};
+    logic [31:0] r = {t[39:32], t[47:40], t[55:48], t[63:56]};
+    logic [31:0] want_ref = c.reftag + sec;
+    bit escape;
+    if (c.pitype == 0) return `SMB_ST_SUCCESS;
+    escape = (c.pitype == 3) ? ((a == 16'hFFFF) && (r == 32'hFFFF_FFFF)) : (a == 16'hFFFF);
+    if (escape) return `SMB_ST_SUCCESS;
+    if (c.prchk[`SMB_PRCHK_GUARD] && (g != crc)) return `SMB_ST_GUARD_ERROR;
+    if (c.prchk[`SMB_PRCHK_APP] && (((a ^ c.apptag) & c.appmask) != 16'h0000))
+      return `SMB_ST_APPTAG_ERROR;
+    if (c.prchk[`SMB_PRCHK_REF] && (c.pitype != 3) && (r != want_ref)) return `SMB_ST_REFTAG_ERROR;
+    return `SMB_ST_SUCCESS;
+  endfunction
+
+  // Guard of one sector: CRC-16 T10-DIF, bytes in order, most significant bit first
+  function automatic logic [15:0] sector_crc(Cmd c, int i);
+    int size = c.lba4k ? 4096 : 512;
+    int p = 0;
+    logic [15:0] crc = 16'h0000;
+    for (int j = 0; j < size; j++) begin
+      logic [7:0] b = cmd_byte(c, c.offset + i * size + j, p);
+      crc = crc ^ {b, 8'h00};
+      for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  // Host tuples of a command with host metadata, one of them faulty as asked
+  function automatic void make_host_tuples(Cmd c, int fault, bit once);
+    int sectors = c.bytes / (c.lba4k ? 4096 : 512);
+    logic [15:0] g;
+    logic [15:0] a;
+    logic [31:0] r;
+    c.host_tuples.delete();
+    for (int i = 0; i < sectors; i++) begin
+      logic [31:0] ref_tag = (c.pitype == 3) ? c.reftag : c.reftag + i;
+      c.host_tuples.push_back(pack_tuple(sector_crc(c, i), c.apptag, ref_tag));
+    end
+    c.fault = fault;
+    c.fault_once = once;
+    c.fault_sec = -1;
+    c.fault_left = 0;
+    c.want_status = `SMB_ST_SUCCESS;
+    c.check_fails = 0;
+    if (fault == FAULT_NONE) return;
+    c.fault_sec = $urandom_range(0, sectors - 1);
+    g = sector_crc(c, c.fault_sec);
+    a = c.apptag;
+    r = (c.pitype == 3) ? c.reftag : c.reftag + c.fault_sec;
+    c.fault_byte = 0;
+    case (fault)
+      FAULT_GUARD: g ^= 16'h0100;
+      FAULT_APP: begin
+        int bit_idx = $urandom_range(0, 15);
+        if (c.appmask != 16'h0000) while (!c.appmask[bit_idx]) bit_idx = $urandom_range(0, 15);
+        a[bit_idx]   = ~a[bit_idx];
+        c.fault_byte = (bit_idx >= 8) ? 2 : 3;
+      end
+      FAULT_REF: begin
+        r ^= 32'h1;
+        c.fault_byte = 7;
+      end
+      FAULT_ESC_APP: begin
+        a = 16'hFFFF;
+        g ^= 16'h0100;
+      end
+      FAULT_ESC_BOTH: begin
+        a = 16'hFFFF;
+        r = 32'hFFFF_FFFF;
+        g ^= 16'h0100;
+      end
+      FAULT_APP_UNMASKED: begin
+        a ^= ~c.appmask;
+        c.fault_byte = 2;
+      end
+      default: begin
+        r = 32'hFFFF_FFFF;
+        g ^= 16'h0100;
+      end
+    endcase
+    c.fault_tuple = pack_tuple(g, a, r);
+    c.fault_left  = once ? 1 : 1000;
+    c.want_status = check_tuple(c, c.fault_sec, c.fault_tuple, sector_crc(c, c.fault_sec));
+    c.check_fails = (c.want_status != `SMB_ST_SUCCESS);
+  endfunction
+
   // Expected tuples: CRC-16 T10-DIF, bytes in order, most significant bit first
   function automatic void make_tuples(Cmd c);
     int size = c.lba4k ? 4096 : 512;
@@ -309,6 +466,15 @@ module tb_smb_h2d;
         logic [7:0] b = cmd_byte(c, c.offset + i * size + j, p);
         crc = crc ^ {b, 8'h00};
         for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
+      end
+      if (c.host) begin
+        logic [63:0] t = c.host_tuples[i];
+        if (i == c.fault_sec) begin
+          int outcome = check_tuple(c, i, c.fault_tuple, crc);
+          t = ((outcome != `SMB_ST_SUCCESS) && c.fault_once) ? c.host_tuples[i] : c.fault_tuple;
+        end
+        c.tuples.push_back(t);
+        continue;
       end
       c.tuples.push_back({
                          ref_tag[7:0],
@@ -330,7 +496,13 @@ module tb_smb_h2d;
 
   function automatic int meta_blocks_of(Cmd c);
     int sectors = c.bytes / (c.lba4k ? 4096 : 512);
-    return c.pi ? (sectors + 7) / 8 : 0;
+    return (c.pi || c.host) ? (sectors + 7) / 8 : 0;
+  endfunction
+
+  // Whether a page of the command fails twice and ends it
+  function automatic bit page_failed(Cmd c);
+    return (c.mode == MODE_DOUBLE) || (c.mode == MODE_PAGE_ERR) || (c.mode == MODE_META_DOUBLE) ||
+        ((c.mode == MODE_CHECK) && c.check_fails && !c.fault_once);
   endfunction
 
   function automatic void fail(string msg);
@@ -364,8 +536,19 @@ module tb_smb_h2d;
       c.pg_len.push_back(0);
       c.pg_off.push_back(off);
     end
+    if (sgl_pages != 0) begin
+      int piece = (sgl_pages == 2) ? 24 : 4096;
+      int l0 = $urandom_range(1, piece);
+      a = new_frame() + $urandom_range(0, 4096 - l0);
+    end
     while (left > 0) begin
       int len = 4096 - int'(a % 4096);
+      if (sgl_pages != 0) begin
+        int piece = (sgl_pages == 2) ? 24 : 4096;
+        len = $urandom_range(1, piece);
+        if ($urandom_range(0, 3) == 0) len = $urandom_range(1, 3);
+        if (len > 4096 - int'(a % 4096)) len = 4096 - int'(a % 4096);
+      end
       if (len > left) len = left;
       c.pg_addr.push_back(a);
       c.pg_len.push_back(len);
@@ -374,6 +557,7 @@ module tb_smb_h2d;
       left -= len;
       off += len;
       a = new_frame();
+      if (sgl_pages != 0) a = a + $urandom_range(0, (sgl_pages == 2) ? 4000 : 2048);
     end
     c.inj_page = $urandom_range(0, c.pg_addr.size() - 1);
     if ((mode == MODE_SINGLE) || (mode == MODE_DOUBLE)) begin
@@ -385,9 +569,12 @@ module tb_smb_h2d;
       c.inj_left   = (mode == MODE_DOUBLE) ? 2 : 1;
       c.inj_sent   = c.inj_left;
     end
+    c.inj_decerr = c.inj_slverr && ($urandom_range(0, 1) == 0);
+    c.fault_sec = -1;
     c.dram_err_left = (mode == MODE_DRAM_ERR) ? 1 : 0;
     c.del_delay = $urandom_range(50, 3000);
     c.stop_cycle = -1;
+    c.stop_code = `SMB_ST_ABORT_REQUESTED;
     c.walk_cycle = -1;
     c.dd_first = -1;
     cmds.push_back(c);
@@ -404,7 +591,11 @@ module tb_smb_h2d;
     x[`SMB_XF_BYTES] = c.bytes;
     x[`SMB_XF_OFFSET] = c.offset;
     x[`SMB_XF_PRP1] = c.pg_addr[0];
-    x[`SMB_XF_PRACT] = c.pi;
+    x[`SMB_XF_PRACT] = c.host ? c.pract : c.pi;
+    x[`SMB_XF_MS8] = c.pi || c.ms8;
+    x[`SMB_XF_PRCHK] = c.prchk;
+    x[`SMB_XF_APPMASK] = c.appmask;
+    x[`SMB_XF_TOTAL] = c.offset + c.bytes;
     x[`SMB_XF_PITYPE] = c.pitype;
     x[`SMB_XF_LBA4K] = c.lba4k;
     x[`SMB_XF_REFTAG] = c.reftag;
@@ -451,7 +642,7 @@ module tb_smb_h2d;
       c.walked = 1;
       c.walk_cycle = cycle;
       walk_cmd[walk_stream] = c;
-      walk_next[walk_stream] = 0;
+      walk_next[walk_stream] = c.host ? -1 : 0;
       walk_busy[walk_stream] = 1;
       if (!c.move) begin
         int expect_blocks = (c.bytes + 63) / 64 + meta_blocks_of(c);
@@ -480,10 +671,17 @@ module tb_smb_h2d;
           int p = walk_next[s];
           logic [`SMB_PG_W-1:0] d;
           d = '0;
-          d[`SMB_PG_ADDR] = c.pg_addr[p];
-          d[`SMB_PG_LEN] = c.pg_len[p];
-          d[`SMB_PG_OFFSET] = c.pg_off[p];
-          d[`SMB_PG_LAST] = (p == c.pg_addr.size() - 1);
+          if (p < 0) begin
+            // Metadata buffer ahead of the data pages
+            d[`SMB_PG_ADDR] = c.meta_addr;
+            d[`SMB_PG_LEN]  = 8 * c.host_tuples.size();
+            d[`SMB_PG_META] = 1'b1;
+          end else begin
+            d[`SMB_PG_ADDR] = c.pg_addr[p];
+            d[`SMB_PG_LEN] = c.pg_len[p];
+            d[`SMB_PG_OFFSET] = c.pg_off[p];
+            d[`SMB_PG_LAST] = (p == c.pg_addr.size() - 1);
+          end
           if ((c.mode == MODE_PAGE_ERR) && (p == c.inj_page)) begin
             d[`SMB_PG_ERR] = 1'b1;
             d[`SMB_PG_STATUS] = `SMB_ST_PRP_OFFSET;
@@ -507,9 +705,11 @@ module tb_smb_h2d;
       longint unsigned first = ar_addr & ~64'd63;
       Cmd c;
       rd.addr = ar_addr;
+      rd.start = ar_addr;
       rd.beats = ar_len + 1;
       rd.bad_beat = -1;
       rd.slverr = 0;
+      rd.decerr = 0;
       rd.due = cycle + $urandom_range(lat_min, lat_max);
       if (host_q[ar_id].size() > 0 && host_q[ar_id][$].due > rd.due) rd.due = host_q[ar_id][$].due;
       if (((ar_addr & 64'hfff) + 64 * ar_len) >= 4096 + 64) fail("read crosses a host page");
@@ -519,6 +719,7 @@ module tb_smb_h2d;
         if ((c.inj_left > 0) && (c.inj_beat >= first) && (c.inj_beat < first + 64 * rd.beats)) begin
           rd.bad_beat = int'((c.inj_beat - first) / 64);
           rd.slverr   = c.inj_slverr;
+          rd.decerr   = c.inj_decerr;
           c.inj_left--;
         end
       end else fail($sformatf("read of unknown host address %h", ar_addr));
@@ -549,10 +750,11 @@ module tb_smb_h2d;
       bit bad = (rd.bad_beat == host_beat) || (rd.slverr && rd.bad_beat >= 0 && host_beat > rd.bad_beat);
       r_valid <= 1'b1;
       r_id <= host_cur;
-      r_data <= bad ? ~host_beat_data(base) : host_beat_data(base);
+      r_data <= bad ? ~host_read_beat(base, rd.start) : host_read_beat(base, rd.start);
       r_last <= (host_beat == rd.beats - 1);
       r_poison <= bad && !rd.slverr;
-      r_resp <= (bad && rd.slverr) ? `SMB_RESP_SLVERR : `SMB_RESP_OKAY;
+      r_resp <= !(bad && rd.slverr) ? `SMB_RESP_OKAY : rd.decerr ? `SMB_RESP_DECERR :
+          `SMB_RESP_SLVERR;
       host_beat++;
       if (host_beat == rd.beats) begin
         void'(host_q[host_cur].pop_front());
@@ -583,8 +785,7 @@ module tb_smb_h2d;
           )) begin
         Cmd c = by_tag[(m_dram_awaddr-DATA_BASE)>>17];
         int off = int'((m_dram_awaddr - DATA_BASE) & 64'h1ffff);
-        if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) &&
-            (off + 64 * aw.beats > c.pg_off[c.inj_page]))
+        if (page_failed(c) && (off + 64 * aw.beats > c.pg_off[c.inj_page]))
           fail($sformatf("tag %0d burst over a failed page at offset %0d", c.tag, off));
         // A burst taken in the cycle the stop lands is presented two cycles after it is driven
         if (c.stop_sent && c.stop_walked && (aw_seen_cycle > c.stop_cycle + 2))
@@ -617,7 +818,8 @@ module tb_smb_h2d;
           if (n > 8) n = 8;
           strb = '0;
           for (int l = 0; l < n; l++) strb[l*8+:8] = 8'hff;
-          if (!c.pi || n <= 0) fail($sformatf("tag %0d metadata block %0d not expected", tag, blk));
+          if (!(c.pi || c.host) || n <= 0)
+            fail($sformatf("tag %0d metadata block %0d not expected", tag, blk));
           else begin
             if (c.tuples.size() == 0) make_tuples(c);
             if (m_dram_wstrb != strb)
@@ -625,14 +827,21 @@ module tb_smb_h2d;
             for (int l = 0; l < n; l++)
             if (m_dram_wdata[l*64+:64] != c.tuples[8*blk+l])
               fail($sformatf(
-                   "tag %0d sector %0d tuple %h, expected %h",
+                   "tag %0d sector %0d tuple %h, expected %h (fault %0d on sector %0d, once %0d, fails %0d, prchk %b, type %0d)",
                    tag,
                    8 * blk + l,
                    m_dram_wdata[l*64+:64],
-                   c.tuples[8*blk+l]
+                   c.tuples[8*blk+l],
+                   c.fault,
+                   c.fault_sec,
+                   c.fault_once,
+                   c.check_fails,
+                   c.prchk,
+                   c.pitype
                    ));
-            if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) &&
-                ((8 * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
+            if (page_failed(
+                    c
+                ) && ((8 * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
               fail($sformatf("tag %0d tuple of a failed page reached DRAM", tag));
           end
           if (c.meta_written.exists(blk))
@@ -681,7 +890,7 @@ module tb_smb_h2d;
           c.written[off/64] = 1;
           c.wbeats++;
           if (!c.move) dram_beats_counted++;
-          if ((c.mode == MODE_DOUBLE || c.mode == MODE_PAGE_ERR) && (off + 64 > c.pg_off[c.inj_page]))
+          if (page_failed(c) && (off + 64 > c.pg_off[c.inj_page]))
             fail($sformatf("tag %0d byte of a failed page reached DRAM at offset %0d", tag, off));
           if ((w_beat == 0) && (c.dram_err_left > 0) && (off >= c.offset + c.bytes / 2)) begin
             w_err_pending = 1;
@@ -772,6 +981,11 @@ module tb_smb_h2d;
         `SMB_EVC_H2D_ROLLBACK: ev_rollback++;
         `SMB_EVC_H2D_FAIL: ev_fail++;
         `SMB_EVC_DRAM_WRITE_ERR: ev_dram++;
+        `SMB_EVC_H2D_PI_ROLLBACK: begin
+          ev_pi_rollback++;
+          if ($test$plusargs("DEBUG")) $display("[%0t] check rollback %h", $time, ev_data);
+        end
+        `SMB_EVC_H2D_PI_FAIL: ev_pi_fail++;
         default: fail("unexpected event code");
       endcase
     end
@@ -789,7 +1003,7 @@ module tb_smb_h2d;
         if (c.del_delay == 0) begin
           stop_valid <= 1'b1;
           stop_tag <= c.tag;
-          stop_status <= `SMB_ST_ABORT_REQUESTED;
+          stop_status <= c.stop_code;
           c.stop_sent = 1;
           c.stop_walked = c.walked;
           c.stop_cycle = cycle;
@@ -863,8 +1077,11 @@ module tb_smb_h2d;
     ev_rollback = 0;
     ev_fail = 0;
     ev_dram = 0;
+    ev_pi_rollback = 0;
+    ev_pi_fail = 0;
     crd_use_total = 0;
     dram_beats_counted = 0;
+    meta_by_frame.delete();
   endtask
 
   task automatic default_knobs();
@@ -929,6 +1146,88 @@ module tb_smb_h2d;
     end
   endtask
 
+  // Metadata buffer of a command, contiguous in host memory
+  function automatic void place_meta(Cmd c, bit byte_aligned);
+    int len = 8 * (c.bytes / (c.lba4k ? 4096 : 512));
+    longint unsigned a = new_frame();
+    longint unsigned f;
+    c.meta_addr = a + (byte_aligned ? $urandom_range(0, 4095) : 4 * $urandom_range(0, 1023));
+    for (f = c.meta_addr >> 12; f <= (c.meta_addr + len - 1) >> 12; f++) begin
+      meta_by_frame[f] = c;
+      by_frame[f] = c;
+    end
+    frame_next = frame_next + 2;
+  endfunction
+
+  // Command with host metadata, PRACT clear or PI type 0
+  function automatic Cmd make_host_cmd(int bytes, bit lba4k, int pitype, int mode, int fault,
+                                       bit once, bit byte_meta);
+    Cmd c = make_cmd(bytes, $urandom_range(0, 1), mode, 0, 0);
+    int size = lba4k ? 4096 : 512;
+    c.host = 1;
+    c.ms8 = 1;
+    c.lba4k = lba4k;
+    c.pitype = pitype;
+    c.pract = (pitype == 0) ? $urandom_range(0, 1) : 0;
+    c.prchk = $urandom_range(0, 7);
+    c.reftag = $urandom;
+    c.apptag = $urandom;
+    c.appmask = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
+    c.tag = -1;
+    place_meta(c, byte_meta);
+    if (fault != FAULT_NONE) begin
+      // Make the faulted field one that PRCHK looks at, most of the time
+      if ($urandom_range(0, 3) != 0) begin
+        case (fault)
+          FAULT_GUARD, FAULT_ESC_APP, FAULT_ESC_BOTH, FAULT_ESC_REF:
+          c.prchk[`SMB_PRCHK_GUARD] = 1'b1;
+          FAULT_APP, FAULT_APP_UNMASKED: c.prchk[`SMB_PRCHK_APP] = 1'b1;
+          default: c.prchk[`SMB_PRCHK_REF] = 1'b1;
+        endcase
+      end
+    end
+    make_host_tuples(c, fault, once);
+    // A failed check belongs to the page that holds the sector's last byte
+    if (c.fault_sec >= 0) begin
+      int last_byte = (c.fault_sec + 1) * size - 1;
+      foreach (c.pg_off[p])
+      if ((last_byte >= c.pg_off[p]) && (last_byte < c.pg_off[p] + c.pg_len[p])) c.inj_page = p;
+      c.fault_read = c.meta_addr + 8 * (c.pg_off[c.inj_page] / size);
+    end
+    // Metadata read errors: a beat of the entries read ahead of one data page
+    if ((mode == MODE_META_SINGLE) || (mode == MODE_META_DOUBLE)) begin
+      int tries = 0;
+      int first_sec;
+      int end_sec;
+      do begin
+        c.inj_page = $urandom_range(0, c.pg_addr.size() - 1);
+        first_sec = c.pg_off[c.inj_page] / size;
+        end_sec = (c.pg_off[c.inj_page] + c.pg_len[c.inj_page]) / size;
+        tries++;
+      end while ((end_sec == first_sec) && (tries < 100));
+      if (end_sec == first_sec) begin
+        c.inj_page = c.pg_addr.size() - 1;
+        first_sec = c.pg_off[c.inj_page] / size;
+        end_sec = (c.pg_off[c.inj_page] + c.pg_len[c.inj_page]) / size;
+      end
+      c.inj_beat = ((c.meta_addr + 8 * ($urandom_range(0, 1) ? first_sec : end_sec - 1)) & ~64'd63);
+      c.inj_slverr = $urandom_range(0, 1);
+      c.inj_decerr = c.inj_slverr && ($urandom_range(0, 1) == 0);
+      c.inj_left = (mode == MODE_META_DOUBLE) ? 2 : 1;
+      c.inj_sent = c.inj_left;
+    end
+    return c;
+  endfunction
+
+  task automatic add_host_cmds(int n, int mode, int fault, bit once, bit byte_meta);
+    for (int i = 0; i < n; i++) begin
+      bit lba4k = ($urandom_range(0, 2) == 0);
+      int bytes = (lba4k ? 4096 : 512) * $urandom_range(1, lba4k ? 8 : 48);
+      int pitype = (fault == FAULT_NONE) ? $urandom_range(0, 3) : $urandom_range(1, 3);
+      feed_q.push_back(make_host_cmd(bytes, lba4k, pitype, mode, fault, once, byte_meta));
+    end
+  endtask
+
   // Wait for every command to end, then check it
   task automatic finish_phase(string name, int limit, ref int pass, ref int failed);
     int start_errors;
@@ -936,6 +1235,8 @@ module tb_smb_h2d;
     int exp_rollback_optional = 0;
     int exp_fail = 0;
     int exp_dram = 0;
+    int exp_pi_rollback = 0;
+    int exp_pi_fail = 0;
     longint unsigned t0 = cycle;
     bit all_done;
     do begin
@@ -957,6 +1258,12 @@ module tb_smb_h2d;
         else exp_rollback++;
       end
       if (c.mode == MODE_DOUBLE) exp_fail++;
+      if ((c.mode == MODE_META_SINGLE) || (c.mode == MODE_META_DOUBLE)) exp_rollback++;
+      if (c.mode == MODE_META_DOUBLE) exp_fail++;
+      if ((c.mode == MODE_CHECK) && c.check_fails) begin
+        exp_pi_rollback++;
+        if (!c.fault_once) exp_pi_fail++;
+      end
       if (c.mode == MODE_DRAM_ERR && c.dram_err_left == 0) exp_dram++;
       case (c.mode)
         MODE_DOUBLE: begin
@@ -967,12 +1274,22 @@ module tb_smb_h2d;
           want = `SMB_ST_PRP_OFFSET;
           full = 0;
         end
+        MODE_META_DOUBLE: begin
+          want = `SMB_ST_DATA_XFER_ERROR;
+          full = 0;
+        end
+        MODE_CHECK: begin
+          if (c.check_fails && !c.fault_once) begin
+            want = c.want_status;
+            full = 0;
+          end
+        end
         MODE_DRAM_ERR: begin
           want = (c.dram_err_left == 0) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_SUCCESS;
           full = (c.dram_err_left != 0);
         end
         MODE_STOP: begin
-          want = stop_applied(c) ? `SMB_ST_ABORT_REQUESTED : `SMB_ST_SUCCESS;
+          want = stop_applied(c) ? c.stop_code : `SMB_ST_SUCCESS;
           full = !stop_applied(c);
         end
         MODE_DELETE: begin
@@ -1007,6 +1324,11 @@ module tb_smb_h2d;
       fail($sformatf("%s: %0d rollback events, expected %0d", name, ev_rollback, exp_rollback));
     if (ev_fail != exp_fail)
       fail($sformatf("%s: %0d fail events, expected %0d", name, ev_fail, exp_fail));
+    if (ev_pi_rollback != exp_pi_rollback)
+      fail($sformatf(
+           "%s: %0d check rollback events, expected %0d", name, ev_pi_rollback, exp_pi_rollback));
+    if (ev_pi_fail != exp_pi_fail)
+      fail($sformatf("%s: %0d check fail events, expected %0d", name, ev_pi_fail, exp_pi_fail));
     if (ev_dram != exp_dram)
       fail($sformatf("%s: %0d DRAM events, expected %0d", name, ev_dram, exp_dram));
     if (crd_use_total != dram_beats_counted)
@@ -1033,6 +1355,8 @@ module tb_smb_h2d;
     ev_rollback = 0;
     ev_fail = 0;
     ev_dram = 0;
+    ev_pi_rollback = 0;
+    ev_pi_fail = 0;
     crd_use_total = 0;
     dram_beats_counted = 0;
   endtask
@@ -1193,6 +1517,99 @@ module tb_smb_h2d;
     end
     feed_q.shuffle();
     finish_phase("protection", 400000, pass, failed);
+
+    // Host metadata moved as it is, or checked with PRACT clear, all tuples good
+    start_phase("host_metadata");
+    add_host_cmds(10, MODE_NONE, FAULT_NONE, 0, 0);
+    add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 1);
+    add_pi_cmds(3, MODE_NONE, 0, 0);
+    add_cmds(3, MODE_NONE, 16, 0);
+    feed_q.shuffle();
+    finish_phase("host_metadata", 400000, pass, failed);
+
+    // Each tuple fault against random PRCHK, masks and types, once and for good
+    for (int fault = FAULT_GUARD; fault <= FAULT_ESC_REF; fault++) begin
+      string name = $sformatf("tuple_check_fault%0d", fault);
+      int fails;
+      start_phase(name);
+      add_host_cmds(6, MODE_CHECK, fault, 1, 0);
+      add_host_cmds(6, MODE_CHECK, fault, 0, 1);
+      add_cmds(2, MODE_NONE, 8, 0);
+      fails = 0;
+      foreach (feed_q[i]) if (feed_q[i].check_fails) fails++;
+      feed_q.shuffle();
+      finish_phase(name, 400000, pass, failed);
+      $display("[%0t] %s: %0d of the faulted commands fail their check", $time, name, fails);
+    end
+
+    // Poison, SLVERR and DECERR on metadata reads, once and twice
+    start_phase("metadata_read_errors");
+    add_host_cmds(8, MODE_META_SINGLE, FAULT_NONE, 0, 0);
+    add_host_cmds(6, MODE_META_DOUBLE, FAULT_NONE, 0, 1);
+    add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 0);
+    feed_q.shuffle();
+    finish_phase("metadata_read_errors", 400000, pass, failed);
+
+    // Poison in the last beat of a protected 4 KiB page with PRACT clear
+    start_phase("pract_clear_last_beat");
+    for (int i = 0; i < 6; i++) begin
+      Cmd c;
+      c = make_host_cmd(
+          4096 * $urandom_range(
+              2, 8
+          ),
+          1,
+          $urandom_range(
+              1, 3
+          ),
+          (i % 2 == 0) ? MODE_SINGLE : MODE_DOUBLE,
+          FAULT_NONE,
+          0,
+          0
+      );
+      c.inj_slverr = 0;
+      c.inj_beat = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
+      feed_q.push_back(c);
+    end
+    finish_phase("pract_clear_last_beat", 400000, pass, failed);
+
+    // Byte-granular pages, sectors spanning pages, with and without metadata
+    start_phase("sgl_pages");
+    sgl_pages = 1;
+    add_cmds(6, MODE_NONE, 16, 0);
+    add_cmds(4, MODE_SINGLE, 16, 0);
+    add_cmds(2, MODE_DOUBLE, 16, 0);
+    add_host_cmds(6, MODE_NONE, FAULT_NONE, 0, 1);
+    add_host_cmds(4, MODE_CHECK, FAULT_GUARD, 1, 1);
+    add_host_cmds(3, MODE_CHECK, FAULT_REF, 0, 1);
+    add_host_cmds(3, MODE_META_SINGLE, FAULT_NONE, 0, 1);
+    feed_q.shuffle();
+    finish_phase("sgl_pages", 600000, pass, failed);
+
+    // Many tiny pages, down to one byte, ahead of failures
+    start_phase("tiny_pages");
+    sgl_pages = 2;
+    add_cmds(4, MODE_NONE, 2, 0);
+    add_cmds(6, MODE_SINGLE, 2, 0);
+    add_cmds(3, MODE_DOUBLE, 2, 0);
+    add_host_cmds(3, MODE_CHECK, FAULT_APP, 1, 1);
+    add_host_cmds(2, MODE_META_DOUBLE, FAULT_NONE, 0, 1);
+    feed_q.shuffle();
+    finish_phase("tiny_pages", 800000, pass, failed);
+    sgl_pages = 0;
+
+    // Command timeouts stop a Write as Abort does
+    start_phase("timeout_stop");
+    add_cmds(8, MODE_STOP, 32, 0);
+    add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 0);
+    foreach (feed_q[i]) begin
+      if (feed_q[i].mode == MODE_STOP) begin
+        feed_q[i].stop_code = (i % 2 == 0) ? `SMB_ST_INTERNAL_ERROR : `SMB_ST_ABORT_REQUESTED;
+        feed_q[i].del_delay = $urandom_range(20, 1500);
+      end
+    end
+    feed_q.shuffle();
+    finish_phase("timeout_stop", 400000, pass, failed);
 
     // Stop the second command of a stream while the first drains and a page is refetched
     start_phase("stop_while_draining");
