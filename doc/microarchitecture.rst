@@ -234,7 +234,8 @@ smb_h2d
 -------
 
 ``smb_h2d`` runs eight streams, each with its own read ID and a 64-entry segment of
-the staging SRAM, and one drain that writes committed beats to buffer DRAM.
+the staging SRAM, a metadata unit that builds the tuples of the metadata slot, and one
+drain that writes committed beats and tuple blocks to buffer DRAM.
 
 .. list-table:: Memories of ``smb_h2d``
    :header-rows: 1
@@ -247,7 +248,10 @@ the staging SRAM, and one drain that writes committed beats to buffer DRAM.
      - Stream s owns entries 64s to 64s + 63
    * - Tuple buffer
      - 256 x 64 bits
-     - Generated tuples waiting for their metadata block
+     - Tuples, generated or taken from the host, waiting for their metadata block
+   * - Host metadata blocks
+     - 8 x 512 bits, flops
+     - The host tuples of the page a stream is taking
 
 A stream holds up to four commands that are not yet done (32 command places in all),
 and takes a new command only once the previous command's last page has committed and
@@ -255,19 +259,70 @@ its beats in flight have returned. Urgent records take the highest free stream a
 normal records the lowest. A record first reserves its credit, then starts its walk.
 The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
 yet committed, and stays low after a failure until the walk's last page has arrived.
+A page may have any byte address and any length from one byte to 4 KiB.
 
-Incoming beats are rotated from host to command alignment, with a carry register per
-stream for the partial last beat of a page. A stream keeps a write pointer, a
+Each page is cut into reads that never cross 512 bytes. When the command has host
+metadata, the walker first sends the metadata page request, whose address the stream
+keeps. Before the data of each page, the stream then reads the entries of the sectors
+whose last byte lies in that page, from that address plus 8 times the index of the
+first such sector. They are at most 64 bytes, so one or two reads. Their beats are
+rotated by the same rotator as data into the stream's host metadata block, and never
+enter staging.
+
+Incoming data beats are rotated from host to command alignment, with a carry register
+per stream for the partial last beat of a page. A stream keeps a write pointer, a
 committed boundary and a read pointer. On rollback the write pointer reloads from the
 boundary in one cycle, and reads whose beats will be dropped stay counted against the
-eight outstanding reads and the staging room. The drain serves committed beats of
-all streams, one beat per cycle, in bursts of up to 16 beats.
+eight outstanding reads and the staging room. A move starts at the fill level of its
+dword offset. A read that would carry the last bytes of a move past an entry boundary
+is cut at that boundary, so the closing beat writes its partial entry at once. The
+drain serves committed beats of all streams, one beat per cycle, in bursts of up to 16
+beats, and masks the lanes of a move's first and last block that lie outside the move.
+
+Every clean data beat waits two cycles in its stream before the page it ends can
+commit, which is the time the metadata unit needs to check a sector that ends in that
+beat. The carry after each beat passes through a two-stage pipeline shared by all
+streams and becomes the stream's checkpoint when the commit of that beat arrives. A
+page fails in the cases below, and the failure reloads the write pointer to the last
+committed boundary. Pages that were still waiting for their check are read again as
+well, and only the failing page is marked as retried.
+
+.. list-table:: Page failures
+   :header-rows: 1
+
+   * - Cause
+     - Failing page
+     - First failure
+     - Second failure
+   * - Poison, SLVERR or DECERR on a data beat
+     - The beat's page
+     - Rollback, event 20h
+     - Data Transfer Error, event 21h
+   * - Poison, SLVERR or DECERR on a metadata beat
+     - The page whose entries were read
+     - Rollback, event 20h
+     - Data Transfer Error, event 21h
+   * - Guard, application tag or reference tag check
+     - The page that holds the sector's last byte
+     - Rollback, event 26h
+     - 2/82h, 2/83h or 2/84h, event 27h
+
+The metadata unit sees each staging write one cycle late and feeds it to ``smb_pi``.
+With PRACT set on a protected namespace it generates the tuples. With host metadata
+it passes the stream's host tuple for each finished sector to the check, in order from
+the first entry of the block, and the engine's write side stores that tuple unchanged.
+PI type 0 takes the same path with no check. The entry count, running guard and tuple
+count after each write are kept in a two-stage snapshot and become the stream's
+checkpoint when the stream commits that beat, so a sector that spans pages keeps the
+guard of its committed pages across a rollback of its last page. Tuples above the
+checkpoint never reach a metadata block.
 
 A deletion sweep visits one command place per cycle, so a command of a deleting SQ is
-marked failed within 32 cycles. A stop from ``smb_ctag`` marks the place of its tag
-failed in the same way, unless the place is a move, has already failed, or is
-offering or loading its data-done. ``crd_free_valid`` and ``done_valid`` follow one
-cycle after the data-done handshake.
+marked failed within 32 cycles. A stop from ``smb_ctag``, for an Abort or a command
+timeout alike, marks the place of its tag failed in the same way with the stop's
+status, unless the place is a move, has already failed, or is offering or loading its
+data-done. ``crd_free_valid`` and ``done_valid`` follow one cycle after the data-done
+handshake.
 
 smb_d2h
 -------
@@ -301,10 +356,25 @@ smb_pi
 ``smb_pi`` computes the CRC-16 guard of one 512-bit beat per cycle as a parity tree
 per guard bit, seeded with the running guard. It generates the tuple at the end of
 each sector or checks the stored one against the guard, the masked application tag and
-the reference tag. One instance generates tuples for the streams of ``smb_h2d`` and
-one checks tuples for the contexts of ``smb_d2h``. Its outputs are registered, the
-running guard holds between beats, and the error bits and tuple are valid only with
-the sector's last beat.
+the reference tag. One instance serves the streams of ``smb_h2d`` and one checks tuples
+for the contexts of ``smb_d2h``. Its outputs are registered, the running guard holds
+between beats, and the error bits and tuple are valid only with the sector's last
+beat.
+
+.. list-table:: Parameters of ``smb_pi``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Effect
+   * - ``USER_W``
+     - 8
+     - Width of the tag that travels with each beat
+   * - ``WRITE_SIDE``
+     - 0
+     - When 1, a sector with ``in_check`` set outputs ``in_tuple`` unchanged as its
+       tuple, so the host's tuple is stored after its check. When 0, the tuple is always
+       the generated one.
 
 smb_cq
 ------
