@@ -91,6 +91,8 @@ module tb_smb_h2d;
     bit fault_once;
     logic [63:0] fault_tuple;
     longint unsigned fault_read;
+    longint unsigned inj_start_lo;
+    longint unsigned inj_start_hi;
     int want_status;
     bit check_fails;
   endclass
@@ -406,6 +408,10 @@ module tb_smb_h2d;
       logic [31:0] ref_tag = (c.pitype == 3) ? c.reftag : c.reftag + i;
       c.host_tuples.push_back(pack_tuple(sector_crc(c, i), c.apptag, ref_tag));
     end
+    // A fault of several bytes may straddle two beats, so it stays for every read
+    if ((fault == FAULT_ESC_APP) || (fault == FAULT_ESC_BOTH) || (fault == FAULT_ESC_REF) ||
+        (fault == FAULT_APP_UNMASKED))
+      once = 0;
     c.fault = fault;
     c.fault_once = once;
     c.fault_sec = -1;
@@ -570,6 +576,8 @@ module tb_smb_h2d;
       c.inj_sent   = c.inj_left;
     end
     c.inj_decerr = c.inj_slverr && ($urandom_range(0, 1) == 0);
+    c.inj_start_lo = 0;
+    c.inj_start_hi = '1;
     c.fault_sec = -1;
     c.dram_err_left = (mode == MODE_DRAM_ERR) ? 1 : 0;
     c.del_delay = $urandom_range(50, 3000);
@@ -716,7 +724,10 @@ module tb_smb_h2d;
       if (by_frame.exists(ar_addr >> 12)) begin
         c = by_frame[ar_addr>>12];
         if (c.stream + 8 != ar_id) fail("read on the wrong stream ID");
-        if ((c.inj_left > 0) && (c.inj_beat >= first) && (c.inj_beat < first + 64 * rd.beats)) begin
+        // A metadata fault hits only a read of its own page's entries, not a neighbour's read
+        // of the same line
+        if ((c.inj_left > 0) && (c.inj_beat >= first) && (c.inj_beat < first + 64 * rd.beats) &&
+            (ar_addr >= c.inj_start_lo) && (ar_addr < c.inj_start_hi)) begin
           rd.bad_beat = int'((c.inj_beat - first) / 64);
           rd.slverr   = c.inj_slverr;
           rd.decerr   = c.inj_decerr;
@@ -1211,6 +1222,8 @@ module tb_smb_h2d;
         end_sec = (c.pg_off[c.inj_page] + c.pg_len[c.inj_page]) / size;
       end
       c.inj_beat = ((c.meta_addr + 8 * ($urandom_range(0, 1) ? first_sec : end_sec - 1)) & ~64'd63);
+      c.inj_start_lo = c.meta_addr + 8 * first_sec;
+      c.inj_start_hi = c.meta_addr + 8 * end_sec;
       c.inj_slverr = $urandom_range(0, 1);
       c.inj_decerr = c.inj_slverr && ($urandom_range(0, 1) == 0);
       c.inj_left = (mode == MODE_META_DOUBLE) ? 2 : 1;
