@@ -1611,6 +1611,19 @@ module tb_smb_h2d;
     finish_phase("tiny_pages", 800000, pass, failed);
     sgl_pages = 0;
 
+    // Host metadata commands under every other kind of failure
+    start_phase("host_metadata_mixed");
+    stray_pct = 0;
+    add_host_cmds(3, MODE_SINGLE, FAULT_NONE, 0, 0);
+    add_host_cmds(3, MODE_DOUBLE, FAULT_NONE, 0, 1);
+    add_host_cmds(3, MODE_PAGE_ERR, FAULT_NONE, 0, 0);
+    add_host_cmds(3, MODE_DRAM_ERR, FAULT_NONE, 0, 0);
+    add_host_cmds(3, MODE_DELETE, FAULT_NONE, 0, 1);
+    add_host_cmds(3, MODE_STOP, FAULT_NONE, 0, 0);
+    add_host_cmds(3, MODE_CHECK, FAULT_GUARD, 0, 0);
+    feed_q.shuffle();
+    finish_phase("host_metadata_mixed", 400000, pass, failed);
+
     // Command timeouts stop a Write as Abort does
     start_phase("timeout_stop");
     add_cmds(8, MODE_STOP, 32, 0);
