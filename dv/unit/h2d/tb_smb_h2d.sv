@@ -1835,6 +1835,49 @@ module tb_smb_h2d;
       end
     end
 
+    // Throughput of 128 KiB writes with host metadata checked, at the same host latency
+    start_phase("throughput_metadata");
+    for (int i = 0; i < 16; i++) begin
+      Cmd c;
+      c = make_host_cmd(512, 0, 1, MODE_NONE, FAULT_NONE, 0, 0);
+      c.pg_addr.delete();
+      c.pg_len.delete();
+      c.pg_off.delete();
+      c.bytes = 131072;
+      c.prchk = 3'b111;
+      for (int p = 0; p < 32; p++) begin
+        longint unsigned a;
+        a = new_frame();
+        c.pg_addr.push_back(a);
+        c.pg_len.push_back(4096);
+        c.pg_off.push_back(4096 * p);
+        by_frame[a>>12] = c;
+      end
+      place_meta(c, 0);
+      make_host_tuples(c, FAULT_NONE, 0);
+      feed_q.push_back(c);
+    end
+    t_start = cycle;
+    begin
+      longint unsigned t_end;
+      real rate;
+      int pass_before;
+      pass_before = pass;
+      finish_phase("throughput_metadata", 400000, pass, failed);
+      t_end = cycle - 50;
+      rate  = 16.0 * 131072.0 / real'(t_end - t_start);
+      $display("[%0t] throughput with host metadata: %0.1f bytes per cycle over %0d cycles", $time,
+               rate, t_end - t_start);
+      if (rate < 40.0) begin
+        errors++;
+        $error("throughput with host metadata %0.1f bytes per cycle is below 40", rate);
+        if (pass > pass_before) begin
+          pass--;
+          failed++;
+        end
+      end
+    end
+
     $display("%0d passed, %0d failed", pass, failed);
     if (failed != 0) $error("h2d unit testbench failed");
     $finish;
