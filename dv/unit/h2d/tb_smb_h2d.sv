@@ -1537,6 +1537,13 @@ module tb_smb_h2d;
     add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 1);
     add_pi_cmds(3, MODE_NONE, 0, 0);
     add_cmds(3, MODE_NONE, 16, 0);
+    // PI type 0 moves even a tuple that would fail every check
+    for (int i = 0; i < 3; i++) begin
+      Cmd c;
+      c = make_host_cmd(512 * $urandom_range(1, 24), 0, 0, MODE_CHECK, FAULT_GUARD + i, 0, i[0]);
+      c.prchk = 3'b111;
+      feed_q.push_back(c);
+    end
     feed_q.shuffle();
     finish_phase("host_metadata", 400000, pass, failed);
 
