@@ -1723,6 +1723,8 @@ module tb_smb_h2d;
     // Reset in the middle of traffic, then use the unit in the first cycle after it
     start_phase("reset_mid_traffic");
     add_cmds(12, MODE_NONE, 32, 0);
+    add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 0);
+    feed_q.shuffle();
     repeat (4000) @(posedge clk);
     do_reset(3);
     continue_phase("reset_mid_traffic");
@@ -1744,6 +1746,8 @@ module tb_smb_h2d;
     // Quiesce in the middle of traffic
     start_phase("quiesce");
     add_cmds(12, MODE_NONE, 32, 0);
+    add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 1);
+    feed_q.shuffle();
     repeat (3000) @(posedge clk);
     @(negedge clk);
     qsc_stop = 1'b1;
@@ -1777,6 +1781,7 @@ module tb_smb_h2d;
     models_on = 1;
     continue_phase("quiesce");
     add_cmds(8, MODE_NONE, 16, 0);
+    add_host_cmds(3, MODE_CHECK, FAULT_GUARD, 1, 0);
     finish_phase("quiesce", 200000, pass, failed);
 
     // Mixed errors
