@@ -113,6 +113,8 @@ module smb_h2d (
   reg [`SMB_STATUS_W-1:0] slot_status_reg[0:NSLOT-1];
   reg [16:0] slot_off_reg[0:NSLOT-1];
   reg [11:0] slot_rem_reg[0:NSLOT-1];
+  reg [5:0] slot_lo_reg[0:NSLOT-1];
+  reg [5:0] slot_hi_reg[0:NSLOT-1];
   reg [NSLOT-1:0] slot_drained_reg;
   reg [4:0] slot_pending_reg[0:NSLOT-1];
   reg [`SMB_BLK_W-1:0] slot_used_reg[0:NSLOT-1];
@@ -136,11 +138,21 @@ module smb_h2d (
   wire in_urgent = in_xfer_reg[`SMB_XF_URGENT];
   wire [`SMB_BYTES_W-1:0] in_bytes = in_xfer_reg[`SMB_XF_BYTES];
   wire in_pi = in_xfer_reg[`SMB_XF_PRACT] && (in_xfer_reg[`SMB_XF_PITYPE] != 2'd0);
+  wire in_ms8 = in_xfer_reg[`SMB_XF_MS8] || in_pi;
+  wire in_host = in_xfer_reg[`SMB_XF_MS8] && !in_move &&
+      (!in_xfer_reg[`SMB_XF_PRACT] || (in_xfer_reg[`SMB_XF_PITYPE] == 2'd0));
+  wire in_tuples = (in_pi || in_host) && !in_move;
   wire [8:0] in_sectors = in_xfer_reg[`SMB_XF_LBA4K] ? {3'd0, in_bytes[17:12]} : in_bytes[17:9];
   wire in_sectors_part = (in_sectors[2:0] != 3'd0);
   wire [`SMB_BLK_W-1:0] in_tuple_blocks = {6'd0, in_sectors[8:3]} + {11'd0, in_sectors_part};
-  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_pi ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
+  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_ms8 ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
   wire [`SMB_BLK_W-1:0] in_data_blocks = in_bytes[17:6] + {11'd0, in_bytes[5:0] != 6'd0};
+
+  // Slot blocks touched by a move at a dword offset
+  wire [`SMB_BYTES_W-1:0] in_span = in_bytes + {12'd0, in_offset[5:0]} + 18'd63;
+  wire [`SMB_BLK_W-1:0] in_move_blocks = in_span[17:6];
+  wire [`SMB_BLK_W-1:0] in_slot_blocks = in_move ? in_move_blocks : in_data_blocks;
+  wire [5:0] in_last_lane = in_offset[5:0] + in_bytes[5:0] - 6'd1;
   wire [`SMB_BLK_W-1:0] in_blocks = in_data_blocks + in_meta_blocks;
 
   wire [`SMB_NSTREAM-1:0] stream_ready;
@@ -258,6 +270,11 @@ module smb_h2d (
   wire [              `SMB_NSTREAM-1:0] s_complete;
   wire [              `SMB_NSTREAM-1:0] s_commit;
   wire [              `SMB_NSTREAM-1:0] s_rollback;
+  wire [              `SMB_NSTREAM-1:0] s_meta;
+  wire [              `SMB_NSTREAM-1:0] s_meta_accept;
+  wire [              `SMB_NSTREAM-1:0] s_meta_load;
+  wire [              `SMB_NSTREAM-1:0] check_fail;
+  wire [             `SMB_STATUS_W-1:0] check_status;
   wire [              `SMB_NSTREAM-1:0] s_ev_valid;
   wire [            `SMB_NSTREAM*8-1:0] s_ev_code;
   wire [           `SMB_NSTREAM*32-1:0] s_ev_info;
@@ -285,6 +302,10 @@ module smb_h2d (
           .stop         (qsc_stop),
           .start_valid  (start && (in_stream_reg == g)),
           .start_ready  (stream_ready[g]),
+          .start_lane   (in_offset[5:0]),
+          .start_bytes  (in_bytes),
+          .start_host   (in_host),
+          .start_lba4k  (in_xfer_reg[`SMB_XF_LBA4K]),
           .open_failed  (s_open_failed[g]),
           .fail_valid   (s_fail_valid[g]),
           .fail_status  (s_fail_status[g*`SMB_STATUS_W+:`SMB_STATUS_W]),
@@ -306,10 +327,15 @@ module smb_h2d (
           .beat_lo      (s_lo[g*6+:6]),
           .beat_fill    (s_fill[g*6+:6]),
           .beat_complete(s_complete[g]),
+          .beat_meta    (s_meta[g]),
+          .meta_accept  (s_meta_accept[g]),
+          .meta_load    (s_meta_load[g]),
           .beat_commit  (s_commit[g]),
           .beat_rollback(s_rollback[g]),
           .discard      (s_discard[g]),
           .tuple_room   (tuple_room[g]),
+          .check_fail   (check_fail[g]),
+          .check_status (check_status),
           .ev_valid     (s_ev_valid[g]),
           .ev_code      (s_ev_code[g*8+:8]),
           .ev_info      (s_ev_info[g*32+:32]),
@@ -367,10 +393,12 @@ module smb_h2d (
   assign ar_addr  = ar_addr_reg;
   assign ar_len   = ar_len_reg;
 
-  // Align and stage the beat
+  // Align and stage the beat, or gather it into the stream's metadata block
   reg [`SMB_DATA_W-1:0] carry_reg[0:`SMB_NSTREAM-1];
   reg [`SMB_DATA_W-1:0] checkpoint_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_DATA_W-1:0] host_block_reg[0:`SMB_NSTREAM-1];
   wire beat_accepted = s_accept[beat_stream_reg];
+  wire beat_meta = s_meta[beat_stream_reg];
   wire [5:0] beat_fill_level = s_fill[beat_stream_reg*6+:6];
   wire [5:0] beat_shift = beat_fill_level - s_lo[beat_stream_reg*6+:6];
   wire [`SMB_DATA_W-1:0] rotated;
@@ -380,22 +408,54 @@ module smb_h2d (
   smb_h2d_rotate u_rotate (
       .beat_data   (beat_data_reg),
       .shift       (beat_shift),
-      .carry_data  (carry_reg[beat_stream_reg]),
+      .carry_data  (beat_meta ? host_block_reg[beat_stream_reg] : carry_reg[beat_stream_reg]),
       .fill        (beat_fill_level),
       .rotated_data(rotated),
       .merged_data (merged)
   );
 
+  // Carry after each beat, kept until the stream commits or drops it
+  reg     [`SMB_STREAM_W-1:0] carry1_stream_reg;
+  reg     [`SMB_STREAM_W-1:0] carry2_stream_reg;
+  reg     [  `SMB_DATA_W-1:0] carry1_data_reg;
+  reg     [  `SMB_DATA_W-1:0] carry2_data_reg;
+  integer                     r;
+
   always @(posedge clk) begin
-    if (beat_valid_reg) begin
-      if (beat_accepted) begin
-        carry_reg[beat_stream_reg] <= carry_next;
+    carry1_stream_reg <= beat_stream_reg;
+    carry1_data_reg   <= carry_next;
+    carry2_stream_reg <= carry1_stream_reg;
+    carry2_data_reg   <= carry1_data_reg;
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid_reg && beat_accepted) begin
+      carry_reg[beat_stream_reg] <= carry_next;
+    end
+    if (beat_valid_reg && s_meta_accept[beat_stream_reg]) begin
+      host_block_reg[beat_stream_reg] <= merged;
+    end
+    if (s_commit[carry2_stream_reg]) begin
+      checkpoint_reg[carry2_stream_reg] <= carry2_data_reg;
+    end
+    for (r = 0; r < `SMB_NSTREAM; r = r + 1) begin
+      if (s_rollback[r]) begin
+        carry_reg[r] <= checkpoint_reg[r];
       end
-      if (s_commit[beat_stream_reg]) begin
-        checkpoint_reg[beat_stream_reg] <= carry_next;
-      end
-      if (s_rollback[beat_stream_reg]) begin
-        carry_reg[beat_stream_reg] <= checkpoint_reg[beat_stream_reg];
+    end
+  end
+
+  // Gather the blocks for the metadata unit
+  reg [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_blocks;
+  reg [`SMB_STREAM_W-1:0] load_stream;
+  integer b;
+
+  always @(*) begin
+    load_stream = 3'd0;
+    for (b = 0; b < `SMB_NSTREAM; b = b + 1) begin
+      host_blocks[b*`SMB_DATA_W+:`SMB_DATA_W] = host_block_reg[b];
+      if (s_meta_load[b]) begin
+        load_stream = b[2:0];
       end
     end
   end
@@ -467,15 +527,23 @@ module smb_h2d (
       .start_valid   (start),
       .start_stream  (in_stream_reg),
       .start_pi      (in_pi && !in_move),
+      .start_host    (in_host),
       .start_lba4k   (in_xfer_reg[`SMB_XF_LBA4K]),
       .start_pitype  (in_xfer_reg[`SMB_XF_PITYPE]),
+      .start_prchk   (in_xfer_reg[`SMB_XF_PRCHK]),
       .start_reftag  (in_xfer_reg[`SMB_XF_REFTAG]),
       .start_apptag  (in_xfer_reg[`SMB_XF_APPTAG]),
+      .start_appmask (in_xfer_reg[`SMB_XF_APPMASK]),
       .write_valid   (beat_valid_reg && s_write[beat_stream_reg]),
       .write_stream  (beat_stream_reg),
       .write_data    (merged),
       .commit        (s_commit),
       .discard       (s_discard),
+      .load_valid    (|s_meta_load),
+      .load_stream   (load_stream),
+      .host_block    (host_blocks),
+      .check_fail    (check_fail),
+      .check_status  (check_status),
       .tuple_room    (tuple_room),
       .tuple_boundary(tuple_boundary),
       .head_valid    (meta_head_valid),
@@ -507,6 +575,8 @@ module smb_h2d (
   reg     [`SMB_NSTREAM*`SMB_TAG_W-1:0] head_tag;
   reg     [        `SMB_NSTREAM*17-1:0] head_off;
   reg     [        `SMB_NSTREAM*12-1:0] head_rem;
+  reg     [         `SMB_NSTREAM*6-1:0] head_lo;
+  reg     [         `SMB_NSTREAM*6-1:0] head_hi;
   reg     [         `SMB_NSTREAM*2-1:0] head_slot;
   reg     [                        4:0] hk;
   integer                               h;
@@ -521,6 +591,8 @@ module smb_h2d (
       head_tag[h*`SMB_TAG_W+:`SMB_TAG_W] = slot_tag_reg[hk];
       head_off[h*17+:17] = slot_off_reg[hk];
       head_rem[h*12+:12] = slot_rem_reg[hk];
+      head_lo[h*6+:6] = slot_lo_reg[hk];
+      head_hi[h*6+:6] = slot_hi_reg[hk];
       head_slot[h*2+:2] = drain_ptr_reg[h][1:0];
     end
   end
@@ -551,6 +623,8 @@ module smb_h2d (
       .head_tag      (head_tag),
       .head_off      (head_off),
       .head_rem      (head_rem),
+      .head_lo       (head_lo),
+      .head_hi       (head_hi),
       .head_slot     (head_slot),
       .boundary_ptr  (s_boundary_ptr),
       .rd_ptr        (s_rd_ptr),
@@ -760,6 +834,8 @@ module smb_h2d (
         slot_used_reg[k]       <= {`SMB_BLK_W{1'b0}};
         slot_status_reg[k]     <= `SMB_ST_SUCCESS;
         slot_rem_reg[k]        <= 12'd0;
+        slot_lo_reg[k]         <= 6'd0;
+        slot_hi_reg[k]         <= 6'd0;
         slot_meta_rem_reg[k]   <= 9'd0;
         slot_meta_block_reg[k] <= 5'd0;
       end
@@ -793,12 +869,14 @@ module smb_h2d (
         slot_failed_reg[start_slot]       <= 1'b0;
         slot_status_reg[start_slot]       <= `SMB_ST_SUCCESS;
         slot_off_reg[start_slot]          <= in_offset[16:0] & 17'h1ffc0;
-        slot_rem_reg[start_slot]          <= in_data_blocks;
-        slot_drained_reg[start_slot]      <= (in_data_blocks == {`SMB_BLK_W{1'b0}});
+        slot_rem_reg[start_slot]          <= in_slot_blocks;
+        slot_lo_reg[start_slot]           <= in_offset[5:0];
+        slot_hi_reg[start_slot]           <= in_last_lane;
+        slot_drained_reg[start_slot]      <= (in_bytes == {`SMB_BYTES_W{1'b0}});
         slot_used_reg[start_slot]         <= {`SMB_BLK_W{1'b0}};
-        slot_meta_rem_reg[start_slot]     <= (in_pi && !in_move) ? in_sectors : 9'd0;
+        slot_meta_rem_reg[start_slot]     <= in_tuples ? in_sectors : 9'd0;
         slot_meta_block_reg[start_slot]   <= 5'd0;
-        slot_meta_drained_reg[start_slot] <= !(in_pi && !in_move) || (in_sectors == 9'd0);
+        slot_meta_drained_reg[start_slot] <= !in_tuples || (in_sectors == 9'd0);
         alloc_ptr_reg[in_stream_reg]      <= alloc_ptr_reg[in_stream_reg] + 3'd1;
       end
 
@@ -831,6 +909,7 @@ module smb_h2d (
           slot_drained_reg[take_slot] <= 1'b1;
         end else begin
           slot_off_reg[take_slot] <= slot_off_reg[take_slot] + {4'd0, take_beats, 6'd0};
+          slot_lo_reg[take_slot]  <= 6'd0;
           slot_rem_reg[take_slot] <= slot_rem_reg[take_slot] - {5'd0, take_beats};
           if (slot_rem_reg[take_slot] == {5'd0, take_beats}) begin
             slot_drained_reg[take_slot] <= 1'b1;
@@ -921,6 +1000,6 @@ module smb_h2d (
 
   assign idle = (s_busy == {`SMB_NSTREAM{1'b0}}) && !ar_valid_reg && !beat_valid_reg && drain_idle;
 
-  wire unused_ok = &{1'b0, ar_pick_grant, finish_pick_grant, s_wr_ptr, r_resp[0], in_offset[17]};
+  wire unused_ok = &{1'b0, ar_pick_grant, finish_pick_grant, s_wr_ptr, r_resp[0], in_offset[17], in_span[5:0]};
 
 endmodule
