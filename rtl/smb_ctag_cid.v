@@ -6,6 +6,7 @@ module smb_ctag_cid (
     input wire clk,
     input wire rst_n,
     input wire clear,
+    input wire stop,
 
     // Reservations, drops and admissions per SQ
     input wire                   rsv_valid,
@@ -277,8 +278,9 @@ module smb_ctag_cid (
   assign mark_valid = (ab_state_reg == AB_COMPARE) && (hit || (ab_found_reg && ab_live_reg));
   assign mark_tag   = hit ? hit_tag : ab_tag_reg;
 
+  // A quiesce ends an open request without an answer
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || stop) begin
       ab_state_reg   <= AB_IDLE;
       ab_wait_reg    <= {CNT_W{1'b0}};
       ab_found_reg   <= 1'b0;
@@ -357,7 +359,7 @@ module smb_ctag_cid (
     end
   end
 
-  assign abr_ready  = rst_n && (ab_state_reg == AB_IDLE);
+  assign abr_ready  = rst_n && !stop && (ab_state_reg == AB_IDLE);
   assign abs_valid  = abs_valid_reg;
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;

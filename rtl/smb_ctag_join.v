@@ -22,11 +22,24 @@ module smb_ctag_join (
     input wire [   `SMB_QID_W-1:0] adm_cqid,
     input wire [   `SMB_CID_W-1:0] adm_cid,
     input wire                     adm_stop,
+    input wire                     adm_aer,
 
     // Abort stop mark
     input  wire                  mark_valid,
     input  wire [`SMB_TAG_W-1:0] mark_tag,
     output wire                  mark_ok,
+
+    // Timeout mark
+    input  wire                  tmo_valid,
+    input  wire [`SMB_TAG_W-1:0] tmo_tag,
+    output wire                  tmo_ok,
+
+    // Stopped Reads taken off the device-to-host queue
+    input  wire                  skip_valid,
+    input  wire [`SMB_TAG_W-1:0] skip_tag,
+    output wire [ `SMB_NTAG-1:0] halted,
+    output wire [ `SMB_NTAG-1:0] stopped,
+    output wire [ `SMB_NTAG-1:0] aer,
 
     // Events
     input wire                     bec_valid,
@@ -57,7 +70,12 @@ module smb_ctag_join (
     output wire [   `SMB_CID_W-1:0] cpl_cid,
     output wire [`SMB_STATUS_W-1:0] cpl_status,
     output wire [             31:0] cpl_dw0,
-    output wire                     busy
+
+    // Admin CQ entry for an Asynchronous Event Request
+    output wire aer_rsv_valid,
+    input  wire aer_rsv_grant,
+
+    output wire busy
 );
 
   localparam NTAG = `SMB_NTAG;
@@ -68,6 +86,7 @@ module smb_ctag_join (
   localparam GROUP_SIZE = NTAG / NGROUP;
   localparam INFO_W = 2 * `SMB_QID_W + `SMB_CID_W + ST_W;
   localparam CPL_W = TAG_W + INFO_W + 32;
+  localparam [4:0] AER_DEPTH = 5'd8;
 
   // Command kinds
   localparam [1:0] KIND_FLUSH = 2'd0;
@@ -84,33 +103,41 @@ module smb_ctag_join (
   localparam [2:0] SRC_ADMIT = 3'd5;
 
   // Per-tag join state
-  reg     [    2*NTAG-1:0] kind_reg;
-  reg     [    3*NTAG-1:0] src_reg;
-  reg     [      NTAG-1:0] bec_seen_reg;
-  reg     [      NTAG-1:0] data_seen_reg;
-  reg     [      NTAG-1:0] pending_reg;
-  reg     [      NTAG-1:0] urgent_reg;
-  reg     [      NTAG-1:0] stopped_reg;
-  reg     [      NTAG-1:0] done_reg;
+  reg [2*NTAG-1:0] kind_reg;
+  reg [3*NTAG-1:0] src_reg;
+  reg [NTAG-1:0] bec_seen_reg;
+  reg [NTAG-1:0] data_seen_reg;
+  reg [NTAG-1:0] pending_reg;
+  reg [NTAG-1:0] urgent_reg;
+  reg [NTAG-1:0] stopped_reg;
+  reg [NTAG-1:0] tmo_reg;
+  reg [NTAG-1:0] aer_reg;
+  reg [NTAG-1:0] done_reg;
 
-  wire                     bec_error = (bec_status != `SMB_ST_SUCCESS);
-  wire                     h2d_error = (h2d_status != `SMB_ST_SUCCESS);
-  wire                     d2h_error = (d2h_status != `SMB_ST_SUCCESS);
+  wire bec_error = (bec_status != `SMB_ST_SUCCESS);
+  wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
+  wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
 
   // Pick one pending tag per cycle
-  reg     [    NGROUP-1:0] group_nz_reg;
-  reg                      out_pend_reg;
-  wire    [           2:0] out_count;
-  wire                     pick_room = ({1'b0, out_count} + {3'b000, out_pend_reg}) < 4'd4;
-  wire                     group_valid;
+  reg [NGROUP-1:0] group_nz_reg;
+  reg out_pend_reg;
+  reg out_aer_reg;
+  wire [2:0] out_count;
+  wire [3:0] aer_count;
+  wire pick_room = ({1'b0, out_count} + {3'b000, out_pend_reg}) < 4'd4;
+
+  // Leave event requests pending while their holding place is full, the rest still go
+  wire aer_block = ({1'b0, aer_count} + {4'b0000, out_pend_reg && out_aer_reg}) >= AER_DEPTH;
+  wire [NTAG-1:0] pick_pending = pending_reg & ~(aer_reg &{NTAG{aer_block}});
+  wire group_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [    NGROUP-1:0] group_grant;  // the index is used
+  wire [NGROUP-1:0] group_grant;  // the index is used
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [   GROUP_W-1:0] group_idx;
-  wire    [GROUP_SIZE-1:0] group_word = pending_reg[group_idx*GROUP_SIZE+:GROUP_SIZE];
-  reg                      word_found;
-  reg     [   GROUP_W-1:0] word_idx;
-  integer                  i;
+  wire [GROUP_W-1:0] group_idx;
+  wire [GROUP_SIZE-1:0] group_word = pick_pending[group_idx*GROUP_SIZE+:GROUP_SIZE];
+  reg word_found;
+  reg [GROUP_W-1:0] word_idx;
+  integer i;
 
   smb_rr_pick #(
       .N    (NGROUP),
@@ -145,7 +172,7 @@ module smb_ctag_join (
       group_nz_reg <= {NGROUP{1'b0}};
     end else begin
       for (i = 0; i < NGROUP; i = i + 1) begin
-        group_nz_reg[i] <= |pending_reg[i*GROUP_SIZE+:GROUP_SIZE];
+        group_nz_reg[i] <= |pick_pending[i*GROUP_SIZE+:GROUP_SIZE];
       end
     end
   end
@@ -160,6 +187,8 @@ module smb_ctag_join (
       pending_reg   <= {NTAG{1'b0}};
       urgent_reg    <= {NTAG{1'b0}};
       stopped_reg   <= {NTAG{1'b0}};
+      tmo_reg       <= {NTAG{1'b0}};
+      aer_reg       <= {NTAG{1'b0}};
       done_reg      <= {NTAG{1'b1}};
     end else begin
       for (i = 0; i < NTAG; i = i + 1) begin
@@ -171,6 +200,8 @@ module smb_ctag_join (
           pending_reg[i]   <= adm_error;
           urgent_reg[i]    <= adm_urgent;
           stopped_reg[i]   <= adm_stop;
+          tmo_reg[i]       <= 1'b0;
+          aer_reg[i]       <= adm_aer;
           done_reg[i]      <= 1'b0;
         end else begin
           if (pick && pick_tag == i[TAG_W-1:0]) begin
@@ -179,6 +210,9 @@ module smb_ctag_join (
           end
           if (mark_valid && mark_ok && mark_tag == i[TAG_W-1:0]) begin
             stopped_reg[i] <= 1'b1;
+          end
+          if (tmo_valid && tmo_ok && tmo_tag == i[TAG_W-1:0]) begin
+            tmo_reg[i] <= 1'b1;
           end
           case (kind_reg[2*i+:2])
             KIND_WRITE: begin
@@ -203,9 +237,16 @@ module smb_ctag_join (
               end
             end
             KIND_READ: begin
+              // A stopped Read completes at its back-end completion and moves no data
               if (bec_valid && bec_tag == i[TAG_W-1:0] && bec_error) begin
                 src_reg[3*i+:3] <= SRC_BEC;
                 pending_reg[i]  <= 1'b1;
+              end
+              if (bec_valid && bec_tag == i[TAG_W-1:0] && (stopped_reg[i] || tmo_reg[i])) begin
+                pending_reg[i] <= 1'b1;
+              end
+              if (skip_valid && skip_tag == i[TAG_W-1:0]) begin
+                pending_reg[i] <= 1'b1;
               end
               if (d2h_valid && d2h_tag == i[TAG_W-1:0]) begin
                 src_reg[3*i+:3] <= d2h_error ? SRC_D2H : SRC_NONE;
@@ -230,12 +271,18 @@ module smb_ctag_join (
     end
   end
 
-  // Accept a stop mark only while the completion has not left
+  // Accept a stop or timeout mark only while the completion has not left
   assign mark_ok = !done_reg[mark_tag] && !(pick && pick_tag == mark_tag) &&
       !(adm_valid && adm_tag == mark_tag);
+  assign tmo_ok = !done_reg[tmo_tag] && !(pick && pick_tag == tmo_tag) &&
+      !(adm_valid && adm_tag == tmo_tag);
+  assign halted = stopped_reg | tmo_reg;
+  assign stopped = stopped_reg;
+  assign aer = aer_reg;
 
-  // Pass successful Reads on to the device-to-host queue
-  assign rdq_valid = bec_valid && !bec_error && (kind_reg[2*bec_tag+:2] == KIND_READ);
+  // Pass successful Reads that are not stopped on to the device-to-host queue
+  assign rdq_valid = bec_valid && !bec_error && (kind_reg[2*bec_tag+:2] == KIND_READ) &&
+      !stopped_reg[bec_tag] && !tmo_reg[bec_tag];
   assign rdq_tag = bec_tag;
   assign rdq_urgent = urgent_reg[bec_tag];
 
@@ -321,6 +368,7 @@ module smb_ctag_join (
   reg [      1:0] out_kind_reg;
   reg [      2:0] out_src_reg;
   reg             out_stopped_reg;
+  reg             out_tmo_reg;
   reg [ ST_W-1:0] final_status;
 
   // Sample deletion at the pick, so a completion picked earlier keeps its status
@@ -344,12 +392,15 @@ module smb_ctag_join (
       out_kind_reg <= kind_reg[2*pick_tag+:2];
       out_src_reg <= src_reg[3*pick_tag+:3];
       out_stopped_reg <= stopped_reg[pick_tag];
+      out_tmo_reg <= tmo_reg[pick_tag];
+      out_aer_reg <= aer_reg[pick_tag];
       out_deleting_reg <= sq_deleting;
     end
   end
 
-  // An aborted command reports the abort whatever else happened to it, and
-  // a command of a deleting SQ reports the deletion unless it was aborted first
+  // An aborted command reports the abort whatever else happened to it, a
+  // command of a deleting SQ reports the deletion unless it was aborted first,
+  // and a timed-out command without an error reports Internal Error
   always @(*) begin
     case (out_src_reg)
       SRC_BEC:   final_status = bec_rd;
@@ -357,7 +408,7 @@ module smb_ctag_join (
       SRC_D2H:   final_status = d2h_rd;
       SRC_FWC:   final_status = fwc_rd[32+:ST_W];
       SRC_ADMIT: final_status = info_rd[INFO_W-1-:ST_W];
-      default:   final_status = `SMB_ST_SUCCESS;
+      default:   final_status = out_tmo_reg ? `SMB_ST_INTERNAL_ERROR : `SMB_ST_SUCCESS;
     endcase
     if (out_stopped_reg) begin
       final_status = `SMB_ST_ABORT_REQUESTED;
@@ -368,9 +419,21 @@ module smb_ctag_join (
 
   wire [     31:0] final_dw0 = (out_kind_reg == KIND_ADMIN) ? fwc_rd[31:0] : 32'd0;
   wire [CPL_W-1:0] out_word = {final_dw0, final_status, info_rd[INFO_W-ST_W-1:0], out_tag_reg};
+  wire [CPL_W-1:0] norm_word;
+  wire [CPL_W-1:0] aer_word;
   wire [CPL_W-1:0] cpl_word;
   wire             out_in_ready;
   wire             out_valid;
+  wire             aer_in_ready;
+  wire             aer_valid;
+  reg              aer_granted_reg;
+  reg              cpl_held_reg;
+  reg              cpl_held_aer_reg;
+
+  // Send a granted Asynchronous Event Request ahead of the normal path, but never switch
+  // away from a completion already on offer
+  wire             aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
+  wire             cpl_take = cpl_ready && !stop;
 
   smb_fifo #(
       .WIDTH(CPL_W),
@@ -380,28 +443,69 @@ module smb_ctag_join (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (out_pend_reg),
+      .in_valid (out_pend_reg && !out_aer_reg),
       .in_ready (out_in_ready),
       .in_data  (out_word),
       .out_valid(out_valid),
-      .out_ready(cpl_ready && !stop),
-      .out_data (cpl_word),
+      .out_ready(cpl_take && !aer_go),
+      .out_data (norm_word),
       .count    (out_count)
   );
 
+  // Park completed Asynchronous Event Requests until the admin CQ has room
+  smb_fifo #(
+      .WIDTH(CPL_W),
+      .DEPTH(AER_DEPTH),
+      .PTR_W(3)
+  ) u_aer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (out_pend_reg && out_aer_reg),
+      .in_ready (aer_in_ready),
+      .in_data  (out_word),
+      .out_valid(aer_valid),
+      .out_ready(cpl_take && aer_go),
+      .out_data (aer_word),
+      .count    (aer_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cpl_held_reg     <= 1'b0;
+      cpl_held_aer_reg <= 1'b0;
+    end else begin
+      cpl_held_reg     <= cpl_valid && !cpl_ready;
+      cpl_held_aer_reg <= aer_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      aer_granted_reg <= 1'b0;
+    end else if (aer_rsv_grant) begin
+      aer_granted_reg <= 1'b1;
+    end else if (cpl_take && aer_go) begin
+      aer_granted_reg <= 1'b0;
+    end
+  end
+
+  assign aer_rsv_valid = aer_valid && !aer_granted_reg && !stop;
+  assign cpl_word      = aer_go ? aer_word : norm_word;
+
   // Hold completions during a quiesce
-  assign cpl_valid  = out_valid && !stop;
-  assign cpl_tag    = cpl_word[0+:TAG_W];
-  assign cpl_sqid   = cpl_word[TAG_W+:`SMB_QID_W];
-  assign cpl_cqid   = cpl_word[TAG_W+`SMB_QID_W+:`SMB_QID_W];
-  assign cpl_cid    = cpl_word[TAG_W+2*`SMB_QID_W+:`SMB_CID_W];
-  assign cpl_status = cpl_word[TAG_W+2*`SMB_QID_W+`SMB_CID_W+:ST_W];
-  assign cpl_dw0    = cpl_word[CPL_W-1-:32];
-  assign busy       = out_pend_reg;
+  assign cpl_valid     = (out_valid || aer_go) && !stop;
+  assign cpl_tag       = cpl_word[0+:TAG_W];
+  assign cpl_sqid      = cpl_word[TAG_W+:`SMB_QID_W];
+  assign cpl_cqid      = cpl_word[TAG_W+`SMB_QID_W+:`SMB_QID_W];
+  assign cpl_cid       = cpl_word[TAG_W+2*`SMB_QID_W+:`SMB_CID_W];
+  assign cpl_status    = cpl_word[TAG_W+2*`SMB_QID_W+`SMB_CID_W+:ST_W];
+  assign cpl_dw0       = cpl_word[CPL_W-1-:32];
+  assign busy          = out_pend_reg;
 
   // Room is counted at the pick
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = out_in_ready;
+  wire unused = out_in_ready ^ aer_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

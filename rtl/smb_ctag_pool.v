@@ -20,6 +20,10 @@ module smb_ctag_pool (
     output wire                  alloc_ready,
     output wire [`SMB_TAG_W-1:0] alloc_tag,
 
+    // Asynchronous Event Request leaving the admin count
+    input wire                  detach_valid,
+    input wire [`SMB_TAG_W-1:0] detach_tag,
+
     // Free after the completion is posted
     input wire                  tag_free_valid,
     input wire [`SMB_TAG_W-1:0] tag_free_tag,
@@ -66,8 +70,24 @@ module smb_ctag_pool (
   );
 
   // Look up the owner queue of a freed tag
-  wire [QID_W-1:0] free_sqid;
-  reg              free_pend_reg;
+  wire [    QID_W-1:0] free_sqid;
+  reg                  free_pend_reg;
+  reg  [`SMB_NTAG-1:0] detached_reg;
+  reg                  free_detached_reg;
+
+  // Mark tags already taken off their SQ count
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      detached_reg <= {`SMB_NTAG{1'b0}};
+    end else begin
+      if (detach_valid) begin
+        detached_reg[detach_tag] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        detached_reg[alloc_tag] <= 1'b0;
+      end
+    end
+  end
 
   smb_ram_1r1w #(
       .DEPTH (`SMB_NTAG),
@@ -91,8 +111,14 @@ module smb_ctag_pool (
     end
   end
 
+  always @(posedge clk) begin
+    free_detached_reg <= detached_reg[tag_free_tag];
+  end
+
+  wire                free_count_sq = free_pend_reg && !free_detached_reg;
+
   // Count commands in flight per SQ
-  reg     [CNT_W-1:0] inflight_reg[0:NQ-1];
+  reg     [CNT_W-1:0] inflight_reg                                        [0:NQ-1];
   reg     [   NQ-1:0] inflight_nz;
   integer             q;
 
@@ -105,7 +131,8 @@ module smb_ctag_pool (
             ((tag_rsv_valid && tag_rsv_qid == q[QID_W-1:0]) ?
              {{(CNT_W - `SMB_FCNT_W) {1'b0}}, tag_rsv_count} : {CNT_W{1'b0}}) -
             {{(CNT_W - 1) {1'b0}}, fetch_drop_valid && fetch_drop_qid == q[QID_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, free_pend_reg && free_sqid == q[QID_W-1:0]};
+            {{(CNT_W - 1) {1'b0}}, free_count_sq && free_sqid == q[QID_W-1:0]} -
+            {{(CNT_W - 1) {1'b0}}, detach_valid && (q == 0)};
       end
     end
   end

@@ -19,6 +19,7 @@ module smb_ctag_xfer (
     input wire [`SMB_NSIDX_W-1:0] ctx_wr_nsidx,
     input wire                    ctx_wr_urgent,
     input wire                    ctx_wr_lba4k,
+    input wire                    ctx_wr_ms8,
     input wire [             1:0] ctx_wr_pitype,
 
     // Host-to-device sources
@@ -30,6 +31,7 @@ module smb_ctag_xfer (
     input  wire [  `SMB_TAG_W-1:0] h2d_move_tag,
     input  wire [`SMB_BYTES_W-1:0] h2d_move_offset,
     input  wire [`SMB_BYTES_W-1:0] h2d_move_len,
+    input  wire [`SMB_BYTES_W-1:0] h2d_move_total,
     input  wire                    h2d_normal_valid,
     output wire                    h2d_normal_ready,
     input  wire [  `SMB_TAG_W-1:0] h2d_normal_tag,
@@ -43,6 +45,7 @@ module smb_ctag_xfer (
     input  wire [  `SMB_TAG_W-1:0] d2h_move_tag,
     input  wire [`SMB_BYTES_W-1:0] d2h_move_offset,
     input  wire [`SMB_BYTES_W-1:0] d2h_move_len,
+    input  wire [`SMB_BYTES_W-1:0] d2h_move_total,
     input  wire                    d2h_normal_valid,
     output wire                    d2h_normal_ready,
     input  wire [  `SMB_TAG_W-1:0] d2h_normal_tag,
@@ -76,11 +79,13 @@ module smb_ctag_xfer (
   localparam C_LBA4K = 385;
   localparam C_PITYPE_LO = 386;
   localparam C_PSDT_LO = 388;
-  localparam CTX_W = 392;
-  localparam MOVE_W = 2 * `SMB_BYTES_W;
+  localparam C_MS8 = 391;
+  localparam CTX_W = 393;
+  localparam MOVE_W = 3 * `SMB_BYTES_W;
 
   // Pack the context word
   wire [CTX_W-2:0] wr_body = {
+    ctx_wr_ms8,
     ctx_wr_sqe[`SMB_SQE_FUA],
     ctx_wr_sqe[`SMB_SQE_PSDT],
     ctx_wr_pitype,
@@ -150,9 +155,9 @@ module smb_ctag_xfer (
 
   always @(*) begin
     issue_move      = 1'b0;
-    issue_move_info = {d2h_move_offset, d2h_move_len};
+    issue_move_info = {d2h_move_offset, d2h_move_len, d2h_move_total};
     if (pick_d2h) begin
-      issue_move_info = {d2h_move_offset, d2h_move_len};
+      issue_move_info = {d2h_move_offset, d2h_move_len, d2h_move_total};
       if (d2h_urgent_valid) begin
         issue_tag = d2h_urgent_tag;
       end else if (d2h_move_valid) begin
@@ -162,7 +167,7 @@ module smb_ctag_xfer (
         issue_tag = d2h_normal_tag;
       end
     end else begin
-      issue_move_info = {h2d_move_offset, h2d_move_len};
+      issue_move_info = {h2d_move_offset, h2d_move_len, h2d_move_total};
       if (h2d_urgent_valid) begin
         issue_tag = h2d_urgent_tag;
       end else if (h2d_move_valid) begin
@@ -230,8 +235,9 @@ module smb_ctag_xfer (
     record[`SMB_XF_PRP2] = rd_word[C_PRP2_LO+:64];
     if (pend_move_reg) begin
       record[`SMB_XF_MOVE]   = 1'b1;
-      record[`SMB_XF_OFFSET] = pend_move_info_reg[`SMB_BYTES_W+:`SMB_BYTES_W];
-      record[`SMB_XF_BYTES]  = pend_move_info_reg[0+:`SMB_BYTES_W];
+      record[`SMB_XF_OFFSET] = pend_move_info_reg[2*`SMB_BYTES_W+:`SMB_BYTES_W];
+      record[`SMB_XF_BYTES]  = pend_move_info_reg[`SMB_BYTES_W+:`SMB_BYTES_W];
+      record[`SMB_XF_TOTAL]  = pend_move_info_reg[0+:`SMB_BYTES_W];
     end else begin
       record[`SMB_XF_URGENT]  = rd_word[C_URGENT];
       record[`SMB_XF_LBA4K]   = rd_lba4k;
@@ -239,6 +245,8 @@ module smb_ctag_xfer (
       record[`SMB_XF_PRACT]   = rd_pi && rd_prinfo[3];
       record[`SMB_XF_PRCHK]   = rd_pi ? rd_prinfo[2:0] : 3'd0;
       record[`SMB_XF_BYTES]   = rd_bytes;
+      record[`SMB_XF_TOTAL]   = rd_bytes;
+      record[`SMB_XF_MS8]     = rd_word[C_MS8];
       record[`SMB_XF_MPTR]    = rd_word[C_MPTR_LO+:64];
       record[`SMB_XF_REFTAG]  = rd_pi ? rd_word[C_EILBRT_LO+:32] : 32'd0;
       record[`SMB_XF_APPTAG]  = rd_word[C_ELBAT_LO+:16];

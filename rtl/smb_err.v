@@ -25,6 +25,7 @@ module smb_err (
     // Events
     input wire [          `SMB_NSRC-1:0] ev_valid,
     input wire [`SMB_NSRC*`SMB_EV_W-1:0] ev_data,
+    input wire [                    2:0] ev_lost,
 
     // Error log to firmware
     output wire                 elog_valid,
@@ -32,14 +33,18 @@ module smb_err (
     output wire [`SMB_EV_W-1:0] elog_data,
 
     // Command timeouts
-    input wire                  cmd_issue_valid,
-    input wire [`SMB_TAG_W-1:0] cmd_issue_tag,
-    input wire                  tag_free_valid,
-    input wire [`SMB_TAG_W-1:0] tag_free_tag,
-    input wire [          31:0] cmd_timeout,
-    input wire [          15:0] sweep_interval,
+    input  wire                  cmd_issue_valid,
+    input  wire [`SMB_TAG_W-1:0] cmd_issue_tag,
+    input  wire                  tag_free_valid,
+    input  wire [`SMB_TAG_W-1:0] tag_free_tag,
+    input  wire                  bec_valid,
+    input  wire [`SMB_TAG_W-1:0] bec_tag,
+    input  wire [          31:0] cmd_timeout,
+    input  wire [          15:0] sweep_interval,
+    output wire                  tmo_valid,
+    output wire [`SMB_TAG_W-1:0] tmo_tag,
 
-    // Stops of commands found by Abort
+    // Stops of commands found by Abort or timed out
     input wire                  stop_valid,
     input wire [`SMB_TAG_W-1:0] stop_tag,
 
@@ -111,6 +116,9 @@ module smb_err (
   reg     [          31:0] now_reg;
   reg     [ `SMB_NTAG-1:0] tag_valid_reg;
   reg     [ `SMB_NTAG-1:0] tag_aborted_reg;
+  reg     [ `SMB_NTAG-1:0] tag_answered_reg;
+  reg                      tmo_valid_reg;
+  reg     [`SMB_TAG_W-1:0] tmo_tag_reg;
   reg     [          15:0] interval_reg;
   reg     [`SMB_TAG_W-1:0] sweep_tag_reg;
   wire                     sweep_go;
@@ -278,10 +286,10 @@ module smb_err (
     end
   end
 
-  // Count lost events
+  // Count lost events, those of the queue context included
   // The count saturates, because a wrap to zero would also drop its own record.
   always @(*) begin
-    lost_count = 4'd0;
+    lost_count = {1'b0, ev_lost};
     for (ls = 0; ls < `SMB_NSRC; ls = ls + 1) begin
       if (ev_valid[ls] && hold_valid_reg[ls] && !(log_push && log_grant[ls])) begin
         lost_count = lost_count + 4'd1;
@@ -357,12 +365,19 @@ module smb_err (
       .rd_data(issue_time)
   );
 
-  // Track live and aborted tags
+  // Track live, answered and aborted tags
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
-      tag_valid_reg   <= {`SMB_NTAG{1'b0}};
-      tag_aborted_reg <= {`SMB_NTAG{1'b0}};
+      tag_valid_reg    <= {`SMB_NTAG{1'b0}};
+      tag_aborted_reg  <= {`SMB_NTAG{1'b0}};
+      tag_answered_reg <= {`SMB_NTAG{1'b0}};
     end else begin
+      if (bec_valid) begin
+        tag_answered_reg[bec_tag] <= 1'b1;
+      end
+      if (cmd_issue_valid) begin
+        tag_answered_reg[cmd_issue_tag] <= 1'b0;
+      end
       if (tag_free_valid) begin
         tag_valid_reg[tag_free_tag] <= 1'b0;
       end
@@ -515,9 +530,10 @@ module smb_err (
       read_stale_reg <= (cmd_issue_valid && (cmd_issue_tag == sweep_tag_reg))
           || (tag_free_valid && (tag_free_tag == sweep_tag_reg));
     end
-    check_tag_reg  <= read_tag_reg;
-    check_live_reg <= tag_valid_reg[read_tag_reg] && !tag_aborted_reg[read_tag_reg];
-    elapsed_reg    <= now_reg - issue_time;
+    check_tag_reg <= read_tag_reg;
+    check_live_reg <= tag_valid_reg[read_tag_reg] && !tag_aborted_reg[read_tag_reg] &&
+        !tag_answered_reg[read_tag_reg];
+    elapsed_reg <= now_reg - issue_time;
   end
 
   // Compare with the timeout
@@ -525,14 +541,17 @@ module smb_err (
   // request can already have left.
   assign timed_out = check_valid_reg && check_live_reg && (cmd_timeout != 32'd0)
       && (elapsed_reg >= cmd_timeout) && !qsc_stop_reg
-      && !(tag_free_valid && (tag_free_tag == check_tag_reg)) && !tag_aborted_reg[check_tag_reg];
+      && !(tag_free_valid && (tag_free_tag == check_tag_reg)) && !tag_aborted_reg[check_tag_reg]
+      && !tag_answered_reg[check_tag_reg] && !(bec_valid && (bec_tag == check_tag_reg));
 
-  // Request the abort and its log entry
+  // Request the abort, the stop of the command's data and the log entry
   always @(posedge clk) begin
     if (!rst_n) begin
       abt_valid_reg <= 1'b0;
       tev_valid_reg <= 1'b0;
+      tmo_valid_reg <= 1'b0;
     end else begin
+      tmo_valid_reg <= timed_out;
       if (abt_load) begin
         abt_valid_reg <= abt_pick;
       end
@@ -549,6 +568,7 @@ module smb_err (
       abt_tag_reg <= abt_pick_tag;
     end
     if (timed_out) begin
+      tmo_tag_reg                <= check_tag_reg;
       tev_data_reg               <= {`SMB_EV_W{1'b0}};
       tev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_BE_TIMEOUT;
       tev_data_reg[`SMB_EV_TAG]  <= check_tag_reg;
@@ -558,5 +578,7 @@ module smb_err (
 
   assign abt_valid = abt_valid_reg;
   assign abt_tag   = abt_tag_reg;
+  assign tmo_valid = tmo_valid_reg;
+  assign tmo_tag   = tmo_tag_reg;
 
 endmodule

@@ -98,9 +98,15 @@ module smb_qctx (
     input  wire [ `SMB_QID_W-1:0] sqhd_rd_qid,
     output wire [`SMB_QPTR_W-1:0] sqhd_rd_value,
 
+    // Admin CQ entries of Asynchronous Event Requests
+    input  wire aer_return_valid,
+    input  wire aer_rsv_valid,
+    output wire aer_rsv_grant,
+
     // Error log
     output wire                 ev_valid,
-    output wire [`SMB_EV_W-1:0] ev_data
+    output wire [`SMB_EV_W-1:0] ev_data,
+    output wire [          2:0] ev_lost
 );
 
   localparam NQ = `SMB_NQ;
@@ -536,7 +542,27 @@ module smb_qctx (
       sq_wake[wq] = (fetch_drop_valid && (sq_cqid_reg[wq] == fetch_drop_cqid)) ||
           (db_cq_wake && (sq_cqid_reg[wq] == db2_qid_reg));
     end
+    sq_wake[0] = sq_wake[0] || aer_return_valid;
   end
+
+  // Reserve an admin CQ entry for a completed Asynchronous Event Request
+  // The admin SQ is held from the arbiter for eight cycles first, so that no pick
+  // in flight can reserve the same entry.
+  localparam [3:0] AER_SETTLE = 4'd8;
+
+  reg [3:0] aer_settle_reg;
+  wire aer_grant = aer_rsv_valid && (aer_settle_reg == AER_SETTLE) && !qsc_stop &&
+      (cq_free_reg[0] != {SW{1'b0}}) && !(fr_valid && (fr_cqid == {QW{1'b0}}));
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear || !aer_rsv_valid || aer_grant) begin
+      aer_settle_reg <= 4'd0;
+    end else if (aer_settle_reg != AER_SETTLE) begin
+      aer_settle_reg <= aer_settle_reg + 4'd1;
+    end
+  end
+
+  assign aer_rsv_grant = aer_grant;
 
   // Update SQ pointers and flags
   always @(posedge clk) begin
@@ -640,7 +666,9 @@ module smb_qctx (
             ((fetch_drop_valid && (fetch_drop_cqid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
             {SW{1'b0}}) +
             ((db_cq_apply && (db2_qid_reg == cq[QW-1:0])) ? db2_step : {SW{1'b0}}) -
-            ((fr_valid && (fr_cqid == cq[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
+            ((fr_valid && (fr_cqid == cq[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}}) +
+            {{(SW - 1) {1'b0}}, aer_return_valid && (cq == 0)} -
+            {{(SW - 1) {1'b0}}, aer_grant && (cq == 0)};
         cq_posted_reg[cq] <= cq_posted_reg[cq] +
             ((cq_post_valid && (cq_post_qid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
             {SW{1'b0}}) -
@@ -707,7 +735,7 @@ module smb_qctx (
   wire [NQ-1:0] sq_ready = sq_created_reg & ~sq_deleting_reg & sq_has_work & ~sq_masked_reg &
       ~sq_blocked_reg & {NQ{!halt_reg}};
 
-  assign sq_eligible   = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok};
+  assign sq_eligible   = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok && !aer_rsv_valid};
   assign sq_urgent     = sq_urgent_reg;
   assign sq_high       = sq_high_reg;
   assign sq_medium     = sq_medium_reg;
@@ -746,7 +774,8 @@ module smb_qctx (
       .src_valid(ev_src_valid),
       .src_data (ev_src_data),
       .ev_valid (ev_valid),
-      .ev_data  (ev_data)
+      .ev_data  (ev_data),
+      .ev_lost  (ev_lost)
   );
 
 endmodule

@@ -27,6 +27,8 @@ module smb_regs_apb (
     input wire       csts_rdy,
     input wire       csts_cfs,
     input wire [1:0] csts_shst,
+    input wire       qsc_stop,
+    input wire       qsc_clear,
 
     // Queue operations
     output wire                    qop_valid,
@@ -58,9 +60,11 @@ module smb_regs_apb (
     output wire [                   7:0] arb_hpw,
 
     // Admin mailbox
-    input wire                  mbx_valid,
-    input wire [`SMB_TAG_W-1:0] mbx_tag,
-    input wire [`SMB_SQE_W-1:0] mbx_sqe,
+    input  wire                  mbx_valid,
+    input  wire [`SMB_TAG_W-1:0] mbx_tag,
+    input  wire [`SMB_SQE_W-1:0] mbx_sqe,
+    output wire                  mbx_pop_valid,
+    output wire [`SMB_TAG_W-1:0] mbx_pop_tag,
 
     // Firmware data moves
     output wire                     fwm_valid,
@@ -69,6 +73,7 @@ module smb_regs_apb (
     output wire                     fwm_dir,
     output wire [ `SMB_BYTES_W-1:0] fwm_offset,
     output wire [ `SMB_BYTES_W-1:0] fwm_len,
+    output wire [ `SMB_BYTES_W-1:0] fwm_buflen,
     input  wire                     mvd_valid,
     input  wire [   `SMB_TAG_W-1:0] mvd_tag,
     input  wire [`SMB_STATUS_W-1:0] mvd_status,
@@ -124,6 +129,32 @@ module smb_regs_apb (
   localparam PENDING_BIT = 15;
   localparam MOVE_DIR_BIT = 0;
   localparam SWEEP_INTERVAL_RESET = 16'd1024;
+  localparam DROP_MBX_LSB = 0;
+  localparam DROP_QOP_BIT = 8;
+  localparam DROP_MOVE_BIT = 9;
+  localparam DROP_ABORT_BIT = 10;
+  localparam MOVE_OPEN_W = 6;
+
+  // Track the quiesce. Firmware state tied to commands is dropped when it starts, and
+  // requests written until the queues are cleared are ignored.
+  reg  qsc_stop_d_reg;
+  reg  quiescing_reg;
+  wire qsc_start = qsc_stop && !qsc_stop_d_reg;
+  wire quiescing = qsc_start || quiescing_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qsc_stop_d_reg <= 1'b0;
+      quiescing_reg  <= 1'b0;
+    end else begin
+      qsc_stop_d_reg <= qsc_stop;
+      if (qsc_start) begin
+        quiescing_reg <= 1'b1;
+      end else if (qsc_clear) begin
+        quiescing_reg <= 1'b0;
+      end
+    end
+  end
 
   // Decode the transfer
   wire [`SMB_PADDR_W-1:0] apb_word = {s_apb_paddr[15:2], 2'b00};
@@ -169,17 +200,30 @@ module smb_regs_apb (
     end
   endfunction
 
-  // Interrupt causes
-  reg                   irq_move_reg;
-  reg                   irq_abort_reg;
-  reg                   irq_qop_reg;
-  reg                   irq_cc_reg;
-  reg  [`SMB_IRQ_W-1:0] irq_enable_reg;
-  reg                   fw_irq_reg;
+  // Queue operation state, cancelled by a quiesce
+  // A cancelled operation that the queue context had taken still ends with a done pulse,
+  // which is swallowed.
+  reg qop_valid_reg;
+  reg qop_wait_reg;
+  reg qop_orphan_reg;
+  wire qop_busy = qop_valid_reg || qop_wait_reg;
+  wire qop_start = access_to(
+      apb_word, `SMB_APB_QOP_CMD, write_done
+  ) && !qop_busy && !quiescing && !qop_orphan_reg;
+  wire qop_cancel = qsc_start && qop_busy && !qop_done_valid;
+  wire qop_accept = qop_done_valid && !qop_orphan_reg && !quiescing_reg;
 
-  reg  [   MBX_PTR_W:0] mbx_count_reg;
-  wire                  mbx_live = (mbx_count_reg != {(MBX_PTR_W + 1) {1'b0}});
-  reg  [`SMB_IRQ_W-1:0] irq_status;
+  // Interrupt causes
+  reg irq_move_reg;
+  reg irq_abort_reg;
+  reg irq_qop_reg;
+  reg irq_cc_reg;
+  reg [`SMB_IRQ_W-1:0] irq_enable_reg;
+  reg fw_irq_reg;
+
+  reg [MBX_PTR_W:0] mbx_count_reg;
+  wire mbx_live = (mbx_count_reg != {(MBX_PTR_W + 1) {1'b0}});
+  reg [`SMB_IRQ_W-1:0] irq_status;
 
   always @(*) begin
     irq_status                     = {`SMB_IRQ_W{1'b0}};
@@ -204,9 +248,11 @@ module smb_regs_apb (
       irq_enable_reg <= {`SMB_IRQ_W{1'b0}};
       fw_irq_reg     <= 1'b0;
     end else begin
-      irq_move_reg <= mvd_valid || (irq_move_reg && !(irq_clear && wdata[`SMB_IRQ_MOVE_DONE]));
-      irq_abort_reg <= abs_valid || (irq_abort_reg && !(irq_clear && wdata[`SMB_IRQ_ABORT_ANS]));
-      irq_qop_reg   <= qop_done_valid ||
+      irq_move_reg <= (mvd_valid && !quiescing) ||
+                      (irq_move_reg && !(irq_clear && wdata[`SMB_IRQ_MOVE_DONE]) && !qsc_start);
+      irq_abort_reg <= (abs_valid && !quiescing) ||
+                       (irq_abort_reg && !(irq_clear && wdata[`SMB_IRQ_ABORT_ANS]));
+      irq_qop_reg   <= qop_accept || qop_cancel ||
                        (irq_qop_reg && !(irq_clear && wdata[`SMB_IRQ_QOP_DONE]) && !qop_clear);
       irq_cc_reg <= cc_change || (irq_cc_reg && !(irq_clear && wdata[`SMB_IRQ_CC_CHANGE]));
       if (access_to(apb_word, `SMB_APB_IRQ_ENABLE, write_done)) begin
@@ -220,13 +266,13 @@ module smb_regs_apb (
 
   // Queue admin commands for firmware. An entry is counted one cycle after its
   // RAM write, so the head read has caught up.
-  reg  [MBX_PTR_W-1:0] mbx_wr_ptr_reg;
-  reg  [MBX_PTR_W-1:0] mbx_rd_ptr_reg;
-  reg                  mbx_push_reg;
-  wire                 mbx_push = rst_n && mbx_valid;
-  wire                 mbx_pop = access_to(apb_word, `SMB_APB_MBX_POP, write_done) && mbx_live;
+  reg [MBX_PTR_W-1:0] mbx_wr_ptr_reg;
+  reg [MBX_PTR_W-1:0] mbx_rd_ptr_reg;
+  reg mbx_push_reg;
+  wire mbx_push = rst_n && mbx_valid;
+  wire mbx_pop = access_to(apb_word, `SMB_APB_MBX_POP, write_done) && mbx_live && !quiescing;
   wire [MBX_PTR_W-1:0] mbx_rd_ptr_next = mbx_rd_ptr_reg + {{(MBX_PTR_W - 1) {1'b0}}, mbx_pop};
-  wire [    MBX_W-1:0] mbx_head;
+  wire [MBX_W-1:0] mbx_head;
 
   smb_ram_1r1w #(
       .DEPTH (`SMB_MBX_DEPTH),
@@ -248,6 +294,11 @@ module smb_regs_apb (
       mbx_rd_ptr_reg <= {MBX_PTR_W{1'b0}};
       mbx_count_reg  <= {(MBX_PTR_W + 1) {1'b0}};
       mbx_push_reg   <= 1'b0;
+    end else if (qsc_start) begin
+      // Empty the mailbox, admission takes no entry during a quiesce
+      mbx_push_reg   <= 1'b0;
+      mbx_rd_ptr_reg <= mbx_wr_ptr_reg;
+      mbx_count_reg  <= {(MBX_PTR_W + 1) {1'b0}};
     end else begin
       mbx_push_reg   <= mbx_push;
       mbx_rd_ptr_reg <= mbx_rd_ptr_next;
@@ -260,6 +311,9 @@ module smb_regs_apb (
   end
 
   wire [`SMB_TAG_W-1:0] mbx_head_tag = mbx_live ? mbx_head[MBX_W-1:`SMB_SQE_W] : {`SMB_TAG_W{1'b0}};
+
+  assign mbx_pop_valid = mbx_pop;
+  assign mbx_pop_tag   = mbx_head_tag;
   wire [31:0] mbx_head_word = mbx_live ? mbx_head[{1'b0, s_apb_paddr[5:2], 5'd0}+:32] : 32'd0;
 
   // Stage queue operations
@@ -277,12 +331,8 @@ module smb_regs_apb (
   reg [`SMB_PRIO_W-1:0] req_prio_reg;
   reg [`SMB_VEC_W-1:0] req_vector_reg;
   reg req_ien_reg;
-  reg qop_valid_reg;
-  reg qop_wait_reg;
   reg [`SMB_QOP_W-1:0] qop_status_reg;
 
-  wire qop_busy = qop_valid_reg || qop_wait_reg;
-  wire qop_start = access_to(apb_word, `SMB_APB_QOP_CMD, write_done) && !qop_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -306,7 +356,7 @@ module smb_regs_apb (
           qop_ien_reg    <= wdata[ATTR_IEN_BIT];
         end
         `SMB_APB_QOP_CMD: begin
-          if (!qop_busy) begin
+          if (qop_start) begin
             qop_code_reg <= wdata[CMD_CODE_LSB+:`SMB_QOP_W];
             qop_qid_reg  <= wdata[CMD_QID_LSB+:`SMB_QID_W];
           end
@@ -335,14 +385,23 @@ module smb_regs_apb (
       qop_valid_reg  <= 1'b0;
       qop_wait_reg   <= 1'b0;
       qop_status_reg <= `SMB_QOPST_OK;
+      qop_orphan_reg <= 1'b0;
     end else begin
       if (qop_start) begin
         qop_valid_reg <= 1'b1;
-      end else if (qop_ready) begin
+      end else if (qop_ready || qsc_start) begin
         qop_valid_reg <= 1'b0;
       end
-      qop_wait_reg <= (qop_wait_reg || (qop_valid_reg && qop_ready)) && !qop_done_valid;
-      if (qop_done_valid) begin
+      qop_wait_reg <= (qop_wait_reg || (qop_valid_reg && qop_ready)) && !qop_done_valid &&
+          !qsc_start;
+      if (qop_cancel) begin
+        qop_orphan_reg <= qop_wait_reg || qop_ready;
+      end else if (qop_done_valid) begin
+        qop_orphan_reg <= 1'b0;
+      end
+      if (qop_cancel) begin
+        qop_status_reg <= `SMB_QOPST_CANCELLED;
+      end else if (qop_accept) begin
         qop_status_reg <= qop_done_status;
       end
     end
@@ -463,24 +522,43 @@ module smb_regs_apb (
   assign arb_hpw        = arb_hpw_reg;
 
   // Start firmware data moves
-  reg  [  `SMB_TAG_W-1:0] move_tag_reg;
-  reg  [`SMB_BYTES_W-1:0] move_offset_reg;
-  reg  [`SMB_BYTES_W-1:0] move_len_reg;
-  reg                     fwm_dir_reg;
-  reg  [  `SMB_TAG_W-1:0] fwm_tag_reg;
-  reg  [`SMB_BYTES_W-1:0] fwm_offset_reg;
-  reg  [`SMB_BYTES_W-1:0] fwm_len_reg;
+  reg [`SMB_TAG_W-1:0] move_tag_reg;
+  reg [`SMB_BYTES_W-1:0] move_offset_reg;
+  reg [`SMB_BYTES_W-1:0] move_len_reg;
+  reg [`SMB_BYTES_W-1:0] move_buflen_reg;
+  reg [`SMB_BYTES_W-1:0] fwm_buflen_reg;
+  reg [MOVE_OPEN_W-1:0] move_open_reg;
+  reg fwm_dir_reg;
+  reg [`SMB_TAG_W-1:0] fwm_tag_reg;
+  reg [`SMB_BYTES_W-1:0] fwm_offset_reg;
+  reg [`SMB_BYTES_W-1:0] fwm_len_reg;
 
-  wire                    move_start = access_to(apb_word, `SMB_APB_MOVE_CMD, write_done);
+  wire move_start = access_to(apb_word, `SMB_APB_MOVE_CMD, write_done) && !quiescing;
+  wire move_cancel = qsc_start && (fwm_valid_reg || (move_open_reg != {MOVE_OPEN_W{1'b0}}));
+  wire mvd_keep = mvd_valid && !quiescing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       move_tag_reg    <= {`SMB_TAG_W{1'b0}};
       move_offset_reg <= {`SMB_BYTES_W{1'b0}};
       move_len_reg    <= {`SMB_BYTES_W{1'b0}};
+      move_buflen_reg <= {`SMB_BYTES_W{1'b0}};
+      move_open_reg   <= {MOVE_OPEN_W{1'b0}};
       fwm_valid_reg   <= 1'b0;
       fwm_dir_reg     <= 1'b0;
     end else begin
+      if (access_to(apb_word, `SMB_APB_MOVE_BUFLEN, write_done)) begin
+        move_buflen_reg <= wdata[`SMB_BYTES_W-1:0];
+      end
+
+      // Count moves taken and not yet reported
+      if (qsc_start) begin
+        move_open_reg <= {MOVE_OPEN_W{1'b0}};
+      end else begin
+        move_open_reg <= move_open_reg + {{(MOVE_OPEN_W - 1) {1'b0}}, fwm_valid_reg && fwm_ready} -
+            {{(MOVE_OPEN_W - 1) {1'b0}}, mvd_keep};
+      end
+
       if (access_to(apb_word, `SMB_APB_MOVE_TAG, write_done)) begin
         move_tag_reg <= wdata[`SMB_TAG_W-1:0];
       end
@@ -493,7 +571,7 @@ module smb_regs_apb (
       if (move_start) begin
         fwm_valid_reg <= 1'b1;
         fwm_dir_reg   <= wdata[MOVE_DIR_BIT];
-      end else if (fwm_ready) begin
+      end else if (fwm_ready || qsc_start) begin
         fwm_valid_reg <= 1'b0;
       end
     end
@@ -504,6 +582,7 @@ module smb_regs_apb (
       fwm_tag_reg    <= move_tag_reg;
       fwm_offset_reg <= move_offset_reg;
       fwm_len_reg    <= move_len_reg;
+      fwm_buflen_reg <= move_buflen_reg;
     end
   end
 
@@ -512,11 +591,12 @@ module smb_regs_apb (
   assign fwm_tag    = fwm_tag_reg;
   assign fwm_offset = fwm_offset_reg;
   assign fwm_len    = fwm_len_reg;
+  assign fwm_buflen = fwm_buflen_reg;
 
   // Queue move results
   wire               mvd_out_valid;
   wire [  MVD_W-1:0] mvd_out_data;
-  wire               mvd_pop = read_done && move_take_reg;
+  wire               mvd_pop = read_done && move_take_reg && !qsc_start;
   /* verilator lint_off UNUSEDSIGNAL */
   // The move-done FIFO has no backpressure, and only the bound checker reads its room flag
   wire               mvd_room;
@@ -530,8 +610,8 @@ module smb_regs_apb (
   ) u_move_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (mvd_valid),
+      .clear    (qsc_start),
+      .in_valid (mvd_keep),
       .in_ready (mvd_room),
       .in_data  ({mvd_status, mvd_tag}),
       .out_valid(mvd_out_valid),
@@ -541,14 +621,14 @@ module smb_regs_apb (
   );
 
   // Submit firmware completions
-  reg  [`SMB_TAG_W-1:0] cpl_tag_reg;
-  reg  [          31:0] cpl_dw0_reg;
-  reg  [           7:0] cpl_sc_reg;
-  reg  [           2:0] cpl_sct_reg;
-  reg  [`SMB_TAG_W-1:0] fwc_tag_reg;
-  reg  [          31:0] fwc_dw0_reg;
+  reg [`SMB_TAG_W-1:0] cpl_tag_reg;
+  reg [31:0] cpl_dw0_reg;
+  reg [7:0] cpl_sc_reg;
+  reg [2:0] cpl_sct_reg;
+  reg [`SMB_TAG_W-1:0] fwc_tag_reg;
+  reg [31:0] fwc_dw0_reg;
 
-  wire                  cpl_start = access_to(apb_word, `SMB_APB_CPL_STATUS, write_done);
+  wire cpl_start = access_to(apb_word, `SMB_APB_CPL_STATUS, write_done) && !quiescing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -568,7 +648,7 @@ module smb_regs_apb (
         cpl_sc_reg    <= wdata[CPL_SC_LSB+:SC_W];
         cpl_sct_reg   <= wdata[CPL_SCT_LSB+:SCT_W];
         fwc_valid_reg <= 1'b1;
-      end else if (fwc_ready) begin
+      end else if (fwc_ready || qsc_start) begin
         fwc_valid_reg <= 1'b0;
       end
     end
@@ -587,13 +667,15 @@ module smb_regs_apb (
   assign fwc_status = {cpl_sct_reg, cpl_sc_reg};
 
   // Pass Abort requests and answers
-  reg  [`SMB_QID_W-1:0] abr_sqid_reg;
-  reg  [`SMB_CID_W-1:0] abr_cid_reg;
-  reg                   answer_valid_reg;
-  reg                   answer_found_reg;
+  reg [`SMB_QID_W-1:0] abr_sqid_reg;
+  reg [`SMB_CID_W-1:0] abr_cid_reg;
+  reg answer_valid_reg;
+  reg answer_found_reg;
 
-  wire                  abort_start = access_to(apb_word, `SMB_APB_ABORT_REQ, write_done);
-  wire                  answer_read = read_done && answer_take_reg;
+  reg abort_open_reg;
+  wire abort_start = access_to(apb_word, `SMB_APB_ABORT_REQ, write_done) && !quiescing;
+  wire abort_cancel = qsc_start && (abr_valid_reg || abort_open_reg);
+  wire answer_read = read_done && answer_take_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -602,15 +684,24 @@ module smb_regs_apb (
       abr_cid_reg      <= {`SMB_CID_W{1'b0}};
       answer_valid_reg <= 1'b0;
       answer_found_reg <= 1'b0;
+      abort_open_reg   <= 1'b0;
     end else begin
       if (abort_start) begin
         abr_valid_reg <= 1'b1;
         abr_sqid_reg  <= wdata[ABORT_SQID_LSB+:`SMB_QID_W];
         abr_cid_reg   <= wdata[ABORT_CID_LSB+:`SMB_CID_W];
-      end else if (abr_ready) begin
+      end else if (abr_ready || qsc_start) begin
         abr_valid_reg <= 1'b0;
       end
-      if (abs_valid) begin
+
+      // Remember a request taken and not yet answered
+      if (qsc_start || abs_valid) begin
+        abort_open_reg <= 1'b0;
+      end else if (abr_valid_reg && abr_ready) begin
+        abort_open_reg <= 1'b1;
+      end
+
+      if (abs_valid && !quiescing) begin
         answer_valid_reg <= 1'b1;
         answer_found_reg <= abs_found;
       end else if (answer_read) begin
@@ -622,6 +713,21 @@ module smb_regs_apb (
   assign abr_valid = abr_valid_reg;
   assign abr_sqid  = abr_sqid_reg;
   assign abr_cid   = abr_cid_reg;
+
+  // Record what the last quiesce dropped
+  reg [31:0] qsc_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qsc_drop_reg <= 32'd0;
+    end else if (qsc_start) begin
+      qsc_drop_reg <= 32'd0;
+      qsc_drop_reg[DROP_MBX_LSB+:MBX_PTR_W+1] <= mbx_count_reg + {{MBX_PTR_W{1'b0}}, mbx_push_reg};
+      qsc_drop_reg[DROP_QOP_BIT] <= qop_cancel;
+      qsc_drop_reg[DROP_MOVE_BIT] <= move_cancel;
+      qsc_drop_reg[DROP_ABORT_BIT] <= abort_cancel;
+    end
+  end
 
   // Pop the error log in the access cycle of the write, as decoded in its setup cycle,
   // so that the next read sees the next entry. Only an entry present in the setup cycle
@@ -667,6 +773,7 @@ module smb_regs_apb (
         `SMB_APB_IRQ_ENABLE: read_value = {{(32 - `SMB_IRQ_W) {1'b0}}, irq_enable_reg};
         `SMB_APB_CTRL_STATUS:
         read_value = {22'd0, cc_shn, 2'd0, csts_shst, 1'b0, csts_cfs, csts_rdy, cc_en};
+        `SMB_APB_QSC_DROP: read_value = qsc_drop_reg;
         `SMB_APB_MBX_STATUS: read_value = {{(31 - MBX_PTR_W) {1'b0}}, mbx_count_reg};
         `SMB_APB_MBX_TAG: read_value = {{(32 - `SMB_TAG_W) {1'b0}}, mbx_head_tag};
         `SMB_APB_QOP_BASE_LO: read_value = qop_base_reg[31:0];
@@ -705,6 +812,7 @@ module smb_regs_apb (
         `SMB_APB_MOVE_TAG: read_value = {{(32 - `SMB_TAG_W) {1'b0}}, move_tag_reg};
         `SMB_APB_MOVE_OFFSET: read_value = {{(32 - `SMB_BYTES_W) {1'b0}}, move_offset_reg};
         `SMB_APB_MOVE_LEN: read_value = {{(32 - `SMB_BYTES_W) {1'b0}}, move_len_reg};
+        `SMB_APB_MOVE_BUFLEN: read_value = {{(32 - `SMB_BYTES_W) {1'b0}}, move_buflen_reg};
         `SMB_APB_MOVE_CMD: begin
           read_value[MOVE_DIR_BIT] = fwm_dir_reg;
           read_value[PENDING_BIT]  = fwm_valid_reg;

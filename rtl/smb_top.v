@@ -254,6 +254,15 @@ module smb_top (
   wire                           fwm_dir;
   wire [       `SMB_BYTES_W-1:0] fwm_offset;
   wire [       `SMB_BYTES_W-1:0] fwm_len;
+  wire [       `SMB_BYTES_W-1:0] fwm_buflen;
+  wire                           mbx_pop_valid;
+  wire [         `SMB_TAG_W-1:0] mbx_pop_tag;
+  wire                           aer_return_valid;
+  wire                           aer_rsv_valid;
+  wire                           aer_rsv_grant;
+  wire                           tmo_valid;
+  wire [         `SMB_TAG_W-1:0] tmo_tag;
+  wire [                    2:0] qctx_ev_lost;
   wire                           mvd_valid;
   wire [         `SMB_TAG_W-1:0] mvd_tag;
   wire [      `SMB_STATUS_W-1:0] mvd_status;
@@ -460,6 +469,8 @@ module smb_top (
       .csts_rdy       (csts_rdy),
       .csts_cfs       (csts_cfs),
       .csts_shst      (csts_shst),
+      .qsc_stop       (qsc_stop),
+      .qsc_clear      (qsc_clear),
       .aqa_asqs       (aqa_asqs),
       .aqa_acqs       (aqa_acqs),
       .asq_base       (asq_base),
@@ -496,12 +507,15 @@ module smb_top (
       .mbx_valid      (mbx_valid),
       .mbx_tag        (mbx_tag),
       .mbx_sqe        (mbx_sqe),
+      .mbx_pop_valid  (mbx_pop_valid),
+      .mbx_pop_tag    (mbx_pop_tag),
       .fwm_valid      (fwm_valid),
       .fwm_ready      (fwm_ready),
       .fwm_tag        (fwm_tag),
       .fwm_dir        (fwm_dir),
       .fwm_offset     (fwm_offset),
       .fwm_len        (fwm_len),
+      .fwm_buflen     (fwm_buflen),
       .mvd_valid      (mvd_valid),
       .mvd_tag        (mvd_tag),
       .mvd_status     (mvd_status),
@@ -609,8 +623,12 @@ module smb_top (
       .sqhd_rd_en        (sqhd_rd_en),
       .sqhd_rd_qid       (sqhd_rd_qid),
       .sqhd_rd_value     (sqhd_rd_value),
+      .aer_return_valid  (aer_return_valid),
+      .aer_rsv_valid     (aer_rsv_valid),
+      .aer_rsv_grant     (aer_rsv_grant),
       .ev_valid          (ev_valid[`SMB_SRC_QCTX]),
-      .ev_data           (ev_data[`SMB_SRC_QCTX*`SMB_EV_W+:`SMB_EV_W])
+      .ev_data           (ev_data[`SMB_SRC_QCTX*`SMB_EV_W+:`SMB_EV_W]),
+      .ev_lost           (qctx_ev_lost)
   );
 
   // Arbiter
@@ -712,6 +730,11 @@ module smb_top (
       .mbx_valid       (mbx_valid),
       .mbx_tag         (mbx_tag),
       .mbx_sqe         (mbx_sqe),
+      .mbx_pop_valid   (mbx_pop_valid),
+      .mbx_pop_tag     (mbx_pop_tag),
+      .aer_return_valid(aer_return_valid),
+      .aer_rsv_valid   (aer_rsv_valid),
+      .aer_rsv_grant   (aer_rsv_grant),
       .cmd_valid       (cmd_valid),
       .cmd_ready       (cmd_ready),
       .cmd_desc        (cmd_desc),
@@ -727,6 +750,7 @@ module smb_top (
       .fwm_dir         (fwm_dir),
       .fwm_offset      (fwm_offset),
       .fwm_len         (fwm_len),
+      .fwm_buflen      (fwm_buflen),
       .mvd_valid       (mvd_valid),
       .mvd_tag         (mvd_tag),
       .mvd_status      (mvd_status),
@@ -741,6 +765,8 @@ module smb_top (
       .abr_cid         (abr_cid),
       .abs_valid       (abs_valid),
       .abs_found       (abs_found),
+      .tmo_valid       (tmo_valid),
+      .tmo_tag         (tmo_tag),
       .stop_valid      (stop_valid),
       .stop_tag        (stop_tag),
       .stop_status     (stop_status),
@@ -1062,6 +1088,7 @@ module smb_top (
       .unit_idle      (unit_idle),
       .ev_valid       (ev_valid),
       .ev_data        (ev_data),
+      .ev_lost        (qctx_ev_lost),
       .elog_valid     (elog_valid),
       .elog_ready     (elog_ready),
       .elog_data      (elog_data),
@@ -1069,8 +1096,12 @@ module smb_top (
       .cmd_issue_tag  (cmd_desc[`SMB_DESC_TAG]),
       .tag_free_valid (tag_free_valid),
       .tag_free_tag   (tag_free_tag),
+      .bec_valid      (bec_valid),
+      .bec_tag        (bec_tag),
       .cmd_timeout    (cmd_timeout),
       .sweep_interval (sweep_interval),
+      .tmo_valid      (tmo_valid),
+      .tmo_tag        (tmo_tag),
       .stop_valid     (stop_valid),
       .stop_tag       (stop_tag),
       .abt_valid      (abt_valid),

@@ -83,6 +83,13 @@ module smb_ctag_chk (
     input logic ev_valid,
     input logic [`SMB_EV_W-1:0] ev_data,
     input logic idle,
+    input logic mbx_pop_valid,
+    input logic [`SMB_TAG_W-1:0] mbx_pop_tag,
+    input logic aer_return_valid,
+    input logic aer_rsv_valid,
+    input logic aer_rsv_grant,
+    input logic tmo_valid,
+    input logic [`SMB_TAG_W-1:0] tmo_tag,
 
     // Internal signals, connected by name through the bind
     input logic h2d_mvd_ready,
@@ -90,7 +97,16 @@ module smb_ctag_chk (
     input logic send_cmd,
     input logic cmd_room,
     input logic admit,
-    input logic tag_ready
+    input logic tag_ready,
+    input logic [`SMB_NTAG-1:0] halted,
+    input logic tmo_take,
+    input logic tmo_out,
+    input logic tmo_pend_reg,
+    input logic skip_valid,
+    input logic restop_take,
+    input logic d2hq_offered_reg,
+    input logic restop_pend_reg,
+    input logic detach_valid
 );
 
   // No transfer is accepted in reset
@@ -194,10 +210,62 @@ module smb_ctag_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fwc_valid && fwc_ready |-> admin_reg[fwc_tag]);
 
-  // A stop comes only with a found answer, before the completion has left
+  // An Abort stop comes only with a found answer, a timeout stop one or two cycles after the
+  // timeout, and either before the completion has left
+  a_stop_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid |-> (stop_status == `SMB_ST_ABORT_REQUESTED) ||
+      (stop_status == `SMB_ST_INTERNAL_ERROR));
   a_stop_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_valid |-> abs_valid && abs_found && (stop_status == `SMB_ST_ABORT_REQUESTED));
+      stop_valid && (stop_status == `SMB_ST_ABORT_REQUESTED) |->
+      (abs_valid && abs_found) || restop_pend_reg);
+  a_timeout_stop_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR) |-> tmo_pend_reg || restop_pend_reg);
+  a_timeout_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
+      tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
+  a_restop_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
+      restop_take |=> ##[0:2] stop_valid && (stop_tag == $past(d2hq_xfer[`SMB_XF_TAG])));
+  a_restop_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) restop_take |-> !restop_pend_reg);
+  a_timeout_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tmo_take |-> !tmo_pend_reg || tmo_out);
+
+  // A stopped Read is never newly offered to a device-to-host context
+  a_halted_read_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && !d2hq_offered_reg |-> d2hq_xfer[`SMB_XF_MOVE] ||
+      !halted[d2hq_xfer[`SMB_XF_TAG]]);
+  a_skip_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid |-> issued_reg[d2hq_xfer[`SMB_XF_TAG]] && !completed_reg[d2hq_xfer[`SMB_XF_TAG]]);
+
+  // Records carry the whole length and the metadata flag of their command
+  a_h2dq_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2dq_valid && !h2dq_xfer[`SMB_XF_MOVE] |-> h2dq_xfer[`SMB_XF_TOTAL] == h2dq_xfer[`SMB_XF_BYTES]);
+  a_d2hq_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && !d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_TOTAL] == d2hq_xfer[`SMB_XF_BYTES]);
+  a_move_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_MS8] == 1'b0);
+
+  // Asynchronous Event Requests give back their entry on entry to the mailbox, and are
+  // taken off the admin count once, by a pop
+  a_aer_release_mbx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aer_return_valid |-> mbx_valid && (mbx_sqe[`SMB_SQE_OPC] == `SMB_OPC_ADMIN_AER));
+  a_aer_detach_admin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detach_valid |-> admin_reg[mbx_pop_tag] && !completed_reg[mbx_pop_tag]);
+  a_aer_grant_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) aer_rsv_grant |-> aer_rsv_valid);
+  a_aer_quiet_in_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !aer_rsv_valid);
   a_stop_not_completed :
   assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> !completed_reg[stop_tag]);
 

@@ -29,7 +29,8 @@ module tb_smb_ctag;
   localparam int GEN_PRP2_PAGE = 11;
   localparam int GEN_PRP2_LIST = 12;
   localparam int GEN_PI = 13;
-  localparam int GEN_KINDS = 14;
+  localparam int GEN_MPTR = 14;
+  localparam int GEN_KINDS = 15;
 
   // Event kinds of the back-end and firmware agents
   localparam int EV_BEC = 0;
@@ -67,6 +68,14 @@ module tb_smb_ctag;
   logic                              mbx_valid;
   logic [         `SMB_TAG_W-1:0]    mbx_tag;
   logic [         `SMB_SQE_W-1:0]    mbx_sqe;
+  logic                              mbx_pop_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    mbx_pop_tag = '0;
+  logic                              aer_return_valid;
+  logic                              aer_rsv_valid;
+  logic                              aer_rsv_grant = 1'b0;
+  logic [       `SMB_BYTES_W-1:0]    fwm_buflen = '0;
+  logic                              tmo_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    tmo_tag = '0;
   logic                              cmd_valid;
   logic                              cmd_ready = 1'b0;
   logic [        `SMB_DESC_W-1:0]    cmd_desc;
@@ -181,6 +190,12 @@ module tb_smb_ctag;
     bit         exp_abort;
     bit         exp_delete;
     int         stop_tag;
+    bit         aer;
+    bit         popped;
+    bit         timed_out;
+    bit         halted;
+    bit         no_record;
+    bit         aer_granted;
   } cmd_t;
 
   typedef struct {
@@ -192,6 +207,7 @@ module tb_smb_ctag;
     bit        dir;
     int        offset;
     int        len;
+    int        buflen;
   } ev_t;
 
   typedef struct {
@@ -236,6 +252,9 @@ module tb_smb_ctag;
   int     gen_drop_pct = 5;
   int     gen_flush_only = 0;
   int     gen_force_kind = -1;
+  int     aer_pct = 0;
+  int     aer_live = 0;
+  int     sgl_pct = 20;
   int     gen_limit = 0;
   int     gen_made = 0;
   int     ready_pct = 70;
@@ -269,6 +288,26 @@ module tb_smb_ctag;
   bit     abr_taken = 1'b0;
   bit     reset_prev = 1'b1;
   bit     first_access = 1'b0;
+  ev_t    pop_q[$];
+  int     aer_due = 0;
+  int     aer_grants = 0;
+  int     aer_cpls = 0;
+  int     aer_returns = 0;
+  bit     aer_hold = 1'b0;
+  bit     aer_granted = 1'b0;
+  int     tmo_pct = 0;
+  int     tmo_sent = 0;
+  int     tmo_stops = 0;
+  int     tmo_skips = 0;
+  int     tmo_expect_q[$];
+  longint tmo_deadline_q[$];
+  longint tmo_last = 0;
+  int     tmo_force_q[$];
+  int     restop_q[$];
+  bit [10:0] restop_status_q[$];
+  longint restop_deadline_q[$];
+  int     restops = 0;
+  int     other_cpls = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -308,19 +347,22 @@ module tb_smb_ctag;
     if (last > {1'b0, n.size}) return `SMB_ST_LBA_RANGE;
     bytes = (nlb + 1) * (n.lba4k ? 4096 : 512);
     if (bytes > 131072) return `SMB_ST_INVALID_FIELD;
-    if (sqe[15:14] != 2'd0) return `SMB_ST_INVALID_FIELD;
+    if (sqe[15:14] == 2'b11) return `SMB_ST_INVALID_FIELD;
     prp1 = sqe[255:192];
     prp2 = sqe[319:256];
-    if (prp1 % 4 != 0) return `SMB_ST_PRP_OFFSET;
-    span = (prp1 % 4096) + bytes;
-    if (span > 4096) begin
-      if (span <= 8192) begin
-        if (prp2 % 4096 != 0) return `SMB_ST_PRP_OFFSET;
-      end else begin
-        if (prp2 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+    if (sqe[15:14] == 2'b00) begin
+      if (prp1 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+      span = (prp1 % 4096) + bytes;
+      if (span > 4096) begin
+        if (span <= 8192) begin
+          if (prp2 % 4096 != 0) return `SMB_ST_PRP_OFFSET;
+        end else begin
+          if (prp2 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+        end
       end
     end
-    if (n.pitype != 0 && !sqe[413] && n.ms8) return `SMB_ST_INVALID_FIELD;
+    if (n.ms8 && sqe[15:14] == 2'b00 && sqe[191:128] % 4 != 0) return `SMB_ST_INVALID_FIELD;
+    if (n.ms8 && sqe[15:14] == 2'b10 && sqe[191:128] % 8 != 0) return `SMB_ST_INVALID_FIELD;
     return `SMB_ST_SUCCESS;
   endfunction
 
@@ -356,7 +398,8 @@ module tb_smb_ctag;
 
   // Expected transfer record
   function automatic bit [`SMB_XF_W-1:0] expect_xfer(input cmd_t c, input int tag, input bit move,
-                                                      input int offset, input int len);
+                                                      input int offset, input int len,
+                                                      input int buflen);
     bit [`SMB_XF_W-1:0] x;
     ns_t n;
     int bytes;
@@ -370,6 +413,8 @@ module tb_smb_ctag;
       x[18]    = 1'b1;
       x[46:29] = len[17:0];
       x[64:47] = offset[17:0];
+      // The whole buffer, which ends at the move's end when firmware gives 0
+      x[`SMB_XF_TOTAL] = (buflen != 0) ? buflen[17:0] : 18'(offset + len);
       return x;
     end
     n = ns[int'(c.sqe[63:32])-1];
@@ -380,6 +425,8 @@ module tb_smb_ctag;
     x[25]      = (n.pitype != 0) && c.sqe[413];
     x[28:26]   = (n.pitype != 0) ? c.sqe[412:410] : 3'd0;
     x[46:29]   = bytes[17:0];
+    x[`SMB_XF_TOTAL] = bytes[17:0];
+    x[`SMB_XF_MS8] = n.ms8;
     x[256:193] = c.sqe[191:128];
     x[288:257] = (n.pitype != 0) ? c.sqe[479:448] : 32'd0;
     x[304:289] = c.sqe[495:480];
@@ -402,6 +449,10 @@ module tb_smb_ctag;
     s[31:16] = cid[15:0];
     if (qid == 0) begin
       s[7:0] = 8'h06;
+      if (aer_live < 8 && chance(aer_pct)) begin
+        s[7:0] = `SMB_OPC_ADMIN_AER;
+        aer_live++;
+      end
       return s;
     end
     s[9:8]   = 2'd0;
@@ -411,7 +462,7 @@ module tb_smb_ctag;
     // Pick a valid namespace and shape
     do nsidx = rand_range(0, 14); while (!ns[nsidx].valid);
     if (gen == GEN_LBA_RANGE) nsidx = 3;
-    if (gen == GEN_PI) nsidx = chance(50) ? 1 : 3;
+    if (gen == GEN_PI || gen == GEN_MPTR) nsidx = chance(50) ? 1 : 3;
     s[63:32] = nsidx + 1;
     if (gen_flush_only) opc = 0;
     else opc = chance(20) ? 0 : (chance(50) ? 1 : 2);
@@ -436,7 +487,13 @@ module tb_smb_ctag;
     span = (prp1 % 4096) + bytes;
     if (span <= 8192) s[319:256] = {$urandom, $urandom} & ~64'hFFF;
     else s[319:256] = {$urandom, $urandom} & ~64'h7;
-    s[413] = ns[nsidx].ms8 ? 1'b1 : $urandom_range(1);
+    s[413] = $urandom_range(1);
+
+    // Data pointer type, with MPTR aligned as the type needs
+    if (chance(sgl_pct)) s[15:14] = chance(50) ? 2'b01 : 2'b10;
+    if (s[15:14] == 2'b01) s[191:128] = {$urandom, $urandom};
+    else s[191:128] = {$urandom, $urandom} & ~64'h7;
+    if (s[15:14] != 2'b00 && chance(50)) s[255:192] = {$urandom, $urandom};
 
     // Break one rule
     case (gen)
@@ -449,21 +506,44 @@ module tb_smb_ctag;
         s[7:0]   = 8'h00;
         s[63:32] = 32'hFFFF_FFFF;
       end
-      GEN_PSDT: s[15:14] = 2'($urandom_range(1, 3));
-      GEN_PRP1: s[193:192] = 2'($urandom_range(1, 3));
+      GEN_PSDT: s[15:14] = 2'b11;
+      GEN_PRP1: begin
+        s[15:14]   = 2'b00;
+        s[193:192] = 2'($urandom_range(1, 3));
+      end
       GEN_PRP2_PAGE: begin
+        s[15:14]   = 2'b00;
         s[399:384] = ns[nsidx].lba4k ? 16'd0 : 16'd7;
         s[255:192] = (prp1 & ~64'hFFF) | 64'h100;
         s[319:256] = ({$urandom, $urandom} & ~64'hFFF) | 64'h8;
         s[383:320] = 0;
       end
       GEN_PRP2_LIST: begin
+        s[15:14]   = 2'b00;
         s[399:384] = ns[nsidx].lba4k ? 16'd3 : 16'd31;
         s[255:192] = prp1 & ~64'hFFF;
         s[319:256] = ({$urandom, $urandom} & ~64'h7) | 64'h2;
         s[383:320] = 0;
       end
-      GEN_PI: s[413] = 1'b0;
+      // PRACT clear is accepted, and so is a byte-aligned MPTR with PSDT 01b
+      GEN_PI: begin
+        s[413] = 1'b0;
+        if (chance(50)) begin
+          s[15:14]   = 2'b01;
+          s[191:128] = {$urandom, $urandom} | 64'h1;
+        end
+      end
+      GEN_MPTR: begin
+        s[191:128] = {$urandom, $urandom};
+        if (chance(50)) begin
+          s[15:14]    = 2'b00;
+          s[129:128]  = 2'($urandom_range(1, 3));
+          s[193:192]  = 2'b00;
+        end else begin
+          s[15:14]    = 2'b10;
+          s[130:128]  = 3'($urandom_range(1, 7));
+        end
+      end
       default: ;
     endcase
     return s;
@@ -520,6 +600,17 @@ module tb_smb_ctag;
     abort_open   = 1'b0;
     early_abort.delete();
     unindexed.delete();
+    pop_q.delete();
+    tmo_expect_q.delete();
+    tmo_deadline_q.delete();
+    restop_q.delete();
+    restop_status_q.delete();
+    restop_deadline_q.delete();
+    aer_due     = 0;
+    aer_grants  = 0;
+    aer_cpls    = 0;
+    aer_live    = 0;
+    aer_granted = 1'b0;
   endtask
 
   function automatic void schedule(input int typ, input ev_t e);
@@ -562,24 +653,28 @@ module tb_smb_ctag;
       return;
     end
     cid = tag_cid[tag];
+    if (typ == EV_BEC) cmds[cid].bec_done = 1'b1;
     case (cmds[cid].kind)
       KIND_WRITE: begin
-        if (typ == EV_BEC) cmds[cid].bec_done = 1'b1;
         if (typ == EV_H2D) cmds[cid].data_done = 1'b1;
         if (!cmds[cid].err_set && status != 0) begin
           cmds[cid].err_set   = 1'b1;
           cmds[cid].first_err = status;
         end
         if (cmds[cid].bec_done && cmds[cid].data_done)
-          mark_due(cid, cmds[cid].err_set ? cmds[cid].first_err : 11'd0, 32'd0);
+          mark_due(cid, read_status(cid, cmds[cid].err_set ? cmds[cid].first_err : 11'd0), 32'd0);
       end
       KIND_READ: begin
-        if (typ == EV_BEC && status != 0) mark_due(cid, status, 32'd0);
+        if (typ == EV_BEC && (status != 0 || cmds[cid].halted))
+          mark_due(cid, read_status(cid, status), 32'd0);
         else if (typ == EV_BEC) cmds[cid].await_d2hq = 1'b1;
-        else mark_due(cid, status, 32'd0);
+        else mark_due(cid, read_status(cid, status), 32'd0);
       end
-      KIND_FLUSH: mark_due(cid, status, 32'd0);
-      default: mark_due(cid, status, dw0);
+      KIND_FLUSH: mark_due(cid, read_status(cid, status), 32'd0);
+      default: begin
+        mark_due(cid, status, dw0);
+        if (cmds[cid].aer) aer_due++;
+      end
     endcase
   endtask
 
@@ -630,6 +725,18 @@ module tb_smb_ctag;
       model_avail++;
       model_inflight[fetch_drop_qid]--;
     end
+
+    // Firmware pops, an Asynchronous Event Request leaves the admin count
+    if (mbx_pop_valid) begin
+      if (!tag_cid.exists(mbx_pop_tag)) begin
+        fail($sformatf("pop of unknown tag %0d", mbx_pop_tag));
+      end else if (!qsc_stop) begin
+        cid = tag_cid[mbx_pop_tag];
+        cmds[cid].popped = 1'b1;
+        if (cmds[cid].aer) model_inflight[0]--;
+        firmware_act(cid, mbx_pop_tag);
+      end
+    end
     if (tag_free_valid) begin
       tag = tag_free_tag;
       model_avail++;
@@ -639,7 +746,9 @@ module tb_smb_ctag;
         in_use[tag] = 1'b0;
         in_use_count--;
         unindexed.delete(tag);
-        free_sqid_q.push_back(cmds[tag_cid[tag]].qid);
+        if (!(cmds[tag_cid[tag]].aer && cmds[tag_cid[tag]].popped))
+          free_sqid_q.push_back(cmds[tag_cid[tag]].qid);
+        if (cmds[tag_cid[tag]].aer) aer_live--;
         cmds.delete(tag_cid[tag]);
         tag_cid.delete(tag);
       end
@@ -663,6 +772,12 @@ module tb_smb_ctag;
       cmds[cid].exp_abort    = 1'b0;
       cmds[cid].exp_delete   = 1'b0;
       cmds[cid].stop_tag     = -1;
+      cmds[cid].aer          = (sqe_qid == 0) && (sqe_data[7:0] == `SMB_OPC_ADMIN_AER);
+      cmds[cid].popped       = 1'b0;
+      cmds[cid].timed_out    = 1'b0;
+      cmds[cid].halted       = 1'b0;
+      cmds[cid].no_record    = 1'b0;
+      cmds[cid].aer_granted  = 1'b0;
       admit_count++;
       if (sqe_qid == 0) exp_mbx_q.push_back(cid);
       else if (cmds[cid].admit_status == 0) exp_desc_q.push_back(cid);
@@ -716,6 +831,8 @@ module tb_smb_ctag;
       end
     end
 
+    if (aer_return_valid && !mbx_valid) fail("admin CQ entry released with no mailbox entry");
+
     // Mailbox, in admission order
     if (mbx_valid) begin
       if (exp_mbx_q.size() == 0) begin
@@ -724,23 +841,44 @@ module tb_smb_ctag;
         cid = exp_mbx_q.pop_front();
         claim_tag(mbx_tag, cid);
         if (mbx_sqe != cmds[cid].sqe) fail($sformatf("mailbox entry of cid %0d differs", cid));
-        e.due = cycle + rand_range(2, max_delay);
+        if (aer_return_valid != cmds[cid].aer)
+          fail($sformatf("admin cid %0d: CQ entry release %0d, AER %0d", cid, aer_return_valid,
+                         cmds[cid].aer));
+        if (aer_return_valid) aer_returns++;
+        e.due = cycle + rand_range(1, max_delay);
         e.tag = mbx_tag;
-        e.move = 1'b0;
-        if (chance(50)) begin
-          e.dir    = $urandom_range(1);
-          e.offset = rand_range(0, 4096) & ~3;
-          e.len    = rand_range(1, 64) * 64;
-          e.status = 0;
-          schedule(EV_FWM, e);
-          cmds[cid].moves = 1;
-        end else begin
-          e.status = chance(err_pct) ? `SMB_ST_INVALID_FIELD : `SMB_ST_SUCCESS;
-          e.dw0    = $urandom;
-          schedule(EV_FWC, e);
-        end
+        pop_q.push_back(e);
       end
     end
+    monitor_tail();
+  endtask
+
+  // Firmware acts on an admin command once it has popped it
+  task automatic firmware_act(input int cid, input int tag);
+    ev_t e;
+    e.due  = cycle + rand_range(1, max_delay);
+    e.tag  = tag;
+    e.move = 1'b0;
+    if (!cmds[cid].aer && chance(50)) begin
+      e.dir    = $urandom_range(1);
+      e.offset = rand_range(0, 4096) & ~3;
+      e.len    = rand_range(1, 2048) * 4;
+      e.buflen = chance(50) ? 0 : e.offset + e.len + rand_range(0, 1024) * 4;
+      e.status = 0;
+      schedule(EV_FWM, e);
+      cmds[cid].moves = 1;
+    end else begin
+      e.status = chance(err_pct) ? `SMB_ST_INVALID_FIELD : `SMB_ST_SUCCESS;
+      e.dw0    = $urandom;
+      schedule(EV_FWC, e);
+    end
+  endtask
+
+  task automatic monitor_tail();
+    int cid;
+    int k;
+    ev_t e;
+    bit [`SMB_XF_W-1:0] x;
 
     // Transfer records
     if (h2dq_valid && h2dq_ready) begin
@@ -792,9 +930,96 @@ module tb_smb_ctag;
     if (cpl_valid && cpl_ready) check_cpl();
 
     // Abort answers and stops
-    if (stop_valid && !(abs_valid && abs_found)) fail("stop without a found answer");
+    if (stop_valid && stop_status == `SMB_ST_ABORT_REQUESTED && !(abs_valid && abs_found))
+      check_restop();
+    if (stop_valid && stop_status == `SMB_ST_INTERNAL_ERROR) begin
+      if (tmo_expect_q.size() > 0 && tmo_expect_q[0] == stop_tag) check_tmo_stop();
+      else check_restop();
+    end
+    if (restop_deadline_q.size() > 0 && cycle > restop_deadline_q[0])
+      fail($sformatf("no repeated stop for tag %0d", restop_q[0]));
+    if (stop_valid && stop_status != `SMB_ST_ABORT_REQUESTED &&
+        stop_status != `SMB_ST_INTERNAL_ERROR)
+      fail($sformatf("stop with status %h", stop_status));
+    if (stop_valid && stop_status == `SMB_ST_INTERNAL_ERROR && abs_valid && abs_found)
+      fail("timeout stop in the cycle of an Abort stop");
+    if (tmo_deadline_q.size() > 0 && cycle > tmo_deadline_q[0])
+      fail($sformatf("no timeout stop for tag %0d", tmo_expect_q[0]));
     if (abs_valid) check_abort_answer();
+
+    // Timeouts from the sweep
+    if (tmo_valid) take_timeout(tmo_tag);
+
+    // Admin CQ entries for Asynchronous Event Requests
+    if (aer_rsv_valid && aer_due - aer_grants <= 0)
+      fail("admin CQ entry asked for with no Asynchronous Event Request waiting");
+    if (aer_rsv_grant) begin
+      if (!aer_rsv_valid) fail("grant without a request");
+      aer_grants++;
+    end
   endtask
+
+  // A timeout stops the command a cycle later, or two behind an Abort stop
+  task automatic take_timeout(input int tag);
+    int cid;
+    if (!tag_cid.exists(tag)) begin
+      fail($sformatf("timeout of unknown tag %0d", tag));
+      return;
+    end
+    cid = tag_cid[tag];
+    tmo_expect_q.push_back(tag);
+    tmo_deadline_q.push_back(cycle + 2);
+    cmds[cid].timed_out = 1'b1;
+    halt_read(cid);
+  endtask
+
+  // A stopped Read taken by a context after its stop gets the stop again
+  task automatic check_restop();
+    restops++;
+    if (restop_q.size() == 0) begin
+      fail($sformatf("stop of tag %0d status %h with no cause", stop_tag, stop_status));
+      return;
+    end
+    if (stop_tag != restop_q[0] || stop_status != restop_status_q[0])
+      fail($sformatf("repeated stop tag %0d status %h, expected tag %0d status %h", stop_tag,
+                     stop_status, restop_q[0], restop_status_q[0]));
+    void'(restop_q.pop_front());
+    void'(restop_status_q.pop_front());
+    void'(restop_deadline_q.pop_front());
+  endtask
+
+  task automatic check_tmo_stop();
+    tmo_stops++;
+    if (tmo_expect_q.size() == 0) begin
+      fail($sformatf("timeout stop of tag %0d with no timeout", stop_tag));
+      return;
+    end
+    if (stop_tag != tmo_expect_q[0])
+      fail($sformatf("timeout stop of tag %0d, expected %0d", stop_tag, tmo_expect_q[0]));
+    void'(tmo_expect_q.pop_front());
+    void'(tmo_deadline_q.pop_front());
+  endtask
+
+  // A stopped Read never gets a record once stopped, and completes at its back-end completion
+  task automatic halt_read(input int cid);
+    if (cmds[cid].kind != KIND_READ || cmds[cid].halted) return;
+    cmds[cid].halted = 1'b1;
+    // A record on offer stays on offer and is stopped again once taken
+    if (cmds[cid].await_d2hq && !(d2hq_valid && !d2hq_ready && d2hq_xfer[9:0] == cmds[cid].tag))
+    begin
+      cmds[cid].await_d2hq = 1'b0;
+      cmds[cid].no_record  = 1'b1;
+      tmo_skips++;
+      mark_due(cid, read_status(cid, 11'd0), 32'd0);
+    end
+  endtask
+
+  // Final status of a stopped or timed-out command without an earlier error
+  function automatic bit [10:0] read_status(input int cid, input bit [10:0] status);
+    if (status != 0) return status;
+    if (cmds[cid].timed_out) return `SMB_ST_INTERNAL_ERROR;
+    return 11'd0;
+  endfunction
 
   task automatic check_xfer(input bit [`SMB_XF_W-1:0] x, input bit h2d);
     int tag;
@@ -815,17 +1040,27 @@ module tb_smb_ctag;
       end
       e = pop_move_req(tag);
       if (e.dir != h2d) fail($sformatf("move of tag %0d on the wrong queue", tag));
-      want = expect_xfer(cmds[cid], tag, 1'b1, e.offset, e.len);
+      want = expect_xfer(cmds[cid], tag, 1'b1, e.offset, e.len, e.buflen);
       cmds[cid].moves = 0;
     end else begin
       if (h2d && !cmds[cid].await_h2dq) fail($sformatf("h2d record for tag %0d not due", tag));
-      if (!h2d && !cmds[cid].await_d2hq) fail($sformatf("d2h record for tag %0d not due", tag));
-      want = expect_xfer(cmds[cid], tag, 1'b0, 0, 0);
+      if (!h2d && cmds[cid].no_record)
+        fail($sformatf("d2h record for tag %0d after the Read was stopped", tag));
+      else if (!h2d && !cmds[cid].await_d2hq)
+        fail($sformatf("d2h record for tag %0d not due", tag));
+      want = expect_xfer(cmds[cid], tag, 1'b0, 0, 0, 0);
       if (h2d) begin
         cmds[cid].await_h2dq = 1'b0;
         h2dq_order.push_back(cmds[cid].urgent);
       end else begin
         cmds[cid].await_d2hq = 1'b0;
+        if (cmds[cid].halted || (abs_valid && abs_found && stop_valid && stop_tag == tag &&
+                                 stop_status == `SMB_ST_ABORT_REQUESTED)) begin
+          restop_q.push_back(tag);
+          restop_status_q.push_back((cmds[cid].exp_abort || !cmds[cid].timed_out) ?
+                                    `SMB_ST_ABORT_REQUESTED : `SMB_ST_INTERNAL_ERROR);
+          restop_deadline_q.push_back(cycle + 4);
+        end
       end
     end
     if (x != want) fail($sformatf("record tag %0d: got %h expected %h", tag, x, want));
@@ -873,6 +1108,7 @@ module tb_smb_ctag;
       end else begin
         cmds[abort_cid].exp_abort = 1'b1;
         check_stop(abort_cid);
+        if (stop_valid) halt_read(abort_cid);
       end
     end else if (stop_valid) begin
       fail($sformatf("stop for sq %0d cid %0d, which was not found", abort_sqid, abort_cid));
@@ -932,6 +1168,13 @@ module tb_smb_ctag;
       fail($sformatf("cid %0d status %h expected %h", cid, cpl_status, cmds[cid].exp_status));
     end
     cmds[cid].cpl_seen = 1'b1;
+    if (cmds[cid].aer) begin
+      aer_cpls++;
+      if (aer_cpls > aer_grants)
+        fail($sformatf("AER cid %0d completed without an admin CQ entry granted", cid));
+    end else begin
+      other_cpls++;
+    end
     if (cpl_sqid != cmds[cid].qid || cpl_cqid != cmds[cid].cqid)
       fail($sformatf("cid %0d queues %0d/%0d expected %0d/%0d", cid, cpl_sqid, cpl_cqid,
                      cmds[cid].qid, cmds[cid].cqid));
@@ -977,7 +1220,31 @@ module tb_smb_ctag;
     d2h_done_valid   = 1'b0;
     fwc_valid        = 1'b0;
     tag_free_valid   = 1'b0;
+    mbx_pop_valid    = 1'b0;
+    aer_rsv_grant    = 1'b0;
+    tmo_valid        = 1'b0;
     if (qsc_stop) return;
+
+    // Firmware pops the mailbox in order
+    if (pop_q.size() > 0 && pop_q[0].due <= cycle) begin
+      e = pop_q.pop_front();
+      mbx_pop_valid = 1'b1;
+      mbx_pop_tag   = e.tag[9:0];
+    end
+
+    // The queue context grants an admin CQ entry
+    if (aer_rsv_valid && !aer_hold && !aer_granted && chance(30)) aer_rsv_grant = 1'b1;
+    aer_granted = aer_rsv_grant;
+
+    // Time out a command whose back-end completion has not come
+    if (tmo_force_q.size() > 0 && cycle - tmo_last > 3) begin
+      tmo_valid = 1'b1;
+      tmo_tag   = 10'(tmo_force_q.pop_front());
+      tmo_last  = cycle;
+      tmo_sent++;
+    end else if (tmo_pct > 0 && cycle - tmo_last > 3 && chance(tmo_pct)) begin
+      start_timeout();
+    end
 
     // Reserve and fetch, at once in the first cycle after a reset when asked
     if (first_access) begin
@@ -1068,6 +1335,7 @@ module tb_smb_ctag;
         fwm_dir    = e.dir;
         fwm_offset = e.offset[17:0];
         fwm_len    = e.len[17:0];
+        fwm_buflen = e.buflen[17:0];
         sent_moves.push_back(e);
         evq[EV_FWM].delete(k);
       end
@@ -1090,6 +1358,27 @@ module tb_smb_ctag;
     h2dq_ready = !h2dq_hold && chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
     d2hq_ready = chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
     cpl_ready  = chance(ready_pct);
+  endtask
+
+  task automatic start_timeout();
+    int tags[$];
+    bit due_soon;
+    foreach (tag_cid[t]) begin
+      int c = tag_cid[t];
+      if (cmds[c].kind < 0 || cmds[c].kind == KIND_ADMIN || cmds[c].admit_status != 0) continue;
+      if (cmds[c].bec_done || cmds[c].cpl_due || cmds[c].timed_out || cmds[c].await_d2hq) continue;
+      due_soon = 1'b0;
+      foreach (evq[EV_BEC][k]) begin
+        if (evq[EV_BEC][k].tag == t && evq[EV_BEC][k].due >= 0 && evq[EV_BEC][k].due <= cycle + 1)
+          due_soon = 1'b1;
+      end
+      if (!due_soon) tags.push_back(t);
+    end
+    if (tags.size() == 0) return;
+    tmo_valid = 1'b1;
+    tmo_tag   = tags[$urandom_range(tags.size() - 1)];
+    tmo_last  = cycle;
+    tmo_sent++;
   endtask
 
   // Aim an abort at a live command, or at a key that is not in use
@@ -1197,6 +1486,9 @@ module tb_smb_ctag;
   task automatic test_random(input int count);
     int e0 = errors;
     $display("[%0d] test: random traffic with backpressure and errors", cycle);
+    // Count from here, an entry caught in a quiesce or reset before is not admitted
+    admit_errors = 0;
+    admit_events = 0;
     ready_pct = 60;
     err_pct   = 15;
     run_traffic(count, 60000);
@@ -1599,6 +1891,95 @@ module tb_smb_ctag;
     finish_case("abort_random", e0);
   endtask
 
+  // Asynchronous Event Requests give back their CQ entry and wait apart for a new one
+  task automatic test_aer();
+    int e0 = errors;
+    int rel0 = aer_returns;
+    int others0;
+    int aer0;
+    $display("[%0d] test: Asynchronous Event Requests wait apart for an admin CQ entry", cycle);
+    quiet_traffic();
+    aer_hold = 1'b1;
+    aer_pct = 100;
+    gen_admin_pct = 100;
+    run_traffic_no_drain(8);
+    while (send_q.size() > 0 || exp_mbx_q.size() > 0) @(posedge clk);
+    aer_pct = 0;
+    gen_admin_pct = 0;
+    if (aer_returns - rel0 != 8)
+      fail($sformatf("%0d CQ entries released for 8 requests", aer_returns - rel0));
+
+    // Other completions pass while the requests wait for an entry
+    others0 = other_cpls;
+    aer0 = aer_cpls;
+    run_traffic_no_drain(300);
+    repeat (2000) @(posedge clk);
+    $display("[%0d]   %0d other completions while %0d requests were held", cycle,
+             other_cpls - others0, aer_due - aer_grants);
+    if (other_cpls - others0 < 250) fail("completions held behind waiting event requests");
+    if (aer_cpls != aer0) fail("an event request completed without a CQ entry");
+    if (aer_due - aer_grants != 8)
+      fail($sformatf("%0d event requests waiting, expected 8", aer_due - aer_grants));
+    if (admin_inflight != 0)
+      fail($sformatf("admin_inflight %0d with only popped event requests left", admin_inflight));
+    aer_hold = 1'b0;
+    drain(20000);
+    if (aer_cpls - aer0 != 8) fail($sformatf("%0d event requests completed", aer_cpls - aer0));
+    normal_traffic();
+    finish_case("aer_hold", e0);
+  endtask
+
+  // Timeouts stop the command and fix its status when nothing else failed
+  task automatic test_timeout();
+    int e0 = errors;
+    int sent0 = tmo_sent;
+    int stops0 = tmo_stops;
+    int skips0 = tmo_skips;
+    $display("[%0d] test: command timeouts stop the command", cycle);
+    quiet_traffic();
+    be_hold = 1'b1;
+    run_traffic_no_drain(60);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
+    tmo_pct = 20;
+    repeat (200) @(posedge clk);
+    tmo_pct = 0;
+    repeat (4) @(posedge clk);
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 100);
+    drain(20000);
+    $display("[%0d]   %0d timeouts, %0d stops", cycle, tmo_sent - sent0, tmo_stops - stops0);
+    if (tmo_sent == sent0) fail("no timeout was sent");
+    if (tmo_stops - stops0 != tmo_sent - sent0)
+      fail($sformatf("%0d timeouts, %0d stops", tmo_sent - sent0, tmo_stops - stops0));
+
+    // Reads whose back end has answered, so their records wait, then time out
+    be_hold = 1'b0;
+    xfer_ready_pct = 0;
+    force_writes = 0;
+    gen_force_kind = GEN_VALID;
+    run_traffic_no_drain(40);
+    repeat (300) @(posedge clk);
+    foreach (tag_cid[t]) begin
+      int c = tag_cid[t];
+      if (cmds[c].kind == KIND_READ && cmds[c].await_d2hq && !cmds[c].halted) begin
+        halt_read_directed(t);
+      end
+    end
+    xfer_ready_pct = -1;
+    gen_force_kind = -1;
+    drain(20000);
+    $display("[%0d]   %0d stopped Reads taken off the queue", cycle, tmo_skips - skips0);
+    if (tmo_skips == skips0) fail("no stopped Read was waiting for a context");
+    normal_traffic();
+    finish_case("timeout_stop", e0);
+  endtask
+
+  // A stopped Read still on the device-to-host queue never reaches a context
+  task automatic halt_read_directed(input int tag);
+    tmo_force_q.push_back(tag);
+    while (tmo_force_q.size() > 0) @(posedge clk);
+  endtask
+
   initial begin
     model_reset();
     for (int g = 0; g < GEN_KINDS; g++) gen_count[g] = 0;
@@ -1617,6 +1998,13 @@ module tb_smb_ctag;
     test_cid_overflow();
     test_sq_delete();
     test_abort_random();
+    test_aer();
+    test_timeout();
+    tmo_pct = 2;
+    aer_pct = 30;
+    test_random(3000);
+    tmo_pct = 0;
+    aer_pct = 0;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");
     $finish;
