@@ -53,7 +53,41 @@ stage until ``smb_cq`` is not reading the table, so table beats are taken at mos
 one every two cycles. ``smb_cq`` has priority on the table read port and gets its
 data the cycle after its read enable. A mailbox entry becomes visible to firmware two
 cycles after ``mbx_valid``, which has no ready because the admin in-flight limit
-keeps the mailbox from overflowing.
+keeps the mailbox from overflowing. Each pop is passed to ``smb_ctag`` as
+``mbx_pop_valid`` with the tag of the entry removed, so that an Asynchronous Event
+Request can leave the admin count.
+
+The firmware port watches ``qsc_stop`` and acts in the first cycle it is high. The
+mailbox pointers are set equal, which drops every entry, and the count dropped is
+written to QSC_DROP together with the queue operation, move and Abort flags. A request
+not yet taken by its unit is withdrawn. A queue operation already taken by
+``smb_qctx`` still ends with a done pulse, which is swallowed, and QOP_CMD is not
+accepted until it has come. A count of moves taken and not yet reported decides the
+move flag, and move results that arrive later are dropped. From that cycle until
+``qsc_clear`` every firmware completion, move, queue operation and Abort request
+written is ignored.
+
+.. list-table:: Quiesce handling in ``smb_regs``
+   :header-rows: 1
+
+   * - State at the start
+     - Action
+     - QSC_DROP
+   * - Admin commands in the mailbox
+     - Mailbox emptied
+     - Count in [4:0]
+   * - Queue operation waiting or running
+     - Status 6, done set, busy cleared
+     - [8]
+   * - Move waiting, running, or with an unread result
+     - Request withdrawn, results discarded
+     - [9]
+   * - Abort request waiting or being looked up
+     - Request withdrawn, the answer is never given
+     - [10]
+   * - Firmware completion waiting
+     - Withdrawn
+     - Not recorded
 
 smb_qctx
 --------
@@ -154,7 +188,7 @@ the per-SQ in-flight counts, and joins the events of each command.
      - Size
      - Use
    * - Command context
-     - 1,024 x 392 bits
+     - 1,024 x 393 bits
      - SQE fields and namespace format per tag, read to build transfer records
    * - Free tag FIFO
      - 1,024 x 10 bits
@@ -179,9 +213,30 @@ the per-SQ in-flight counts, and joins the events of each command.
      - Status and dword 0 from firmware
 
 Admission takes one SQE per cycle through two stages. The first runs the checks that
-need no sums (opcode, FUSE, NSID), and the second runs the range, length, pointer and
-protection checks. Tags come from a fresh counter after reset and after a clear, and
-from the free FIFO after that, so no RAM needs initializing.
+need no sums (opcode, FUSE, NSID) and decodes PSDT and the MPTR alignment, and the
+second runs the range, length and pointer checks. The PRP offset check is made only for
+PSDT 00b. The namespace's 8-byte metadata bit is stored in the command context and
+copied to ``SMB_XF_MS8`` of each record. Tags come from a fresh counter after reset and
+after a clear, and from the free FIFO after that, so no RAM needs initializing.
+
+.. list-table:: Length fields of a transfer record
+   :header-rows: 1
+
+   * - Record
+     - ``SMB_XF_BYTES``
+     - ``SMB_XF_OFFSET``
+     - ``SMB_XF_TOTAL``
+   * - Read or Write
+     - Command length
+     - 0
+     - Command length
+   * - Firmware move
+     - MOVE_LEN
+     - MOVE_OFFSET
+     - MOVE_BUFLEN, or MOVE_OFFSET plus MOVE_LEN when it is 0
+
+The sum for a move with MOVE_BUFLEN 0 is formed at the input of the move FIFO, off the
+record path.
 
 The join accepts a back-end completion, a host-to-device done, a device-to-host done,
 a firmware completion and an admission error in the same cycle, for different tags.
@@ -196,11 +251,66 @@ descriptor has been taken.
 
 The in-flight count of an SQ drops one cycle after ``tag_free_valid``, once the owner
 RAM has been read, and ``tag_avail`` rises one cycle after that. An Abort lookup reads
-the CID table in three cycles. A found answer for a command whose completion has not
-been picked comes with a one-cycle ``stop_valid`` pulse carrying the tag, which goes
-to ``smb_h2d`` and ``smb_err``. The join samples ``sq_deleting`` when it picks a
+the CID table in three cycles. The join samples ``sq_deleting`` when it picks a
 completion, and the pick decides the final status. When a parity event and another
 event arise in the same cycle, the parity event is kept.
+
+Stops
+~~~~~
+
+A stop is a one-cycle ``stop_valid`` pulse with the tag and the status the data units
+should report. It goes to ``smb_h2d`` and ``smb_err``, and is meant for ``smb_d2h`` as
+well, which does not have the stop inputs yet. Three sources share it, in this order
+of priority.
+
+.. list-table:: Stop sources
+   :header-rows: 1
+
+   * - Source
+     - When
+     - ``stop_status``
+   * - Abort
+     - With the found answer, for a command whose completion has not been picked
+     - 0/07h
+   * - Timeout
+     - One cycle after ``tmo_valid`` from ``smb_err``, two when an Abort stop takes
+       that cycle
+     - 0/06h
+   * - Repeat
+     - One to three cycles after a stopped Read was taken by ``smb_d2h``
+     - As the first stop of the tag
+
+A timeout sets a per-tag mark in the join, unless the completion has already been
+picked. A command with the mark and no error completes with 0/06h. Abort stops come at
+least five cycles apart and timeouts at least three, so one held entry per source is
+enough, and the checker asserts it.
+
+A Read that is stopped before its back-end completion arrives is completed at that
+completion and never joins the device-to-host queue. A stopped Read already in the
+queue is dropped when it reaches the head of the output FIFO, and the drop counts as
+its device-to-host done. The valid of a record on offer is held, so a Read that was on
+offer when its stop came is still handed over, and the repeat stop then tells the
+context that took it. The stop marks are 1,024-bit registers, and the head lookup is
+a 1,024-to-1 multiplexer on the registered FIFO output.
+
+Asynchronous Event Requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An Asynchronous Event Request returns its admin CQ entry through
+``aer_return_valid`` in the cycle it enters the mailbox, and ``smb_qctx`` adds the
+entry back to the admin CQ's free count. When firmware pops it, the tag is marked
+detached and the admin count drops, and its later free no longer counts against the
+admin SQ.
+
+A picked completion of such a command goes to an 8-entry holding FIFO instead of the
+output FIFO, so it never holds another completion. While the FIFO has an entry,
+``aer_rsv_valid`` asks ``smb_qctx`` for an admin CQ entry. ``smb_qctx`` masks the admin
+SQ from the arbiter, waits eight cycles so that no admin pick is still in its pipeline,
+and then, once the admin CQ has an entry neither filled nor reserved, reserves it and
+pulses ``aer_rsv_grant``. The head of the holding FIFO is then sent ahead of the
+output FIFO, unless a completion of the output FIFO is already on offer. While the
+holding FIFO is full, the join leaves further event requests pending and picks other
+tags.
 
 smb_dptr
 --------
@@ -324,7 +434,9 @@ unmasked, from a registered eligible set. The coalescing tick is a parameter
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
-from being held.
+from being held. An Asynchronous Event Request gives its reservation back while it
+waits in firmware, and ``smb_ctag`` takes a new one for it before its completion
+reaches this path.
 
 smb_be
 ------
@@ -366,7 +478,16 @@ because a wrap to zero would also drop its own record.
 
 The sweep reads one issue time per interval and does not read the next until the log
 entry of the previous timeout has left, so no timeout is lost. A tag issued or freed
-while it is being read is skipped for that round. Abort-tag requests from timeouts
+while it is being read is skipped for that round. A register bit per tag records that
+the back-end completion has arrived, and such a tag is not checked again. A back-end
+completion in the cycle of the check also cancels the timeout. A timeout gives a
+registered ``tmo_valid`` pulse to ``smb_ctag`` one cycle after the check, which stops
+the command, besides its abort-tag request and its log entry.
+
+The queue context merges its four event sources one per source, as before, but it
+counts every event that finds its source's place taken and passes the count on
+``ev_lost``. That count is added to the lost-event record, so firmware sees these
+losses in the 7Fh entry like any other. Abort-tag requests from timeouts
 and from Abort stops wait in a pending bit per tag (1,024 flops) and are picked one at
 a time, round robin over 32 groups of 32 tags. A stop that arrives before the tag's
 command descriptor has been taken waits until it is, and a pending bit is cleared

@@ -134,6 +134,7 @@
 #define SMB_APB_IRQ_STATUS       0x0004u
 #define SMB_APB_IRQ_ENABLE       0x0008u
 #define SMB_APB_CTRL_STATUS      0x000Cu
+#define SMB_APB_QSC_DROP         0x0010u
 #define SMB_APB_MBX_STATUS       0x0100u
 #define SMB_APB_MBX_TAG          0x0104u
 #define SMB_APB_MBX_POP          0x0108u
@@ -163,6 +164,7 @@
 #define SMB_APB_MOVE_LEN         0x0608u
 #define SMB_APB_MOVE_CMD         0x060Cu
 #define SMB_APB_MOVE_DONE        0x0610u
+#define SMB_APB_MOVE_BUFLEN      0x0614u
 #define SMB_APB_CPL_TAG          0x0700u
 #define SMB_APB_CPL_DW0          0x0704u
 #define SMB_APB_CPL_STATUS       0x0708u
@@ -176,6 +178,8 @@
 #define SMB_NNS                  16u
 #define SMB_MBX_DEPTH            16u
 #define SMB_MOVE_DONE_DEPTH      16u
+#define SMB_AER_OUTSTANDING_MAX  8u
+#define SMB_ADMIN_OPC_AER        0x0Cu
 
 /* ID */
 #define SMB_ID_RESET             0x534D4201u
@@ -210,6 +214,17 @@
 #define SMB_CTRL_SHN_SHIFT       8
 #define SMB_CTRL_SHN_MASK        0x00000300u
 #define SMB_CTRL_STATUS_RESET    0x00000000u
+
+/* QSC_DROP, what the last quiesce dropped */
+#define SMB_QSC_DROP_MBX_SHIFT   0
+#define SMB_QSC_DROP_MBX_MASK    0x0000001Fu
+#define SMB_QSC_DROP_QOP_SHIFT   8
+#define SMB_QSC_DROP_QOP_MASK    0x00000100u
+#define SMB_QSC_DROP_MOVE_SHIFT  9
+#define SMB_QSC_DROP_MOVE_MASK   0x00000200u
+#define SMB_QSC_DROP_ABORT_SHIFT 10
+#define SMB_QSC_DROP_ABORT_MASK  0x00000400u
+#define SMB_QSC_DROP_RESET       0x00000000u
 
 /* Admin mailbox */
 #define SMB_MBX_COUNT_SHIFT      0
@@ -251,6 +266,7 @@
 #define SMB_QOPST_INVALID_SIZE   3u
 #define SMB_QOPST_CQ_IN_USE      4u
 #define SMB_QOPST_INVALID_VEC    5u
+#define SMB_QOPST_CANCELLED      6u
 
 #define SMB_PRIO_URGENT          0u
 #define SMB_PRIO_HIGH            1u
@@ -310,6 +326,10 @@
 #define SMB_MOVE_OFFSET_MASK     0x0003FFFFu
 #define SMB_MOVE_LEN_SHIFT       0
 #define SMB_MOVE_LEN_MASK        0x0003FFFFu
+#define SMB_MOVE_BUFLEN_SHIFT    0
+#define SMB_MOVE_BUFLEN_MASK     0x0003FFFFu
+#define SMB_MOVE_BUFLEN_RESET    0x00000000u
+#define SMB_MOVE_ALIGN           4u
 #define SMB_MOVE_CMD_DIR_SHIFT   0
 #define SMB_MOVE_CMD_DIR_MASK    0x00000001u
 #define SMB_MOVE_CMD_BUSY_SHIFT  15

@@ -43,13 +43,19 @@ module smb_err_chk (
     input wire [          15:0] sweep_interval,
     input wire                  abt_valid,
     input wire                  abt_ready,
-    input wire [`SMB_TAG_W-1:0] abt_tag
+    input wire                  tev_valid_reg,
+    input wire [`SMB_TAG_W-1:0] abt_tag,
+    input wire                  bec_valid,
+    input wire [`SMB_TAG_W-1:0] bec_tag,
+    input wire                  tmo_valid,
+    input wire [`SMB_TAG_W-1:0] tmo_tag
 );
 
   logic                 loaded;
   logic                 cleared;
   logic [`SMB_NTAG-1:0] live;
   logic [`SMB_NTAG-1:0] aborted;
+  logic [`SMB_NTAG-1:0] answered;
   logic                 abt_held;
   logic                 elog_held;
   logic                 qsc_desc_held;
@@ -69,6 +75,7 @@ module smb_err_chk (
       cleared       <= 1'b0;
       live          <= '0;
       aborted       <= '0;
+      answered      <= '0;
       abt_held      <= 1'b0;
       elog_held     <= 1'b0;
       qsc_desc_held <= 1'b0;
@@ -78,14 +85,17 @@ module smb_err_chk (
       if (qsc_clear) cleared <= 1'b1;
       else if ($rose(csts_rdy)) cleared <= 1'b0;
       if (tag_free_valid) live[tag_free_tag] <= 1'b0;
+      if (bec_valid) answered[bec_tag] <= 1'b1;
       if (cmd_issue_valid) begin
-        live[cmd_issue_tag]    <= 1'b1;
-        aborted[cmd_issue_tag] <= 1'b0;
+        live[cmd_issue_tag]     <= 1'b1;
+        aborted[cmd_issue_tag]  <= 1'b0;
+        answered[cmd_issue_tag] <= 1'b0;
       end
       if (abt_valid && !abt_held) aborted[abt_tag] <= 1'b1;
       if (qsc_clear) begin
-        live    <= '0;
-        aborted <= '0;
+        live     <= '0;
+        aborted  <= '0;
+        answered <= '0;
       end
       abt_held      <= abt_valid && !abt_ready;
       elog_held     <= elog_valid && !elog_ready;
@@ -126,6 +136,13 @@ module smb_err_chk (
   a_abt_live_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       abt_valid && !abt_held |-> live[abt_tag] && !aborted[abt_tag]);
+
+  // A timeout names a live command whose back-end completion has not arrived, outside a quiesce
+  a_tmo_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tmo_valid |-> live[tmo_tag] && !answered[tmo_tag] && $past(!qsc_stop));
+  a_tmo_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) tmo_valid |-> tev_valid_reg);
 
   // Error log stream
   a_elog_hold :

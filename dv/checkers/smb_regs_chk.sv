@@ -77,7 +77,17 @@ module smb_regs_chk (
     input wire [`SMB_CID_W-1:0] abr_cid,
 
     input wire elog_valid,
-    input wire elog_ready
+    input wire elog_ready,
+
+    input wire                  mbx_pop_valid,
+    input wire                  qsc_start,
+    input wire                  quiescing,
+    input wire                  qop_valid_held,
+    input wire                  qop_busy,
+    input wire                  qop_cancel,
+    input wire [`SMB_QOP_W-1:0] qop_status,
+    input wire                  qop_done_bit,
+    input wire [           5:0] move_open
 );
 
   // Nothing is accepted during reset
@@ -242,6 +252,22 @@ module smb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> mbx_fill < `SMB_MBX_DEPTH);
   a_mvd_room :
   assert property (@(posedge clk) disable iff (!rst_n) mvd_valid |-> mvd_room);
+  a_pop_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> mbx_fill != 0);
+
+  // A quiesce drops the mailbox and every firmware request, and none starts while it runs
+  a_quiesce_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qsc_start |=> mbx_fill == 0 && !fwm_valid && !fwc_valid && !abr_valid && !qop_busy &&
+    move_open == 0);
+  a_quiet_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held && !mbx_pop_valid);
+  a_qop_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
+  a_move_count :
+  assert property (@(posedge clk) disable iff (!rst_n) move_open <= 6'd16);
 
   // Error log pops only a present entry
   a_elog_pop :
@@ -315,5 +341,14 @@ bind smb_regs smb_regs_chk u_chk (
     .abr_sqid      (abr_sqid),
     .abr_cid       (abr_cid),
     .elog_valid    (elog_valid),
-    .elog_ready    (elog_ready)
+    .elog_ready    (elog_ready),
+    .mbx_pop_valid (mbx_pop_valid),
+    .qsc_start     (u_apb.qsc_start),
+    .quiescing     (u_apb.quiescing),
+    .qop_valid_held(u_apb.qop_valid_reg),
+    .qop_busy      (u_apb.qop_busy),
+    .qop_cancel    (u_apb.qop_cancel),
+    .qop_status    (u_apb.qop_status_reg),
+    .qop_done_bit  (u_apb.irq_qop_reg),
+    .move_open     (u_apb.move_open_reg)
 );
