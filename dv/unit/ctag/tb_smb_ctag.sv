@@ -1611,12 +1611,27 @@ module tb_smb_ctag;
     $display("[%0d] test: quiesce and clear in mid-traffic", cycle);
     gen_limit = 0;
     gen_on = 1'b1;
+    aer_pct = 30;
+    tmo_pct = 2;
     repeat (500) @(posedge clk);
+
+    // Hold the back end so that an Abort of a live command is still being looked up
+    be_hold = 1'b1;
+    hold_send = 1'b1;
+    repeat (40) @(posedge clk);
     @(negedge clk);
+    if (!abort_open) start_abort(1'b1);
+    repeat (2) @(negedge clk);
     gen_on = 1'b0;
+    tmo_pct = 0;
+    aer_pct = 0;
     qsc_stop = 1'b1;
     sqe_valid = 1'b0;
     fwm_valid = 1'b0;
+    abr_valid = 1'b0;
+    // The open request ends without an answer
+    if (!abort_open) fail("no Abort request open at the quiesce");
+    abort_open = 1'b0;
     waited = 0;
     while (!idle && waited < 100) begin
       @(posedge clk);
@@ -1634,6 +1649,8 @@ module tb_smb_ctag;
     qsc_clear = 1'b0;
     model_reset();
     sent_moves.delete();
+    be_hold = 1'b0;
+    hold_send = 1'b0;
     @(negedge clk);
     if (tag_avail != NTAG) fail($sformatf("tag_avail %0d after clear", tag_avail));
     if (sq_inflight_nz != '0) fail("in-flight counts not zero after clear");
