@@ -2022,6 +2022,10 @@ module tb_smb_ctag;
     test_random(3000);
     tmo_pct = 0;
     aer_pct = 0;
+    $display("stops: %0d timeouts, %0d stopped Reads kept off a context, %0d repeated",
+             tmo_stops, tmo_skips, restops);
+    $display("event requests: %0d CQ entries returned, %0d granted, %0d completed", aer_returns,
+             aer_grants, aer_cpls);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");
     $finish;
