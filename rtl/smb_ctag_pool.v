@@ -69,11 +69,10 @@ module smb_ctag_pool (
       .count     (free_count)
   );
 
-  // Look up the owner queue of a freed tag
+  // Look up the owner queue of a freed tag, unless it has left its SQ count already
   wire [    QID_W-1:0] free_sqid;
   reg                  free_pend_reg;
   reg  [`SMB_NTAG-1:0] detached_reg;
-  reg                  free_detached_reg;
 
   // Mark tags already taken off their SQ count
   always @(posedge clk) begin
@@ -107,18 +106,12 @@ module smb_ctag_pool (
     if (!rst_n || clear) begin
       free_pend_reg <= 1'b0;
     end else begin
-      free_pend_reg <= tag_free_valid;
+      free_pend_reg <= tag_free_valid && !detached_reg[tag_free_tag];
     end
   end
 
-  always @(posedge clk) begin
-    free_detached_reg <= detached_reg[tag_free_tag];
-  end
-
-  wire                free_count_sq = free_pend_reg && !free_detached_reg;
-
   // Count commands in flight per SQ
-  reg     [CNT_W-1:0] inflight_reg                                        [0:NQ-1];
+  reg     [CNT_W-1:0] inflight_reg[0:NQ-1];
   reg     [   NQ-1:0] inflight_nz;
   integer             q;
 
@@ -131,8 +124,8 @@ module smb_ctag_pool (
             ((tag_rsv_valid && tag_rsv_qid == q[QID_W-1:0]) ?
              {{(CNT_W - `SMB_FCNT_W) {1'b0}}, tag_rsv_count} : {CNT_W{1'b0}}) -
             {{(CNT_W - 1) {1'b0}}, fetch_drop_valid && fetch_drop_qid == q[QID_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, free_count_sq && free_sqid == q[QID_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, detach_valid && (q == 0)};
+            {{(CNT_W - 1) {1'b0}}, detach_valid && (q == 0)} -
+            {{(CNT_W - 1) {1'b0}}, free_pend_reg && free_sqid == q[QID_W-1:0]};
       end
     end
   end
