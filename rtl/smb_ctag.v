@@ -389,7 +389,6 @@ module smb_ctag (
 
   assign aer_return_valid = admit && s2_aer;
 
-
   // Queue transfers, urgent lane ahead of the normal lane
   // A Write joins its queue only once the back end has taken the descriptor,
   // so its data-done can never reach the back end ahead of the command.

@@ -333,7 +333,6 @@ module smb_regs_apb (
   reg req_ien_reg;
   reg [`SMB_QOP_W-1:0] qop_status_reg;
 
-
   always @(posedge clk) begin
     if (!rst_n) begin
       qop_base_reg   <= 64'd0;

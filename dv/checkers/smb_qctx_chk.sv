@@ -8,6 +8,8 @@ module smb_qctx_chk (
     input logic                    qsc_stop,
     input logic                    qsc_clear,
     input logic                    admin_load,
+    input logic                    aer_return_valid,
+    input logic                    aer_rsv_grant,
     input logic [            11:0] aqa_asqs,
     input logic [            11:0] aqa_acqs,
     input logic [            63:0] asq_base,
@@ -113,6 +115,9 @@ module smb_qctx_chk (
       if (fr_valid) cq_used_next[fr_cqid] += int'(fr_count);
       if (fetch_drop_valid) cq_used_next[fetch_drop_cqid] -= 1;
       if (db_cq_apply) cq_used_next[db2_qid_reg] -= int'(db2_step);
+      // Asynchronous Event Requests give back their entry and later take one again
+      if (aer_return_valid) cq_used_next[0] -= 1;
+      if (aer_rsv_grant) cq_used_next[0] += 1;
     end
     sq_base    <= sq_base_next;
     sq_entries <= sq_entries_next;
@@ -203,7 +208,11 @@ module smb_qctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     db_cq_apply |-> (cq_used[db2_qid_reg] >= int'(db2_step)));
 
-  // Queue operations
+  a_aer_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aer_rsv_grant |-> (cq_used[0] + 1 <= cq_entries[0] - 1) && !fr_valid);
+
+    // Queue operations
   a_qop_one_open :
   assert property (@(posedge clk) disable iff (!rst_n) (qop_open >= 0) && (qop_open <= 1));
 

@@ -1,0 +1,1 @@
+dv/unit/ctag/tb_smb_qctx_aer.sv
