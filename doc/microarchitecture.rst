@@ -474,7 +474,10 @@ completion, clear and finish. Each of the nine event sources and the timeout swe
 a one-entry stage, and these stages and the lost-event record are picked round robin
 into the log. A source whose stage is still full when its next event comes loses that
 event, and the loss is counted into the lost-event record. The count saturates,
-because a wrap to zero would also drop its own record.
+because a wrap to zero would also drop its own record. The queue context merges its
+four event sources into its one stage in the same way, one event per source, and
+passes the number it loses each cycle on ``ev_lost``. That number is added to the same
+record, so firmware sees these losses in the 7Fh entry like any other.
 
 The sweep reads one issue time per interval and does not read the next until the log
 entry of the previous timeout has left, so no timeout is lost. A tag issued or freed
@@ -484,14 +487,11 @@ completion in the cycle of the check also cancels the timeout. A timeout gives a
 registered ``tmo_valid`` pulse to ``smb_ctag`` one cycle after the check, which stops
 the command, besides its abort-tag request and its log entry.
 
-The queue context merges its four event sources one per source, as before, but it
-counts every event that finds its source's place taken and passes the count on
-``ev_lost``. That count is added to the lost-event record, so firmware sees these
-losses in the 7Fh entry like any other. Abort-tag requests from timeouts
-and from Abort stops wait in a pending bit per tag (1,024 flops) and are picked one at
-a time, round robin over 32 groups of 32 tags. A stop that arrives before the tag's
-command descriptor has been taken waits until it is, and a pending bit is cleared
-when its tag is freed.
+Abort-tag requests from timeouts and from Abort stops wait in a pending bit per tag
+(1,024 flops) and are picked one at a time, round robin over 32 groups of 32 tags. A
+stop that arrives before the tag's command descriptor has been taken waits until it is,
+and a pending bit is cleared when its tag is freed. A timeout marks its tag as aborted
+at once, so the stop it causes later does not request a second abort-tag.
 
 smb_hif
 -------
