@@ -216,26 +216,30 @@ module smb_ctag_cid (
   end
 
   // Abort request registers
-  reg  [      2:0] ab_state_reg;
-  reg  [QID_W-1:0] ab_sqid_reg;
-  reg  [CID_W-1:0] ab_cid_reg;
-  reg  [CNT_W-1:0] ab_wait_reg;
-  reg              ab_found_reg;
-  reg  [ NWAY-1:0] ab_valid_reg;
-  reg              abs_valid_reg;
-  reg              abs_found_reg;
-  reg  [TAG_W-1:0] ab_tag_reg;
-  reg              ab_live_reg;
-  reg              stop_valid_reg;
-  reg  [TAG_W-1:0] stop_tag_reg;
+  reg [2:0] ab_state_reg;
+  reg [QID_W-1:0] ab_sqid_reg;
+  reg [CID_W-1:0] ab_cid_reg;
+  reg [CNT_W-1:0] ab_wait_reg;
+  reg ab_found_reg;
+  reg [NWAY-1:0] ab_valid_reg;
+  reg abs_valid_reg;
+  reg abs_found_reg;
+  reg [TAG_W-1:0] ab_tag_reg;
+  reg ab_live_reg;
+  reg stop_valid_reg;
+  reg [TAG_W-1:0] stop_tag_reg;
 
   wire [KEY_W-1:0] ab_key = {ab_sqid_reg, ab_cid_reg};
-  wire             ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
-  wire             ab_same_sq_adm = adm_valid && (adm_sqid == ab_sqid_reg);
-  wire             ab_same_sq_drop = drop_valid && (drop_qid == ab_sqid_reg);
+  wire ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
+  wire ab_same_sq_adm = adm_valid && (adm_sqid == ab_sqid_reg);
+  wire ab_same_sq_drop = drop_valid && (drop_qid == ab_sqid_reg);
+  wire [CNT_W-1:0] ab_wait_step = {{(CNT_W - 1) {1'b0}}, ab_same_sq_adm} +
+      {{(CNT_W - 1) {1'b0}}, ab_same_sq_drop};
+  wire [CNT_W-1:0] ab_wait_left = (ab_wait_reg > ab_wait_step) ? (ab_wait_reg - ab_wait_step) :
+      {CNT_W{1'b0}};
 
   // Firmware may name an SQ that does not exist, which has nothing on its way
-  reg  [CNT_W-1:0] ab_sq_pending;
+  reg [CNT_W-1:0] ab_sq_pending;
 
   always @(*) begin
     ab_sq_pending = {CNT_W{1'b0}};
@@ -320,8 +324,9 @@ module smb_ctag_cid (
             ab_state_reg   <= AB_READ;
             lookup_set_reg <= ab_set;
           end else begin
-            ab_wait_reg <= ab_wait_reg - {{(CNT_W - 1) {1'b0}}, ab_same_sq_adm} -
-                {{(CNT_W - 1) {1'b0}}, ab_same_sq_drop};
+            // An admission and a drop of the SQ can meet when one entry is left, so the count
+            // stops at zero
+            ab_wait_reg <= ab_wait_left;
             if (adm_match) begin
               ab_found_reg <= 1'b1;
               ab_live_reg  <= 1'b1;

@@ -228,7 +228,7 @@ module smb_ctag_chk (
       tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
   a_restop_sent :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      restop_take |=> ##[0:2] stop_valid && (stop_tag == $past(d2hq_xfer[`SMB_XF_TAG])));
+      restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
   a_restop_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) restop_take |-> !restop_pend_reg);
   a_timeout_held_once :

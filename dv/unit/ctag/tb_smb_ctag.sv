@@ -1721,7 +1721,9 @@ module tb_smb_ctag;
       @(posedge clk);
       waited++;
     end
-    if (abort_open) fail("abort not answered in 2,000 cycles");
+    if (abort_open)
+      fail($sformatf("abort of sq %0d cid %0d not answered in 2,000 cycles (state %0d, waiting %0d)",
+                     abort_sqid, abort_cid, dut.u_cid.ab_state_reg, dut.u_cid.ab_wait_reg));
   endtask
 
   task automatic quiet_traffic();
