@@ -6,6 +6,7 @@ module smb_ctag_cid (
     input wire clk,
     input wire rst_n,
     input wire clear,
+    input wire stop,
 
     // Reservations, drops and admissions per SQ
     input wire                   rsv_valid,
@@ -215,26 +216,30 @@ module smb_ctag_cid (
   end
 
   // Abort request registers
-  reg  [      2:0] ab_state_reg;
-  reg  [QID_W-1:0] ab_sqid_reg;
-  reg  [CID_W-1:0] ab_cid_reg;
-  reg  [CNT_W-1:0] ab_wait_reg;
-  reg              ab_found_reg;
-  reg  [ NWAY-1:0] ab_valid_reg;
-  reg              abs_valid_reg;
-  reg              abs_found_reg;
-  reg  [TAG_W-1:0] ab_tag_reg;
-  reg              ab_live_reg;
-  reg              stop_valid_reg;
-  reg  [TAG_W-1:0] stop_tag_reg;
+  reg [2:0] ab_state_reg;
+  reg [QID_W-1:0] ab_sqid_reg;
+  reg [CID_W-1:0] ab_cid_reg;
+  reg [CNT_W-1:0] ab_wait_reg;
+  reg ab_found_reg;
+  reg [NWAY-1:0] ab_valid_reg;
+  reg abs_valid_reg;
+  reg abs_found_reg;
+  reg [TAG_W-1:0] ab_tag_reg;
+  reg ab_live_reg;
+  reg stop_valid_reg;
+  reg [TAG_W-1:0] stop_tag_reg;
 
   wire [KEY_W-1:0] ab_key = {ab_sqid_reg, ab_cid_reg};
-  wire             ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
-  wire             ab_same_sq_adm = adm_valid && (adm_sqid == ab_sqid_reg);
-  wire             ab_same_sq_drop = drop_valid && (drop_qid == ab_sqid_reg);
+  wire ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
+  wire ab_same_sq_adm = adm_valid && (adm_sqid == ab_sqid_reg);
+  wire ab_same_sq_drop = drop_valid && (drop_qid == ab_sqid_reg);
+  wire [CNT_W-1:0] ab_wait_step = {{(CNT_W - 1) {1'b0}}, ab_same_sq_adm} +
+      {{(CNT_W - 1) {1'b0}}, ab_same_sq_drop};
+  wire [CNT_W-1:0] ab_wait_left = (ab_wait_reg > ab_wait_step) ? (ab_wait_reg - ab_wait_step) :
+      {CNT_W{1'b0}};
 
   // Firmware may name an SQ that does not exist, which has nothing on its way
-  reg  [CNT_W-1:0] ab_sq_pending;
+  reg [CNT_W-1:0] ab_sq_pending;
 
   always @(*) begin
     ab_sq_pending = {CNT_W{1'b0}};
@@ -277,8 +282,9 @@ module smb_ctag_cid (
   assign mark_valid = (ab_state_reg == AB_COMPARE) && (hit || (ab_found_reg && ab_live_reg));
   assign mark_tag   = hit ? hit_tag : ab_tag_reg;
 
+  // A quiesce ends an open request without an answer
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || stop) begin
       ab_state_reg   <= AB_IDLE;
       ab_wait_reg    <= {CNT_W{1'b0}};
       ab_found_reg   <= 1'b0;
@@ -318,8 +324,9 @@ module smb_ctag_cid (
             ab_state_reg   <= AB_READ;
             lookup_set_reg <= ab_set;
           end else begin
-            ab_wait_reg <= ab_wait_reg - {{(CNT_W - 1) {1'b0}}, ab_same_sq_adm} -
-                {{(CNT_W - 1) {1'b0}}, ab_same_sq_drop};
+            // An admission and a drop of the SQ can meet when one entry is left, so the count
+            // stops at zero
+            ab_wait_reg <= ab_wait_left;
             if (adm_match) begin
               ab_found_reg <= 1'b1;
               ab_live_reg  <= 1'b1;
@@ -357,7 +364,7 @@ module smb_ctag_cid (
     end
   end
 
-  assign abr_ready  = rst_n && (ab_state_reg == AB_IDLE);
+  assign abr_ready  = rst_n && !stop && (ab_state_reg == AB_IDLE);
   assign abs_valid  = abs_valid_reg;
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;

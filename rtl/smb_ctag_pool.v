@@ -20,6 +20,10 @@ module smb_ctag_pool (
     output wire                  alloc_ready,
     output wire [`SMB_TAG_W-1:0] alloc_tag,
 
+    // Asynchronous Event Request leaving the admin count
+    input wire                  detach_valid,
+    input wire [`SMB_TAG_W-1:0] detach_tag,
+
     // Free after the completion is posted
     input wire                  tag_free_valid,
     input wire [`SMB_TAG_W-1:0] tag_free_tag,
@@ -65,9 +69,24 @@ module smb_ctag_pool (
       .count     (free_count)
   );
 
-  // Look up the owner queue of a freed tag
-  wire [QID_W-1:0] free_sqid;
-  reg              free_pend_reg;
+  // Look up the owner queue of a freed tag, unless it has left its SQ count already
+  wire [    QID_W-1:0] free_sqid;
+  reg                  free_pend_reg;
+  reg  [`SMB_NTAG-1:0] detached_reg;
+
+  // Mark tags already taken off their SQ count
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      detached_reg <= {`SMB_NTAG{1'b0}};
+    end else begin
+      if (detach_valid) begin
+        detached_reg[detach_tag] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        detached_reg[alloc_tag] <= 1'b0;
+      end
+    end
+  end
 
   smb_ram_1r1w #(
       .DEPTH (`SMB_NTAG),
@@ -87,7 +106,7 @@ module smb_ctag_pool (
     if (!rst_n || clear) begin
       free_pend_reg <= 1'b0;
     end else begin
-      free_pend_reg <= tag_free_valid;
+      free_pend_reg <= tag_free_valid && !detached_reg[tag_free_tag];
     end
   end
 
@@ -105,6 +124,7 @@ module smb_ctag_pool (
             ((tag_rsv_valid && tag_rsv_qid == q[QID_W-1:0]) ?
              {{(CNT_W - `SMB_FCNT_W) {1'b0}}, tag_rsv_count} : {CNT_W{1'b0}}) -
             {{(CNT_W - 1) {1'b0}}, fetch_drop_valid && fetch_drop_qid == q[QID_W-1:0]} -
+            {{(CNT_W - 1) {1'b0}}, detach_valid && (q == 0)} -
             {{(CNT_W - 1) {1'b0}}, free_pend_reg && free_sqid == q[QID_W-1:0]};
       end
     end
