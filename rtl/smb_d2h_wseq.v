@@ -15,19 +15,23 @@ module smb_d2h_wseq (
     input  wire [           6:0] burst_read_last,
     input  wire [           5:0] burst_host_last,
     input  wire                  burst_pull,
-    input  wire [           3:0] burst_rotate,
+    input  wire [           5:0] burst_rotate,
     input  wire [           5:0] burst_first_lane,
     input  wire [           5:0] burst_end_lane,
     input  wire [          11:0] burst_release,
+    input  wire                  burst_meta,
 
     // Ring entries freed
     output wire                  release_valid,
     output wire [`SMB_CTX_W-1:0] release_ctx,
     output wire [          11:0] release_beat,
+    output wire                  release_meta,
 
     // Ring read port
     output wire                   ram_rd_en,
     output wire [            8:0] ram_rd_addr,
+    output wire                   ram_rd_meta,
+    input  wire                   ram_meta_busy,
     input  wire [`SMB_DATA_W-1:0] ram_rd_data,
 
     // Host write beats
@@ -50,16 +54,17 @@ module smb_d2h_wseq (
   reg  [            5:0] out_index_reg;
   reg  [            5:0] host_last_reg;
   reg                    prime_reg;
-  reg  [            3:0] rotate_reg;
+  reg  [            5:0] rotate_reg;
   reg  [            5:0] first_lane_reg;
   reg  [            5:0] end_lane_reg;
   reg  [           11:0] release_reg;
+  reg                    meta_reg;
 
   reg                    s1_out_reg;
   reg                    s1_read_reg;
   reg                    s1_first_reg;
   reg                    s1_last_reg;
-  reg  [            3:0] s1_rotate_reg;
+  reg  [            5:0] s1_rotate_reg;
   reg  [            5:0] s1_first_lane_reg;
   reg  [            5:0] s1_end_lane_reg;
   reg  [`SMB_DATA_W-1:0] carry_reg;
@@ -67,10 +72,12 @@ module smb_d2h_wseq (
   wire [            2:0] out_count;
   wire                   out_fifo_in_ready;
 
-  // Step when the output FIFO has room for this beat and the one in flight
+  // Step when the output FIFO has room for this beat and the one in flight. A metadata read
+  // waits while the tuple check holds the metadata buffer port.
   wire                   room = ({1'b0, out_count} + {3'b000, s1_out_reg}) < OUT_DEPTH[3:0];
-  wire                   step = active_reg && room;
   wire                   do_read = (rd_left_reg != 8'd0);
+  wire                   port_free = !(meta_reg && do_read && ram_meta_busy);
+  wire                   step = active_reg && room && port_free;
   wire                   out_en = !prime_reg;
   wire                   burst_end = out_en && (out_index_reg == host_last_reg);
   wire                   load = burst_valid && burst_ready;
@@ -100,6 +107,7 @@ module smb_d2h_wseq (
       first_lane_reg <= burst_first_lane;
       end_lane_reg   <= burst_end_lane;
       release_reg    <= burst_release;
+      meta_reg       <= burst_meta;
     end else if (step) begin
       if (do_read) begin
         rd_ptr_reg  <= rd_ptr_reg + 7'd1;
@@ -115,11 +123,14 @@ module smb_d2h_wseq (
 
   assign ram_rd_en = step && do_read;
   assign ram_rd_addr = {ctx_reg, rd_ptr_reg};
+  assign ram_rd_meta = meta_reg;
 
-  // Free the ring up to the next page start once the last read is issued
+  // Free the ring up to the next page start once the last read is issued. A metadata burst
+  // reads the metadata buffer and frees nothing.
   assign release_valid = step && burst_end;
   assign release_ctx = ctx_reg;
   assign release_beat = release_reg;
+  assign release_meta = meta_reg;
 
   // Carry stage
   always @(posedge clk) begin
@@ -151,7 +162,7 @@ module smb_d2h_wseq (
   // Rotate from command to host alignment
   wire [`SMB_DATA_W-1:0] high_beat = s1_read_reg ? ram_rd_data : carry_reg;
   wire [2*`SMB_DATA_W-1:0] pair = {high_beat, carry_reg};
-  wire [2*`SMB_DATA_W-1:0] pair_shifted = pair >> {s1_rotate_reg, 5'd0};
+  wire [2*`SMB_DATA_W-1:0] pair_shifted = pair >> {s1_rotate_reg, 3'd0};
   wire [`SMB_DATA_W-1:0] host_beat = pair_shifted[`SMB_DATA_W-1:0];
 
   // Trim the strobes of the first and last beats

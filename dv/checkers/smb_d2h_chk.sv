@@ -14,6 +14,11 @@ module smb_d2h_chk (
     input wire                    urgent_active,
     input wire [     `SMB_NQ-1:0] sq_deleting,
 
+    // Abort and timeout stops
+    input wire                     stop_valid,
+    input wire [   `SMB_TAG_W-1:0] stop_tag,
+    input wire [`SMB_STATUS_W-1:0] stop_status,
+
     // Read commands and firmware moves
     input wire                 d2hq_valid,
     input wire                 d2hq_ready,
@@ -69,7 +74,16 @@ module smb_d2h_chk (
     // Status
     input wire                 ev_valid,
     input wire [`SMB_EV_W-1:0] ev_data,
-    input wire                 idle
+    input wire                 idle,
+
+    // Context state inside the unit
+    input wire                  accept,
+    input wire [`SMB_CTX_W-1:0] pick_ctx,
+    input wire [ `SMB_NCTX-1:0] busy_reg,
+    input wire [ `SMB_NCTX-1:0] stop_reg,
+    input wire [ `SMB_NCTX-1:0] meta_reg,
+    input wire                  check_rd,
+    input wire                  meta_burst_rd
 );
 
   localparam NCTX = `SMB_NCTX;
@@ -87,10 +101,11 @@ module smb_d2h_chk (
       {w_data, w_strb, w_last}
   ));
 
-  // Internal address and walk requests may be withdrawn only for quiescing
+  // Internal address and walk requests may be withdrawn only for quiescing, and an address
+  // also once its Read is stopped
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    aw_valid && !aw_ready |=> (aw_valid || qsc_stop) && $stable(
+    aw_valid && !aw_ready |=> (aw_valid || qsc_stop || stop_reg[aw_id[`SMB_CTX_W-1:0]]) && $stable(
       {aw_id, aw_addr, aw_len}
   ));
 
@@ -135,6 +150,26 @@ module smb_d2h_chk (
     walk_valid && walk_ready && urgent_active && (walk_ctx == `SMB_CTX_URGENT) |->
       walk_xfer[`SMB_XF_URGENT]);
 
+  // The tuple check and a metadata burst never read the metadata buffer in one cycle
+  a_meta_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(check_rd && meta_burst_rd));
+
+  // A metadata page comes only for a Read whose metadata was read, and holds whole tuples
+  a_meta_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pg_valid && pg_ready && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
+      meta_reg[pg_ctx] && !pg_data[`SMB_PG_BUCKET] && (pg_data[`SMB_PG_OFFSET] == 0) &&
+      (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd2048) &&
+      (pg_data[`SMB_PG_LEN] % 8 == 0));
+
+  // A data page lies within one host page, and a Bit Bucket within 4 KiB
+  a_data_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pg_valid && pg_ready && !pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
+      (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
+      (pg_data[`SMB_PG_BUCKET] ||
+       ({1'b0, pg_data[11:0]} + pg_data[`SMB_PG_LEN] <= 14'd4096)));
+
   // Readies are low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,42 +177,123 @@ module smb_d2h_chk (
     end
   end
 
-  // W beats per burst follow AWLEN
+  // W beats per burst follow AWLEN, and strobes cover exactly the bytes of the page piece
+  typedef struct {
+    longint unsigned addr;
+    int bytes;
+  } piece_t;
+
   int aw_len_q[$];
+  int aw_bytes_q[$];
+  int aw_lane_q[$];
   int w_count;
+  int w_bytes;
   int burst_tag_q[NCTX][$];
   int open_bursts[int];
   bit tag_live[int];
+  bit tag_stopped[int];
+  piece_t piece_q[NCTX][$];
   reg [`SMB_TAG_W-1:0] ctx_tag[NCTX];
+  reg [`SMB_TAG_W-1:0] load_tag[NCTX];
+  bit load_move[NCTX];
+  bit ctx_stopped[NCTX];
+
+  function automatic int strobe_count(input logic [`SMB_STRB_W-1:0] strb);
+    int n = 0;
+    for (int b = 0; b < `SMB_STRB_W; b++) n += strb[b];
+    return n;
+  endfunction
+
+  function automatic int strobe_low(input logic [`SMB_STRB_W-1:0] strb);
+    for (int b = 0; b < `SMB_STRB_W; b++) if (strb[b]) return b;
+    return `SMB_STRB_W;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       aw_len_q.delete();
+      aw_bytes_q.delete();
+      aw_lane_q.delete();
       w_count = 0;
+      w_bytes = 0;
       open_bursts.delete();
       tag_live.delete();
-      for (int c = 0; c < NCTX; c++) burst_tag_q[c].delete();
+      tag_stopped.delete();
+      for (int c = 0; c < NCTX; c++) begin
+        burst_tag_q[c].delete();
+        piece_q[c].delete();
+        ctx_stopped[c] = 0;
+      end
     end else begin
+      bit stop_now[NCTX];
+
+      // Stops that hit a Read in a context
+      for (int c = 0; c < NCTX; c++) begin
+        stop_now[c] = stop_valid && !qsc_stop && busy_reg[c] && !load_move[c] &&
+            (load_tag[c] == stop_tag);
+      end
+
       if (w_valid && w_ready) begin
         a_w_has_aw : assert (aw_len_q.size() > 0);
         if (aw_len_q.size() > 0) begin
           a_w_last_position : assert (w_last == (w_count == aw_len_q[0]));
+          if (w_count == 0) begin
+            a_w_first_lane : assert (strobe_low(w_strb) == aw_lane_q[0]);
+          end
+          w_bytes += strobe_count(w_strb);
           if (w_count == aw_len_q[0]) begin
+            a_w_bytes : assert (w_bytes == aw_bytes_q[0]);
             void'(aw_len_q.pop_front());
+            void'(aw_bytes_q.pop_front());
+            void'(aw_lane_q.pop_front());
             w_count = 0;
+            w_bytes = 0;
           end else begin
             w_count++;
           end
         end
       end
 
-      // Each burst belongs to the command last walked on its context
+      // Each burst belongs to the command last walked on its context, and follows its pages
+      // in order, Bit Bucket pages left out and metadata cut at host pages
       if (aw_valid && aw_ready) begin
+        int c;
+        c = int'(aw_id[1:0]);
+        a_no_aw_after_stop : assert (!ctx_stopped[c]);
+        a_aw_has_page : assert (piece_q[c].size() > 0);
+        if (piece_q[c].size() > 0) begin
+          a_aw_page_addr : assert (aw_addr == {piece_q[c][0].addr[63:6], 6'd0});
+          a_aw_page_len :
+          assert (int'(aw_len) == (int'(piece_q[c][0].addr[5:0]) + piece_q[c][0].bytes - 1) / 64);
+          aw_bytes_q.push_back(piece_q[c][0].bytes);
+          aw_lane_q.push_back(int'(piece_q[c][0].addr[5:0]));
+          void'(piece_q[c].pop_front());
+        end else begin
+          aw_bytes_q.push_back(0);
+          aw_lane_q.push_back(0);
+        end
         aw_len_q.push_back(int'(aw_len));
-        burst_tag_q[aw_id[1:0]].push_back(int'(ctx_tag[aw_id[1:0]]));
-        open_bursts[ctx_tag[aw_id[1:0]]] = open_bursts.exists(ctx_tag[aw_id[1:0]]) ?
-            open_bursts[ctx_tag[aw_id[1:0]]] + 1 : 1;
-        a_bfifo_overflow : assert (burst_tag_q[aw_id[1:0]].size() <= 8 * 64);
+        burst_tag_q[c].push_back(int'(ctx_tag[c]));
+        open_bursts[ctx_tag[c]] = open_bursts.exists(ctx_tag[c]) ? open_bursts[ctx_tag[c]] + 1 : 1;
+        a_bfifo_overflow : assert (burst_tag_q[c].size() <= 8 * 64);
+      end
+
+      if (pg_valid && pg_ready && !pg_data[`SMB_PG_ERR] && !pg_data[`SMB_PG_BUCKET]) begin
+        piece_t piece;
+        longint unsigned room;
+        piece.addr = pg_data[`SMB_PG_ADDR];
+        piece.bytes = int'(pg_data[`SMB_PG_LEN]);
+        room = 4096 - (piece.addr % 4096);
+        if (pg_data[`SMB_PG_META] && piece.bytes > room) begin
+          piece_t rest;
+          rest.addr   = piece.addr + room;
+          rest.bytes  = piece.bytes - int'(room);
+          piece.bytes = int'(room);
+          piece_q[pg_ctx].push_back(piece);
+          piece_q[pg_ctx].push_back(rest);
+        end else begin
+          piece_q[pg_ctx].push_back(piece);
+        end
       end
 
       // Responses match issued bursts of their context, in order
@@ -189,17 +305,37 @@ module smb_d2h_chk (
         end
       end
 
-      // Done only once every response of the command is back
+      // Done only once every response of the command is back, and a stopped Read never
+      // reports success
       if (done_valid) begin
         a_done_known : assert (tag_live.exists(done_tag));
         a_done_after_b : assert (!open_bursts.exists(done_tag) || open_bursts[done_tag] == 0);
+        if (tag_stopped.exists(done_tag)) begin
+          a_stop_status : assert (done_status != `SMB_ST_SUCCESS);
+        end
         tag_live.delete(done_tag);
+        tag_stopped.delete(done_tag);
         open_bursts.delete(done_tag);
       end
       if (walk_valid && walk_ready) begin
         a_walk_tag_free : assert (!tag_live.exists(walk_xfer[`SMB_XF_TAG]));
         tag_live[walk_xfer[`SMB_XF_TAG]] = 1;
         ctx_tag[walk_ctx] = walk_xfer[`SMB_XF_TAG];
+      end
+
+      for (int c = 0; c < NCTX; c++) begin
+        if (stop_now[c]) begin
+          ctx_stopped[c] = 1;
+          tag_stopped[load_tag[c]] = 1;
+        end
+      end
+
+      // A new record starts with no pages
+      if (accept) begin
+        load_tag[pick_ctx] = d2hq_xfer[`SMB_XF_TAG];
+        load_move[pick_ctx] = d2hq_xfer[`SMB_XF_MOVE];
+        ctx_stopped[pick_ctx] = 0;
+        piece_q[pick_ctx].delete();
       end
     end
   end
