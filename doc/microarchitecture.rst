@@ -272,9 +272,9 @@ cycle after the data-done handshake.
 smb_d2h
 -------
 
-``smb_d2h`` runs four contexts, each reading its command's slot from buffer DRAM in
-command order ahead of the page requests, checking the tuples, rotating the beats to
-host alignment and writing one host burst per page piece.
+``smb_d2h`` runs four contexts. Each reads its command's slot from buffer DRAM in
+command order ahead of the page requests, checks the tuples, rotates the beats to host
+alignment with byte granularity, and writes one host burst per page piece.
 
 .. list-table:: Memories of ``smb_d2h``
    :header-rows: 1
@@ -289,11 +289,59 @@ host alignment and writing one host burst per page piece.
      - 128 x 512 bits
      - 32 beats per context, the whole metadata of a 128 KiB command
 
-A host write address is issued only once every DRAM beat of its page is in the ring.
-A beat shared by two pages stays in the ring until the second page has read it. A
-context takes its next record as soon as the previous command's last burst has left
-the ring and its DRAM reads are back. The finished command then waits in a per-context
-FIFO of 8 commands for its write responses.
+A context needs the metadata slot when its namespace has a PI type other than 0, so
+that the tuples are checked, or when the command has host metadata (8-byte metadata
+with PI type 0 or PRACT clear). It then reads the whole metadata in one burst before
+any data. Each context keeps a queue of four page pieces. A host write address is
+issued only once every DRAM beat of its page is in the ring, and for a metadata page
+once the whole metadata is in the buffer. A beat shared by two pages stays in the ring
+until the second page has read it, so pages of any byte address and length can follow
+each other in one beat.
+
+The write sequencer takes the bursts in address order and reads one ring or metadata
+beat per cycle. A page whose command lane is at or above its host lane first loads a
+carry beat, and every host beat is then cut from a pair of command beats by a byte
+shift. Strobes are trimmed at the first and last beat of each burst.
+
+.. list-table:: Page requests as ``smb_d2h`` treats them
+   :header-rows: 1
+
+   * - Page
+     - Host write
+     - Ring
+   * - Data
+     - One burst at ADDR of LEN bytes
+     - Freed up to the beat that holds the next page's first byte, once the burst has
+       read its beats
+   * - Bit Bucket
+     - None
+     - Freed in the same way, once its beats have arrived and every earlier burst of
+       the context has read its beats
+   * - Metadata
+     - One burst per 4 KiB host page of the buffer, read from the metadata buffer
+     - Unchanged
+   * - Error
+     - None, and the context stops
+     - Unchanged
+
+The page queue cuts a metadata page that crosses a host page into two pieces, and
+takes no other request in the cycle that it writes the second piece. The tuple check
+reads the metadata buffer only at the last beat of each sector and never waits. A
+metadata burst that needs the read port in that cycle waits one cycle, so the check
+and the burst never meet on the port.
+
+A context takes its next record as soon as the previous command's last burst has left
+the ring and its DRAM reads are back. The finished command then waits in a
+per-context FIFO of 8 commands for its write responses. Metadata bursts are counted
+with the data bursts, so the done event follows all of them.
+
+A context stops on an error page, on the deletion of its SQ, and on a stop from
+``smb_ctag`` whose tag matches its Read. A stop sets the status to
+``stop_status`` unless an error came first. From the next cycle the context offers no
+host write address, withdraws one not yet taken by ``smb_hif``, issues no DRAM read and
+drops the remaining pages as they arrive. DRAM reads already issued and bursts already
+taken complete, and the command then waits for its write responses as usual. Stops for
+moves, for tags in no context and while ``qsc_stop`` is high are ignored.
 
 smb_pi
 ------
