@@ -82,11 +82,6 @@ module smb_d2h (
   localparam RING_W = 7;
   localparam BCNT_W = 7;
   localparam BURST_W = `SMB_CTX_W + RING_W + 7 + 6 + 1 + 6 + 6 + 6 + BEAT_W + 1;
-  localparam EV_HOST = 0;
-  localparam EV_DRAM = 1;
-  localparam EV_PI = 2;
-  localparam AXI_SIZE_64 = 3'd6;
-  localparam AXI_BURST_INCR = 2'b01;
 
   integer i;
 
@@ -101,7 +96,6 @@ module smb_d2h (
   reg [NCTX-1:0] lba4k_reg;
   reg [NCTX-1:0] stop_reg;
   reg [NCTX-1:0] pages_done_reg;
-  reg [NCTX-1:0] meta_issued_reg;
   reg [NCTX-1:0] deleting_reg;
   reg [`SMB_TAG_W-1:0] tag_reg[0:NCTX-1];
   reg [`SMB_QID_W-1:0] qid_reg[0:NCTX-1];
@@ -111,19 +105,12 @@ module smb_d2h (
   reg [15:0] apptag_reg[0:NCTX-1];
   reg [15:0] appmask_reg[0:NCTX-1];
   reg [`SMB_STATUS_W-1:0] status_reg[0:NCTX-1];
-  reg [BEAT_W-1:0] end_beat_reg[0:NCTX-1];
-  reg [BEAT_W-1:0] req_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rx_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] arr_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rel_beat_reg[0:NCTX-1];
-  reg [`SMB_DADDR_W-1:0] next_addr_reg[0:NCTX-1];
-  reg [`SMB_DADDR_W-1:0] meta_addr_reg[0:NCTX-1];
-  reg [4:0] meta_last_reg[0:NCTX-1];
   reg [5:0] meta_rx_reg[0:NCTX-1];
   reg [BCNT_W-1:0] bcnt_reg[0:NCTX-1];
   reg [BCNT_W-1:0] unsent_reg[0:NCTX-1];
-  reg [2:0] ev_pend_reg[0:NCTX-1];
-  reg [2:0] ev_logged_reg[0:NCTX-1];
 
   // Pad the deletion flags to the index range
   wire [255:0] deleting_wide = {{(256 - `SMB_NQ) {1'b0}}, sq_deleting};
@@ -272,82 +259,58 @@ module smb_d2h (
   // Buffer DRAM reads
   // ---------------------------------------------------------------------
 
-  reg                     dar_valid_reg;
-  reg  [  `SMB_DID_W-1:0] dar_id_reg;
-  reg  [`SMB_DADDR_W-1:0] dar_addr_reg;
-  reg  [  `SMB_LEN_W-1:0] dar_len_reg;
+  wire [NCTX-1:0] meta_done;
+  wire [NCTX-1:0] meta_issued;
+  wire [NCTX-1:0] ar_pending;
+  wire [NCTX*BEAT_W-1:0] req_beat_all;
+  wire [NCTX*BEAT_W-1:0] rel_beat_all;
+  wire [NCTX*6-1:0] meta_rx_all;
+  wire [BEAT_W-1:0] req_beat[0:NCTX-1];
 
-  wire [        NCTX-1:0] meta_done;
-  wire [        NCTX-1:0] meta_cand;
-  wire [        NCTX-1:0] data_cand;
-  wire [             6:0] data_len      [0:NCTX-1];
+  // Slot addresses of a new record
+  wire [`SMB_DADDR_W-1:0] in_data_addr =
+      data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
+  wire [`SMB_DADDR_W-1:0] in_meta_addr = meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
 
-  // Read the slot in command order, ahead of the pages, as far as the ring has room. The beat
-  // shared by two pages stays in the ring until the second page has read it.
   generate
-    for (g = 0; g < NCTX; g = g + 1) begin : g_dram_cand
-      wire [BEAT_W-1:0] remain = end_beat_reg[g] - req_beat_reg[g];
-      wire [BEAT_W-1:0] used = req_beat_reg[g] - rel_beat_reg[g];
-      wire [6:0] to_boundary = 7'd64 - {1'b0, next_addr_reg[g][11:6]};
-      assign data_len[g] = (remain < {5'd0, to_boundary}) ? remain[6:0] : to_boundary;
-      assign meta_done[g] = !meta_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1);
-      assign meta_cand[g] = busy_reg[g] && !stop_reg[g] && meta_reg[g] && !meta_issued_reg[g];
-      assign data_cand[g] = busy_reg[g] && !stop_reg[g] && meta_done[g] &&
-          (remain != {BEAT_W{1'b0}}) && ({5'd0, data_len[g]} <= (12'd128 - used));
+    for (g = 0; g < NCTX; g = g + 1) begin : g_dram_state
+      assign rel_beat_all[g*BEAT_W+:BEAT_W] = rel_beat_reg[g];
+      assign meta_rx_all[g*6+:6] = meta_rx_reg[g];
+      assign req_beat[g] = req_beat_all[g*BEAT_W+:BEAT_W];
     end
   endgenerate
 
-  wire dar_open = rst_n && !qsc_stop && !qsc_clear && !dar_valid_reg;
-  wire dar_pick_valid;
-  wire [NCTX-1:0] dar_pick;
-  wire [`SMB_CTX_W-1:0] dar_pick_idx;
-  wire dar_take = dar_open && dar_pick_valid;
-
-  smb_rr_pick #(
-      .N    (NCTX),
-      .IDX_W(`SMB_CTX_W)
-  ) u_dram_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (meta_cand | data_cand),
-      .advance    (dar_take),
-      .grant_valid(dar_pick_valid),
-      .grant      (dar_pick),
-      .grant_idx  (dar_pick_idx)
+  smb_d2h_dram #(
+      .BEAT_W(BEAT_W)
+  ) u_dram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qsc_stop       (qsc_stop),
+      .qsc_clear      (qsc_clear),
+      .load_valid     (accept),
+      .load_ctx       (pick_ctx),
+      .load_start_beat(in_start_beat),
+      .load_end_beat  (in_end_beat),
+      .load_data_addr (in_data_addr),
+      .load_meta_addr (in_meta_addr),
+      .load_meta_last (in_meta_last),
+      .busy           (busy_reg),
+      .stop           (stop_reg),
+      .meta_needed    (meta_reg),
+      .meta_rx        (meta_rx_all),
+      .rel_beat       (rel_beat_all),
+      .req_beat       (req_beat_all),
+      .meta_issued    (meta_issued),
+      .meta_done      (meta_done),
+      .ar_pending     (ar_pending),
+      .m_dram_arid    (m_dram_arid),
+      .m_dram_araddr  (m_dram_araddr),
+      .m_dram_arlen   (m_dram_arlen),
+      .m_dram_arsize  (m_dram_arsize),
+      .m_dram_arburst (m_dram_arburst),
+      .m_dram_arvalid (m_dram_arvalid),
+      .m_dram_arready (m_dram_arready)
   );
-
-  wire dar_meta = meta_cand[dar_pick_idx];
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      dar_valid_reg <= 1'b0;
-    end else if (dar_take) begin
-      dar_valid_reg <= 1'b1;
-    end else if (m_dram_arready) begin
-      dar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dar_take) begin
-      if (dar_meta) begin
-        dar_id_reg   <= `SMB_DID_META_READ0 + {2'b00, dar_pick_idx};
-        dar_addr_reg <= meta_addr_reg[dar_pick_idx];
-        dar_len_reg  <= {3'b000, meta_last_reg[dar_pick_idx]};
-      end else begin
-        dar_id_reg   <= `SMB_DID_READ0 + {2'b00, dar_pick_idx};
-        dar_addr_reg <= next_addr_reg[dar_pick_idx];
-        dar_len_reg  <= {1'b0, data_len[dar_pick_idx]} - 8'd1;
-      end
-    end
-  end
-
-  assign m_dram_arvalid = rst_n && dar_valid_reg;
-  assign m_dram_arid = dar_id_reg;
-  assign m_dram_araddr = dar_addr_reg;
-  assign m_dram_arlen = dar_len_reg;
-  assign m_dram_arsize = AXI_SIZE_64;
-  assign m_dram_arburst = AXI_BURST_INCR;
 
   // ---------------------------------------------------------------------
   // DRAM read data and protection check
@@ -670,9 +633,7 @@ module smb_d2h (
       assign retire_offer[g] = busy_reg[g] && pages_done_reg[g] && !b_current[g] && !stop_hit[g] &&
           (unsent_reg[g] == {BCNT_W{1'b0}}) &&
           !(aw_valid_reg && (aw_ctx_reg == g)) && !(walk_valid_reg && (walk_ctx_reg == g)) &&
-          !(dar_valid_reg && (dar_id_reg[`SMB_CTX_W-1:0] == g)) &&
-          (arr_beat_reg[g] == req_beat_reg[g]) &&
-          (!meta_issued_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1));
+          !ar_pending[g] && (arr_beat_reg[g] == req_beat[g]) && (!meta_issued[g] || meta_done[g]);
       assign retire_tag[g*`SMB_TAG_W+:`SMB_TAG_W] = tag_reg[g];
       assign retire_qid[g*`SMB_QID_W+:`SMB_QID_W] = qid_reg[g];
       assign retire_status[g*`SMB_STATUS_W+:`SMB_STATUS_W] = status_reg[g];
@@ -730,28 +691,19 @@ module smb_d2h (
     end
   endgenerate
 
-  // Pick one log entry a cycle
-  wire [3*NCTX-1:0] ev_pend_all = {ev_pend_reg[3], ev_pend_reg[2], ev_pend_reg[1], ev_pend_reg[0]};
-  wire [3*NCTX-1:0] ev_first = ev_pend_all & (~ev_pend_all + 1'b1);
-  wire [3*NCTX-1:0] ev_take_onehot = host_err_valid ? {3 * NCTX{1'b0}} : ev_first;
-
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       busy_reg <= {NCTX{1'b0}};
       stop_reg <= {NCTX{1'b0}};
       pages_done_reg <= {NCTX{1'b0}};
-      meta_issued_reg <= {NCTX{1'b0}};
       deleting_reg <= {NCTX{1'b0}};
       for (i = 0; i < NCTX; i = i + 1) begin
-        bcnt_reg[i]      <= {BCNT_W{1'b0}};
-        unsent_reg[i]    <= {BCNT_W{1'b0}};
-        ev_pend_reg[i]   <= 3'b000;
-        ev_logged_reg[i] <= 3'b000;
-        meta_rx_reg[i]   <= 6'd0;
-        req_beat_reg[i]  <= {BEAT_W{1'b0}};
-        rx_beat_reg[i]   <= {BEAT_W{1'b0}};
-        arr_beat_reg[i]  <= {BEAT_W{1'b0}};
-        rel_beat_reg[i]  <= {BEAT_W{1'b0}};
+        bcnt_reg[i]     <= {BCNT_W{1'b0}};
+        unsent_reg[i]   <= {BCNT_W{1'b0}};
+        meta_rx_reg[i]  <= 6'd0;
+        rx_beat_reg[i]  <= {BEAT_W{1'b0}};
+        arr_beat_reg[i] <= {BEAT_W{1'b0}};
+        rel_beat_reg[i] <= {BEAT_W{1'b0}};
       end
     end else begin
       for (i = 0; i < NCTX; i = i + 1) begin
@@ -762,9 +714,7 @@ module smb_d2h (
           busy_reg[i] <= 1'b1;
           stop_reg[i] <= 1'b0;
           pages_done_reg[i] <= 1'b0;
-          meta_issued_reg[i] <= 1'b0;
           meta_rx_reg[i] <= 6'd0;
-          ev_logged_reg[i] <= 3'b000;
           tag_reg[i] <= in_tag;
           qid_reg[i] <= d2hq_xfer[`SMB_XF_QID];
           move_reg[i] <= d2hq_xfer[`SMB_XF_MOVE];
@@ -777,28 +727,13 @@ module smb_d2h (
           apptag_reg[i] <= d2hq_xfer[`SMB_XF_APPTAG];
           appmask_reg[i] <= d2hq_xfer[`SMB_XF_APPMASK];
           status_reg[i] <= `SMB_ST_SUCCESS;
-          end_beat_reg[i] <= in_end_beat;
-          req_beat_reg[i] <= in_start_beat;
           rx_beat_reg[i] <= in_start_beat;
           arr_beat_reg[i] <= in_start_beat;
           rel_beat_reg[i] <= in_start_beat;
-          next_addr_reg[i]   <= data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
-          meta_addr_reg[i] <= meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
-          meta_last_reg[i] <= in_meta_last;
         end
 
         if (retire[i]) begin
           busy_reg[i] <= 1'b0;
-        end
-
-        // DRAM requests
-        if (dar_take && (dar_pick_idx == i[`SMB_CTX_W-1:0])) begin
-          if (dar_meta) begin
-            meta_issued_reg[i] <= 1'b1;
-          end else begin
-            req_beat_reg[i] <= req_beat_reg[i] + {5'd0, data_len[i]};
-            next_addr_reg[i] <= next_addr_reg[i] + {{(`SMB_DADDR_W - 13) {1'b0}}, data_len[i], 6'd0};
-          end
         end
 
         // DRAM data
@@ -863,15 +798,6 @@ module smb_d2h (
             stop_hit[i]) begin
           stop_reg[i] <= 1'b1;
         end
-
-        // One log entry per error kind and command
-        if (busy_reg[i]) begin
-          ev_pend_reg[i]   <= (ev_pend_reg[i] | (error_events[i] & ~ev_logged_reg[i])) &
-              ~(ev_take_onehot[i*3+:3]);
-          ev_logged_reg[i] <= ev_logged_reg[i] | error_events[i];
-        end else begin
-          ev_pend_reg[i] <= ev_pend_reg[i] & ~(ev_take_onehot[i*3+:3]);
-        end
       end
     end
   end
@@ -880,51 +806,32 @@ module smb_d2h (
   // Error log events
   // ---------------------------------------------------------------------
 
-  reg ev_valid_reg;
-  reg [`SMB_EV_W-1:0] ev_data_reg;
-  reg [7:0] ev_code;
-  reg [`SMB_CTX_W-1:0] ev_ctx;
+  wire [3*NCTX-1:0] error_events_all;
+  wire [  NCTX-1:0] load_ctx;
 
-  always @(*) begin
-    ev_code = `SMB_EVC_HOST_WRITE_ERR;
-    ev_ctx  = 2'd0;
-    for (i = 0; i < NCTX; i = i + 1) begin
-      if (ev_take_onehot[i*3+EV_HOST]) begin
-        ev_code = `SMB_EVC_HOST_WRITE_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
-      if (ev_take_onehot[i*3+EV_DRAM]) begin
-        ev_code = `SMB_EVC_DRAM_READ_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
-      if (ev_take_onehot[i*3+EV_PI]) begin
-        ev_code = `SMB_EVC_PI_READ_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_event
+      assign error_events_all[g*3+:3] = error_events[g];
+      assign load_ctx[g] = accept && (pick_ctx == g);
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      ev_valid_reg <= 1'b0;
-    end else begin
-      ev_valid_reg <= host_err_valid || (|ev_pend_all);
-    end
-  end
-
-  // Log a write error of a retired command ahead of the others, since it cannot wait
-  always @(posedge clk) begin
-    if (host_err_valid) begin
-      ev_data_reg <= {
-        21'd0, `SMB_ST_DATA_XFER_ERROR, 6'd0, host_err_tag, host_err_qid, `SMB_EVC_HOST_WRITE_ERR
-      };
-    end else if (|ev_pend_all) begin
-      ev_data_reg <= {21'd0, status_reg[ev_ctx], 6'd0, tag_reg[ev_ctx], qid_reg[ev_ctx], ev_code};
-    end
-  end
-
-  assign ev_valid = rst_n && ev_valid_reg;
-  assign ev_data  = ev_data_reg;
+  smb_d2h_event u_event (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (qsc_clear),
+      .load          (load_ctx),
+      .busy          (busy_reg),
+      .events        (error_events_all),
+      .status        (retire_status),
+      .tag           (retire_tag),
+      .qid           (retire_qid),
+      .host_err_valid(host_err_valid),
+      .host_err_tag  (host_err_tag),
+      .host_err_qid  (host_err_qid),
+      .ev_valid      (ev_valid),
+      .ev_data       (ev_data)
+  );
 
   // ---------------------------------------------------------------------
   // Idle
@@ -934,11 +841,10 @@ module smb_d2h (
   reg reads_quiet;
   reg writes_quiet;
   always @(*) begin
-    reads_quiet  = !dar_valid_reg && !pb_valid_reg && !pc_valid;
+    reads_quiet  = !(|ar_pending) && !pb_valid_reg && !pc_valid;
     writes_quiet = !bq_out_valid && !wseq_busy && !resp_busy;
     for (i = 0; i < NCTX; i = i + 1) begin
-      if ((arr_beat_reg[i] != req_beat_reg[i]) ||
-          (meta_issued_reg[i] && (meta_rx_reg[i] != {1'b0, meta_last_reg[i]} + 6'd1))) begin
+      if ((arr_beat_reg[i] != req_beat[i]) || (meta_issued[i] && !meta_done[i])) begin
         reads_quiet = 1'b0;
       end
       if (bcnt_reg[i] != {BCNT_W{1'b0}}) begin
@@ -959,7 +865,7 @@ module smb_d2h (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // One-hot grants, fixed ID bits and byte-level address bits are not needed here
-  wire unused_bits = &{1'b0, dar_pick, aw_pick, bq_count, pc_beat[BEAT_W-1:RING_W], b_resp[0],
+  wire unused_bits = &{1'b0, aw_pick, bq_count, pc_beat[BEAT_W-1:RING_W], b_resp[0],
                        m_dram_rlast, m_dram_rresp[0], m_dram_rid[`SMB_DID_W-1:3], b_id[4:2],
                        in_end_byte[18], in_end_byte[5:0], in_sectors_m1[8], in_sectors_m1[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */

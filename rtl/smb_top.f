@@ -32,6 +32,8 @@ rtl/smb_d2h_wseq.v
 rtl/smb_d2h_check.v
 rtl/smb_d2h_page.v
 rtl/smb_d2h_resp.v
+rtl/smb_d2h_dram.v
+rtl/smb_d2h_event.v
 rtl/smb_cq.v
 rtl/smb_be.v
 rtl/smb_err.v
