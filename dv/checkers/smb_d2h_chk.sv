@@ -83,7 +83,12 @@ module smb_d2h_chk (
     input wire [ `SMB_NCTX-1:0] stop_reg,
     input wire [ `SMB_NCTX-1:0] meta_reg,
     input wire                  check_rd,
-    input wire                  meta_burst_rd
+    input wire                  meta_burst_rd,
+    input wire [ `SMB_NCTX-1:0] bucket_pop,
+    input wire [ `SMB_NCTX-1:0] stop_hit,
+    input wire                  bq_meta,
+    input wire                  bq_out_valid,
+    input wire                  bq_out_ready
 );
 
   localparam NCTX = `SMB_NCTX;
@@ -169,6 +174,21 @@ module smb_d2h_chk (
       (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       (pg_data[`SMB_PG_BUCKET] ||
        ({1'b0, pg_data[11:0]} + pg_data[`SMB_PG_LEN] <= 14'd4096)));
+
+  // A Bit Bucket page passed over, a metadata burst started, an address withdrawn by a stop,
+  // and a stop of a Read in a context
+  c_bucket_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) |bucket_pop);
+
+  c_meta_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) bq_out_valid && bq_out_ready && bq_meta);
+
+  c_stop_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_valid && !aw_ready ##1 !aw_valid && stop_reg[aw_id[`SMB_CTX_W-1:0]]);
+
+  c_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) |stop_hit);
 
   // Readies are low in reset
   always @(posedge clk) begin
