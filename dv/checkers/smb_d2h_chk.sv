@@ -217,6 +217,7 @@ module smb_d2h_chk (
   reg [`SMB_TAG_W-1:0] load_tag[NCTX];
   bit load_move[NCTX];
   bit ctx_stopped[NCTX];
+  int meta_bytes[NCTX];
 
   function automatic int strobe_count(input logic [`SMB_STRB_W-1:0] strb);
     int n = 0;
@@ -298,6 +299,11 @@ module smb_d2h_chk (
         a_bfifo_overflow : assert (burst_tag_q[c].size() <= 8 * 64);
       end
 
+      // A metadata page holds one tuple per sector of the Read
+      if (pg_valid && pg_ready && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR]) begin
+        a_meta_page_tuples : assert (int'(pg_data[`SMB_PG_LEN]) == meta_bytes[pg_ctx]);
+      end
+
       if (pg_valid && pg_ready && !pg_data[`SMB_PG_ERR] && !pg_data[`SMB_PG_BUCKET]) begin
         piece_t piece;
         longint unsigned room;
@@ -354,6 +360,8 @@ module smb_d2h_chk (
       if (accept) begin
         load_tag[pick_ctx] = d2hq_xfer[`SMB_XF_TAG];
         load_move[pick_ctx] = d2hq_xfer[`SMB_XF_MOVE];
+        meta_bytes[pick_ctx] = 8 * (int'(d2hq_xfer[`SMB_XF_BYTES]) /
+                                    (d2hq_xfer[`SMB_XF_LBA4K] ? 4096 : 512));
         ctx_stopped[pick_ctx] = 0;
         piece_q[pick_ctx].delete();
       end
