@@ -14,6 +14,11 @@ module smb_d2h (
     input wire                    urgent_active,
     input wire [     `SMB_NQ-1:0] sq_deleting,
 
+    // Abort and timeout stops
+    input wire                     stop_valid,
+    input wire [   `SMB_TAG_W-1:0] stop_tag,
+    input wire [`SMB_STATUS_W-1:0] stop_status,
+
     // Read commands and firmware moves
     input  wire                 d2hq_valid,
     output wire                 d2hq_ready,
@@ -76,12 +81,7 @@ module smb_d2h (
   localparam BEAT_W = 12;
   localparam RING_W = 7;
   localparam BCNT_W = 7;
-  localparam BURST_W = `SMB_CTX_W + RING_W + 7 + 6 + 1 + 4 + 6 + 6 + BEAT_W;
-  localparam EV_HOST = 0;
-  localparam EV_DRAM = 1;
-  localparam EV_PI = 2;
-  localparam AXI_SIZE_64 = 3'd6;
-  localparam AXI_BURST_INCR = 2'b01;
+  localparam BURST_W = `SMB_CTX_W + RING_W + 7 + 6 + 1 + 6 + 6 + 6 + BEAT_W + 1;
 
   integer i;
 
@@ -91,11 +91,11 @@ module smb_d2h (
 
   reg [NCTX-1:0] busy_reg;
   reg [NCTX-1:0] move_reg;
-  reg [NCTX-1:0] pi_reg;
+  reg [NCTX-1:0] check_reg;
+  reg [NCTX-1:0] meta_reg;
   reg [NCTX-1:0] lba4k_reg;
   reg [NCTX-1:0] stop_reg;
   reg [NCTX-1:0] pages_done_reg;
-  reg [NCTX-1:0] meta_issued_reg;
   reg [NCTX-1:0] deleting_reg;
   reg [`SMB_TAG_W-1:0] tag_reg[0:NCTX-1];
   reg [`SMB_QID_W-1:0] qid_reg[0:NCTX-1];
@@ -105,22 +105,25 @@ module smb_d2h (
   reg [15:0] apptag_reg[0:NCTX-1];
   reg [15:0] appmask_reg[0:NCTX-1];
   reg [`SMB_STATUS_W-1:0] status_reg[0:NCTX-1];
-  reg [BEAT_W-1:0] end_beat_reg[0:NCTX-1];
-  reg [BEAT_W-1:0] req_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rx_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] arr_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rel_beat_reg[0:NCTX-1];
-  reg [`SMB_DADDR_W-1:0] next_addr_reg[0:NCTX-1];
-  reg [`SMB_DADDR_W-1:0] meta_addr_reg[0:NCTX-1];
-  reg [4:0] meta_last_reg[0:NCTX-1];
   reg [5:0] meta_rx_reg[0:NCTX-1];
   reg [BCNT_W-1:0] bcnt_reg[0:NCTX-1];
   reg [BCNT_W-1:0] unsent_reg[0:NCTX-1];
-  reg [2:0] ev_pend_reg[0:NCTX-1];
-  reg [2:0] ev_logged_reg[0:NCTX-1];
 
   // Pad the deletion flags to the index range
   wire [255:0] deleting_wide = {{(256 - `SMB_NQ) {1'b0}}, sq_deleting};
+
+  // Match a stop against the Reads in the contexts
+  wire [NCTX-1:0] stop_hit;
+  genvar g;
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_stop
+      assign stop_hit[g] = stop_valid && !qsc_stop && busy_reg[g] && !move_reg[g] &&
+          (tag_reg[g] == stop_tag);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------
   // Intake and context choice
@@ -163,8 +166,12 @@ module smb_d2h (
   wire [BEAT_W-1:0] in_end_beat = in_end_byte[6+BEAT_W-1:6];
   wire [`SMB_TAG_W-1:0] in_tag = d2hq_xfer[`SMB_XF_TAG];
   wire in_lba4k = d2hq_xfer[`SMB_XF_LBA4K];
-  wire in_pi = d2hq_xfer[`SMB_XF_PRACT] && (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) &&
-      !d2hq_xfer[`SMB_XF_MOVE];
+  wire in_move = d2hq_xfer[`SMB_XF_MOVE];
+  wire in_check = (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) && !in_move;
+
+  // Host metadata leaves with the data unless PRACT strips it
+  wire in_host_meta = d2hq_xfer[`SMB_XF_MS8] && !in_move &&
+      ((d2hq_xfer[`SMB_XF_PITYPE] == 2'd0) || !d2hq_xfer[`SMB_XF_PRACT]);
 
   // One tuple per sector, eight tuples per metadata beat
   wire [8:0] in_sectors_m1 = in_lba4k ? {3'b000, in_bytes[17:12]} - 9'd1 : in_bytes[17:9] - 9'd1;
@@ -208,14 +215,15 @@ module smb_d2h (
   wire [5:0] head_first_lane[0:NCTX-1];
   wire [5:0] head_end_lane[0:NCTX-1];
   wire [NCTX-1:0] head_pull;
-  wire [3:0] head_rotate[0:NCTX-1];
+  wire [5:0] head_rotate[0:NCTX-1];
   wire [NCTX-1:0] head_last;
   wire [NCTX-1:0] head_err;
   wire [`SMB_STATUS_W-1:0] head_status[0:NCTX-1];
+  wire [NCTX-1:0] head_bucket;
+  wire [NCTX-1:0] head_meta;
 
   assign pg_ready = rst_n && pf_in_ready[pg_ctx];
 
-  genvar g;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_page
       smb_d2h_page u_page (
@@ -240,7 +248,9 @@ module smb_d2h (
           .head_rotate    (head_rotate[g]),
           .head_last      (head_last[g]),
           .head_err       (head_err[g]),
-          .head_status    (head_status[g])
+          .head_status    (head_status[g]),
+          .head_bucket    (head_bucket[g]),
+          .head_meta      (head_meta[g])
       );
     end
   endgenerate
@@ -249,82 +259,58 @@ module smb_d2h (
   // Buffer DRAM reads
   // ---------------------------------------------------------------------
 
-  reg                     dar_valid_reg;
-  reg  [  `SMB_DID_W-1:0] dar_id_reg;
-  reg  [`SMB_DADDR_W-1:0] dar_addr_reg;
-  reg  [  `SMB_LEN_W-1:0] dar_len_reg;
+  wire [NCTX-1:0] meta_done;
+  wire [NCTX-1:0] meta_issued;
+  wire [NCTX-1:0] ar_pending;
+  wire [NCTX*BEAT_W-1:0] req_beat_all;
+  wire [NCTX*BEAT_W-1:0] rel_beat_all;
+  wire [NCTX*6-1:0] meta_rx_all;
+  wire [BEAT_W-1:0] req_beat[0:NCTX-1];
 
-  wire [        NCTX-1:0] meta_done;
-  wire [        NCTX-1:0] meta_cand;
-  wire [        NCTX-1:0] data_cand;
-  wire [             6:0] data_len      [0:NCTX-1];
+  // Slot addresses of a new record
+  wire [`SMB_DADDR_W-1:0] in_data_addr =
+      data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
+  wire [`SMB_DADDR_W-1:0] in_meta_addr = meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
 
-  // Read the slot in command order, ahead of the pages, as far as the ring has room. The beat
-  // shared by two pages stays in the ring until the second page has read it.
   generate
-    for (g = 0; g < NCTX; g = g + 1) begin : g_dram_cand
-      wire [BEAT_W-1:0] remain = end_beat_reg[g] - req_beat_reg[g];
-      wire [BEAT_W-1:0] used = req_beat_reg[g] - rel_beat_reg[g];
-      wire [6:0] to_boundary = 7'd64 - {1'b0, next_addr_reg[g][11:6]};
-      assign data_len[g] = (remain < {5'd0, to_boundary}) ? remain[6:0] : to_boundary;
-      assign meta_done[g] = !pi_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1);
-      assign meta_cand[g] = busy_reg[g] && !stop_reg[g] && pi_reg[g] && !meta_issued_reg[g];
-      assign data_cand[g] = busy_reg[g] && !stop_reg[g] && meta_done[g] &&
-          (remain != {BEAT_W{1'b0}}) && ({5'd0, data_len[g]} <= (12'd128 - used));
+    for (g = 0; g < NCTX; g = g + 1) begin : g_dram_state
+      assign rel_beat_all[g*BEAT_W+:BEAT_W] = rel_beat_reg[g];
+      assign meta_rx_all[g*6+:6] = meta_rx_reg[g];
+      assign req_beat[g] = req_beat_all[g*BEAT_W+:BEAT_W];
     end
   endgenerate
 
-  wire dar_open = rst_n && !qsc_stop && !qsc_clear && !dar_valid_reg;
-  wire dar_pick_valid;
-  wire [NCTX-1:0] dar_pick;
-  wire [`SMB_CTX_W-1:0] dar_pick_idx;
-  wire dar_take = dar_open && dar_pick_valid;
-
-  smb_rr_pick #(
-      .N    (NCTX),
-      .IDX_W(`SMB_CTX_W)
-  ) u_dram_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (meta_cand | data_cand),
-      .advance    (dar_take),
-      .grant_valid(dar_pick_valid),
-      .grant      (dar_pick),
-      .grant_idx  (dar_pick_idx)
+  smb_d2h_dram #(
+      .BEAT_W(BEAT_W)
+  ) u_dram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qsc_stop       (qsc_stop),
+      .qsc_clear      (qsc_clear),
+      .load_valid     (accept),
+      .load_ctx       (pick_ctx),
+      .load_start_beat(in_start_beat),
+      .load_end_beat  (in_end_beat),
+      .load_data_addr (in_data_addr),
+      .load_meta_addr (in_meta_addr),
+      .load_meta_last (in_meta_last),
+      .busy           (busy_reg),
+      .stop           (stop_reg),
+      .meta_needed    (meta_reg),
+      .meta_rx        (meta_rx_all),
+      .rel_beat       (rel_beat_all),
+      .req_beat       (req_beat_all),
+      .meta_issued    (meta_issued),
+      .meta_done      (meta_done),
+      .ar_pending     (ar_pending),
+      .m_dram_arid    (m_dram_arid),
+      .m_dram_araddr  (m_dram_araddr),
+      .m_dram_arlen   (m_dram_arlen),
+      .m_dram_arsize  (m_dram_arsize),
+      .m_dram_arburst (m_dram_arburst),
+      .m_dram_arvalid (m_dram_arvalid),
+      .m_dram_arready (m_dram_arready)
   );
-
-  wire dar_meta = meta_cand[dar_pick_idx];
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      dar_valid_reg <= 1'b0;
-    end else if (dar_take) begin
-      dar_valid_reg <= 1'b1;
-    end else if (m_dram_arready) begin
-      dar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dar_take) begin
-      if (dar_meta) begin
-        dar_id_reg   <= `SMB_DID_META_READ0 + {2'b00, dar_pick_idx};
-        dar_addr_reg <= meta_addr_reg[dar_pick_idx];
-        dar_len_reg  <= {3'b000, meta_last_reg[dar_pick_idx]};
-      end else begin
-        dar_id_reg   <= `SMB_DID_READ0 + {2'b00, dar_pick_idx};
-        dar_addr_reg <= next_addr_reg[dar_pick_idx];
-        dar_len_reg  <= {1'b0, data_len[dar_pick_idx]} - 8'd1;
-      end
-    end
-  end
-
-  assign m_dram_arvalid = rst_n && dar_valid_reg;
-  assign m_dram_arid = dar_id_reg;
-  assign m_dram_araddr = dar_addr_reg;
-  assign m_dram_arlen = dar_len_reg;
-  assign m_dram_arsize = AXI_SIZE_64;
-  assign m_dram_arburst = AXI_BURST_INCR;
 
   // ---------------------------------------------------------------------
   // DRAM read data and protection check
@@ -338,6 +324,25 @@ module smb_d2h (
   wire r_err = m_dram_rresp[1];
   wire [BEAT_W-1:0] r_beat = rx_beat_reg[r_ctx];
   wire [4:0] r_meta_beat = lba4k_reg[r_ctx] ? {2'b00, r_beat[11:9]} : r_beat[10:6];
+  wire r_lba4k = lba4k_reg[r_ctx];
+  wire r_sector_first = r_lba4k ? (r_beat[5:0] == 6'd0) : (r_beat[2:0] == 3'd0);
+  wire r_sector_last = r_lba4k ? (r_beat[5:0] == 6'd63) : (r_beat[2:0] == 3'd7);
+
+  // Share the metadata buffer port between the tuple check and metadata bursts. The check
+  // reads only at the last beat of a sector and never waits, so a metadata burst steps
+  // around it.
+  wire check_rd = r_take && !r_meta && check_reg[r_ctx] && r_sector_last;
+  wire wseq_rd_en;
+  wire [8:0] wseq_rd_addr;
+  wire wseq_rd_meta;
+  wire meta_burst_rd = wseq_rd_en && wseq_rd_meta;
+  reg wseq_rd_meta_reg;
+
+  always @(posedge clk) begin
+    if (wseq_rd_en) begin
+      wseq_rd_meta_reg <= wseq_rd_meta;
+    end
+  end
 
   wire [`SMB_DATA_W-1:0] meta_rd_data;
   smb_ram_1r1w #(
@@ -349,13 +354,12 @@ module smb_d2h (
       .wr_en  (r_take && r_meta),
       .wr_addr({r_ctx, meta_rx_reg[r_ctx][4:0]}),
       .wr_data(m_dram_rdata),
-      .rd_en  (r_take && !r_meta),
-      .rd_addr({r_ctx, r_meta_beat}),
+      .rd_en  (check_rd || meta_burst_rd),
+      .rd_addr(check_rd ? {r_ctx, r_meta_beat} : {wseq_rd_addr[8:7], wseq_rd_addr[4:0]}),
       .rd_data(meta_rd_data)
   );
 
   // Look up the sector fields as the beat arrives
-  wire r_lba4k = lba4k_reg[r_ctx];
   wire [BEAT_W-1:0] r_sector = r_lba4k ? {6'd0, r_beat[11:6]} : {3'd0, r_beat[11:3]};
   wire [31:0] r_reftag = (pitype_reg[r_ctx] == 2'd3) ? reftag_reg[r_ctx] :
       reftag_reg[r_ctx] + {20'd0, r_sector};
@@ -376,9 +380,9 @@ module smb_d2h (
       .in_ctx       (r_ctx),
       .in_beat      (r_beat),
       .in_data      (m_dram_rdata),
-      .in_pi        (pi_reg[r_ctx]),
-      .in_first     (r_lba4k ? (r_beat[5:0] == 6'd0) : (r_beat[2:0] == 3'd0)),
-      .in_last      (r_lba4k ? (r_beat[5:0] == 6'd63) : (r_beat[2:0] == 3'd7)),
+      .in_pi        (check_reg[r_ctx]),
+      .in_first     (r_sector_first),
+      .in_last      (r_sector_last),
       .in_lane      (r_sector[2:0]),
       .in_reftag    (r_reftag),
       .in_apptag    (apptag_reg[r_ctx]),
@@ -412,8 +416,6 @@ module smb_d2h (
   // Ring buffer, 128 beats per context
   // ---------------------------------------------------------------------
 
-  wire ring_rd_en;
-  wire [8:0] ring_rd_addr;
   wire [`SMB_DATA_W-1:0] ring_rd_data;
 
   smb_ram_1r1w #(
@@ -425,8 +427,8 @@ module smb_d2h (
       .wr_en  (pc_valid),
       .wr_addr({pc_ctx, pc_beat[RING_W-1:0]}),
       .wr_data(pc_data),
-      .rd_en  (ring_rd_en),
-      .rd_addr(ring_rd_addr),
+      .rd_en  (wseq_rd_en && !wseq_rd_meta),
+      .rd_addr(wseq_rd_addr),
       .rd_data(ring_rd_data)
   );
 
@@ -447,14 +449,24 @@ module smb_d2h (
 
   wire [        NCTX-1:0] aw_cand;
   wire [        NCTX-1:0] page_drop;
+  wire [        NCTX-1:0] bucket_pop;
 
-  // Start a burst only once its whole page is in the ring. Its W beats then never stall the
-  // write channel that the other contexts and the completions share.
+  // Start a burst only once its whole page is in the ring, or for a metadata page once the
+  // whole metadata is in its buffer. Its W beats then never stall the write channel that the
+  // other contexts and the completions share.
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_aw_cand
       wire held = aw_valid_reg && (aw_ctx_reg == g);
-      assign aw_cand[g] = busy_reg[g] && pf_out_valid[g] && !head_err[g] && !stop_reg[g] &&
-          (arr_beat_reg[g] > head_last_beat[g]) && (bcnt_reg[g] != {BCNT_W{1'b1}});
+      wire live = busy_reg[g] && pf_out_valid[g] && !head_err[g] && !stop_reg[g];
+      wire data_in = arr_beat_reg[g] > head_last_beat[g];
+      assign aw_cand[g] = live && !head_bucket[g] && (head_meta[g] ? meta_done[g] : data_in) &&
+          (bcnt_reg[g] != {BCNT_W{1'b1}});
+
+      // Free the ring past a Bit Bucket page once every earlier burst has read its beats, so
+      // the releases stay in command order
+      assign bucket_pop[g] = live && head_bucket[g] && data_in && !held &&
+          (unsent_reg[g] == {BCNT_W{1'b0}});
+
       assign page_drop[g] = pf_out_valid[g] && !held && (head_err[g] || stop_reg[g]);
     end
   endgenerate
@@ -483,7 +495,7 @@ module smb_d2h (
       aw_valid_reg <= 1'b0;
     end else if (aw_take) begin
       aw_valid_reg <= 1'b1;
-    end else if (aw_valid && aw_ready) begin
+    end else if ((aw_valid && aw_ready) || stop_reg[aw_ctx_reg]) begin
       aw_valid_reg <= 1'b0;
     end
   end
@@ -496,8 +508,9 @@ module smb_d2h (
     end
   end
 
-  // Withdraw an unsent address while quiescing, since its burst has not started
-  assign aw_valid = rst_n && aw_valid_reg && !qsc_stop;
+  // Withdraw an unsent address while quiescing or once its Read is stopped, since its burst
+  // has not started
+  assign aw_valid = rst_n && aw_valid_reg && !qsc_stop && !stop_reg[aw_ctx_reg];
   assign aw_id = `SMB_ID_D2H0 + {3'b000, aw_ctx_reg};
   assign aw_addr = aw_addr_reg;
   assign aw_len = aw_len_reg;
@@ -512,7 +525,8 @@ module smb_d2h (
     head_rotate[aw_ctx_reg],
     head_first_lane[aw_ctx_reg],
     head_end_lane[aw_ctx_reg],
-    head_release[aw_ctx_reg]
+    head_release[aw_ctx_reg],
+    head_meta[aw_ctx_reg]
   };
 
   smb_fifo #(
@@ -534,7 +548,7 @@ module smb_d2h (
 
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_pop
-      assign pf_pop[g] = (aw_done && (aw_ctx_reg == g)) || page_drop[g];
+      assign pf_pop[g] = (aw_done && (aw_ctx_reg == g)) || page_drop[g] || bucket_pop[g];
     end
   endgenerate
 
@@ -543,16 +557,18 @@ module smb_d2h (
   wire [6:0] bq_read_last;
   wire [5:0] bq_host_last;
   wire bq_pull;
-  wire [3:0] bq_rotate;
+  wire [5:0] bq_rotate;
   wire [5:0] bq_first_lane;
   wire [5:0] bq_end_lane;
   wire [BEAT_W-1:0] bq_release;
+  wire bq_meta;
   assign {bq_ctx, bq_ring_start, bq_read_last, bq_host_last, bq_pull, bq_rotate, bq_first_lane,
-          bq_end_lane, bq_release} = bq_out_data;
+          bq_end_lane, bq_release, bq_meta} = bq_out_data;
 
   wire release_valid;
   wire [`SMB_CTX_W-1:0] release_ctx;
   wire [BEAT_W-1:0] release_beat;
+  wire release_meta;
   wire wseq_busy;
 
   smb_d2h_wseq u_wseq (
@@ -570,12 +586,16 @@ module smb_d2h (
       .burst_first_lane(bq_first_lane),
       .burst_end_lane  (bq_end_lane),
       .burst_release   (bq_release),
+      .burst_meta      (bq_meta),
       .release_valid   (release_valid),
       .release_ctx     (release_ctx),
       .release_beat    (release_beat),
-      .ram_rd_en       (ring_rd_en),
-      .ram_rd_addr     (ring_rd_addr),
-      .ram_rd_data     (ring_rd_data),
+      .release_meta    (release_meta),
+      .ram_rd_en       (wseq_rd_en),
+      .ram_rd_addr     (wseq_rd_addr),
+      .ram_rd_meta     (wseq_rd_meta),
+      .ram_meta_busy   (check_rd),
+      .ram_rd_data     (wseq_rd_meta_reg ? meta_rd_data : ring_rd_data),
       .w_valid         (w_valid),
       .w_ready         (w_ready),
       .w_data          (w_data),
@@ -610,12 +630,10 @@ module smb_d2h (
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_retire
       assign b_current[g] = b_valid && (b_ctx == g) && !pend_valid[g];
-      assign retire_offer[g] = busy_reg[g] && pages_done_reg[g] && !b_current[g] &&
+      assign retire_offer[g] = busy_reg[g] && pages_done_reg[g] && !b_current[g] && !stop_hit[g] &&
           (unsent_reg[g] == {BCNT_W{1'b0}}) &&
           !(aw_valid_reg && (aw_ctx_reg == g)) && !(walk_valid_reg && (walk_ctx_reg == g)) &&
-          !(dar_valid_reg && (dar_id_reg[`SMB_CTX_W-1:0] == g)) &&
-          (arr_beat_reg[g] == req_beat_reg[g]) &&
-          (!meta_issued_reg[g] || (meta_rx_reg[g] == {1'b0, meta_last_reg[g]} + 6'd1));
+          !ar_pending[g] && (arr_beat_reg[g] == req_beat[g]) && (!meta_issued[g] || meta_done[g]);
       assign retire_tag[g*`SMB_TAG_W+:`SMB_TAG_W] = tag_reg[g];
       assign retire_qid[g*`SMB_QID_W+:`SMB_QID_W] = qid_reg[g];
       assign retire_status[g*`SMB_STATUS_W+:`SMB_STATUS_W] = status_reg[g];
@@ -673,28 +691,19 @@ module smb_d2h (
     end
   endgenerate
 
-  // Pick one log entry a cycle
-  wire [3*NCTX-1:0] ev_pend_all = {ev_pend_reg[3], ev_pend_reg[2], ev_pend_reg[1], ev_pend_reg[0]};
-  wire [3*NCTX-1:0] ev_first = ev_pend_all & (~ev_pend_all + 1'b1);
-  wire [3*NCTX-1:0] ev_take_onehot = host_err_valid ? {3 * NCTX{1'b0}} : ev_first;
-
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       busy_reg <= {NCTX{1'b0}};
       stop_reg <= {NCTX{1'b0}};
       pages_done_reg <= {NCTX{1'b0}};
-      meta_issued_reg <= {NCTX{1'b0}};
       deleting_reg <= {NCTX{1'b0}};
       for (i = 0; i < NCTX; i = i + 1) begin
-        bcnt_reg[i]      <= {BCNT_W{1'b0}};
-        unsent_reg[i]    <= {BCNT_W{1'b0}};
-        ev_pend_reg[i]   <= 3'b000;
-        ev_logged_reg[i] <= 3'b000;
-        meta_rx_reg[i]   <= 6'd0;
-        req_beat_reg[i]  <= {BEAT_W{1'b0}};
-        rx_beat_reg[i]   <= {BEAT_W{1'b0}};
-        arr_beat_reg[i]  <= {BEAT_W{1'b0}};
-        rel_beat_reg[i]  <= {BEAT_W{1'b0}};
+        bcnt_reg[i]     <= {BCNT_W{1'b0}};
+        unsent_reg[i]   <= {BCNT_W{1'b0}};
+        meta_rx_reg[i]  <= 6'd0;
+        rx_beat_reg[i]  <= {BEAT_W{1'b0}};
+        arr_beat_reg[i] <= {BEAT_W{1'b0}};
+        rel_beat_reg[i] <= {BEAT_W{1'b0}};
       end
     end else begin
       for (i = 0; i < NCTX; i = i + 1) begin
@@ -705,13 +714,12 @@ module smb_d2h (
           busy_reg[i] <= 1'b1;
           stop_reg[i] <= 1'b0;
           pages_done_reg[i] <= 1'b0;
-          meta_issued_reg[i] <= 1'b0;
           meta_rx_reg[i] <= 6'd0;
-          ev_logged_reg[i] <= 3'b000;
           tag_reg[i] <= in_tag;
           qid_reg[i] <= d2hq_xfer[`SMB_XF_QID];
           move_reg[i] <= d2hq_xfer[`SMB_XF_MOVE];
-          pi_reg[i] <= in_pi;
+          check_reg[i] <= in_check;
+          meta_reg[i] <= in_check || in_host_meta;
           lba4k_reg[i] <= in_lba4k;
           pitype_reg[i] <= d2hq_xfer[`SMB_XF_PITYPE];
           prchk_reg[i] <= d2hq_xfer[`SMB_XF_PRCHK];
@@ -719,28 +727,13 @@ module smb_d2h (
           apptag_reg[i] <= d2hq_xfer[`SMB_XF_APPTAG];
           appmask_reg[i] <= d2hq_xfer[`SMB_XF_APPMASK];
           status_reg[i] <= `SMB_ST_SUCCESS;
-          end_beat_reg[i] <= in_end_beat;
-          req_beat_reg[i] <= in_start_beat;
           rx_beat_reg[i] <= in_start_beat;
           arr_beat_reg[i] <= in_start_beat;
           rel_beat_reg[i] <= in_start_beat;
-          next_addr_reg[i]   <= data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
-          meta_addr_reg[i] <= meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
-          meta_last_reg[i] <= in_meta_last;
         end
 
         if (retire[i]) begin
           busy_reg[i] <= 1'b0;
-        end
-
-        // DRAM requests
-        if (dar_take && (dar_pick_idx == i[`SMB_CTX_W-1:0])) begin
-          if (dar_meta) begin
-            meta_issued_reg[i] <= 1'b1;
-          end else begin
-            req_beat_reg[i] <= req_beat_reg[i] + {5'd0, data_len[i]};
-            next_addr_reg[i] <= next_addr_reg[i] + {{(`SMB_DADDR_W - 13) {1'b0}}, data_len[i], 6'd0};
-          end
         end
 
         // DRAM data
@@ -755,9 +748,12 @@ module smb_d2h (
           arr_beat_reg[i] <= arr_beat_reg[i] + 12'd1;
         end
 
-        // Ring entries freed by the sequencer
-        if (release_valid && (release_ctx == i[`SMB_CTX_W-1:0])) begin
+        // Ring entries freed by the sequencer or passed over by a Bit Bucket page
+        if (release_valid && !release_meta && (release_ctx == i[`SMB_CTX_W-1:0])) begin
           rel_beat_reg[i] <= release_beat;
+        end
+        if (bucket_pop[i]) begin
+          rel_beat_reg[i] <= head_release[i];
         end
 
         // Bursts accepted but not yet read out of the ring
@@ -788,23 +784,19 @@ module smb_d2h (
           pages_done_reg[i] <= 1'b1;
         end
 
-        // The first error sets the status
-        if (error_hit[i] && busy_reg[i] && (status_reg[i] == `SMB_ST_SUCCESS)) begin
-          status_reg[i] <= error_status[i];
+        // The first error or stop sets the status
+        if (busy_reg[i] && (status_reg[i] == `SMB_ST_SUCCESS)) begin
+          if (error_hit[i]) begin
+            status_reg[i] <= error_status[i];
+          end else if (stop_hit[i]) begin
+            status_reg[i] <= stop_status;
+          end
         end
 
-        // A failed page or a deleted queue stops the transfer
-        if ((page_drop[i] && head_err[i]) || (busy_reg[i] && deleting_reg[i] && !move_reg[i])) begin
+        // A failed page, a deleted queue or a stop ends the transfer
+        if ((page_drop[i] && head_err[i]) || (busy_reg[i] && deleting_reg[i] && !move_reg[i]) ||
+            stop_hit[i]) begin
           stop_reg[i] <= 1'b1;
-        end
-
-        // One log entry per error kind and command
-        if (busy_reg[i]) begin
-          ev_pend_reg[i]   <= (ev_pend_reg[i] | (error_events[i] & ~ev_logged_reg[i])) &
-              ~(ev_take_onehot[i*3+:3]);
-          ev_logged_reg[i] <= ev_logged_reg[i] | error_events[i];
-        end else begin
-          ev_pend_reg[i] <= ev_pend_reg[i] & ~(ev_take_onehot[i*3+:3]);
         end
       end
     end
@@ -814,51 +806,32 @@ module smb_d2h (
   // Error log events
   // ---------------------------------------------------------------------
 
-  reg ev_valid_reg;
-  reg [`SMB_EV_W-1:0] ev_data_reg;
-  reg [7:0] ev_code;
-  reg [`SMB_CTX_W-1:0] ev_ctx;
+  wire [3*NCTX-1:0] error_events_all;
+  wire [  NCTX-1:0] load_ctx;
 
-  always @(*) begin
-    ev_code = `SMB_EVC_HOST_WRITE_ERR;
-    ev_ctx  = 2'd0;
-    for (i = 0; i < NCTX; i = i + 1) begin
-      if (ev_take_onehot[i*3+EV_HOST]) begin
-        ev_code = `SMB_EVC_HOST_WRITE_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
-      if (ev_take_onehot[i*3+EV_DRAM]) begin
-        ev_code = `SMB_EVC_DRAM_READ_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
-      if (ev_take_onehot[i*3+EV_PI]) begin
-        ev_code = `SMB_EVC_PI_READ_ERR;
-        ev_ctx  = i[`SMB_CTX_W-1:0];
-      end
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_event
+      assign error_events_all[g*3+:3] = error_events[g];
+      assign load_ctx[g] = accept && (pick_ctx == g);
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      ev_valid_reg <= 1'b0;
-    end else begin
-      ev_valid_reg <= host_err_valid || (|ev_pend_all);
-    end
-  end
-
-  // Log a write error of a retired command ahead of the others, since it cannot wait
-  always @(posedge clk) begin
-    if (host_err_valid) begin
-      ev_data_reg <= {
-        21'd0, `SMB_ST_DATA_XFER_ERROR, 6'd0, host_err_tag, host_err_qid, `SMB_EVC_HOST_WRITE_ERR
-      };
-    end else if (|ev_pend_all) begin
-      ev_data_reg <= {21'd0, status_reg[ev_ctx], 6'd0, tag_reg[ev_ctx], qid_reg[ev_ctx], ev_code};
-    end
-  end
-
-  assign ev_valid = rst_n && ev_valid_reg;
-  assign ev_data  = ev_data_reg;
+  smb_d2h_event u_event (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (qsc_clear),
+      .load          (load_ctx),
+      .busy          (busy_reg),
+      .events        (error_events_all),
+      .status        (retire_status),
+      .tag           (retire_tag),
+      .qid           (retire_qid),
+      .host_err_valid(host_err_valid),
+      .host_err_tag  (host_err_tag),
+      .host_err_qid  (host_err_qid),
+      .ev_valid      (ev_valid),
+      .ev_data       (ev_data)
+  );
 
   // ---------------------------------------------------------------------
   // Idle
@@ -868,11 +841,10 @@ module smb_d2h (
   reg reads_quiet;
   reg writes_quiet;
   always @(*) begin
-    reads_quiet  = !dar_valid_reg && !pb_valid_reg && !pc_valid;
+    reads_quiet  = !(|ar_pending) && !pb_valid_reg && !pc_valid;
     writes_quiet = !bq_out_valid && !wseq_busy && !resp_busy;
     for (i = 0; i < NCTX; i = i + 1) begin
-      if ((arr_beat_reg[i] != req_beat_reg[i]) ||
-          (meta_issued_reg[i] && (meta_rx_reg[i] != {1'b0, meta_last_reg[i]} + 6'd1))) begin
+      if ((arr_beat_reg[i] != req_beat[i]) || (meta_issued[i] && !meta_done[i])) begin
         reads_quiet = 1'b0;
       end
       if (bcnt_reg[i] != {BCNT_W{1'b0}}) begin
@@ -893,7 +865,7 @@ module smb_d2h (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // One-hot grants, fixed ID bits and byte-level address bits are not needed here
-  wire unused_bits = &{1'b0, dar_pick, aw_pick, bq_count, pc_beat[BEAT_W-1:RING_W], b_resp[0],
+  wire unused_bits = &{1'b0, aw_pick, bq_count, pc_beat[BEAT_W-1:RING_W], b_resp[0],
                        m_dram_rlast, m_dram_rresp[0], m_dram_rid[`SMB_DID_W-1:3], b_id[4:2],
                        in_end_byte[18], in_end_byte[5:0], in_sectors_m1[8], in_sectors_m1[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
