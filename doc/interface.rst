@@ -598,8 +598,9 @@ is already being sent. A DRAM write burst of the command that starts in the cycl
 the stop is still written, and no later one is. An abort-tag descriptor is sent for
 the command. A Read that is moving its data in a device-to-host context issues no
 host write burst after the stop, except one whose address was already issued, waits
-for the write responses of the bursts it has sent, and then completes. A Read whose
-back-end completion has not yet arrived never enters a context. Stops are ignored
+for the write responses of the bursts it has sent, and then completes. A Read that
+has not yet entered a context, whether or not its back-end completion has arrived,
+never enters one. Stops are ignored
 while a quiesce runs.
 
 The lookup uses a table of 512 sets of 4 ways keyed by (SQID, CID), with 8 overflow
