@@ -44,7 +44,6 @@ module smb_arb (
   localparam GS = 16;
   localparam MEMBER_W = 4;
   localparam GROUP_W = 3;
-  localparam IO_W = GROUP_W + MEMBER_W;
   localparam NCLASS = 4;
   localparam NCAND = NCLASS * NG;
   localparam CLASS_URGENT = 0;
@@ -60,6 +59,8 @@ module smb_arb (
   integer qc;
   integer ac;
   integer ag;
+  integer lg;
+  integer lm;
 
   // The admin queue has no class
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,13 +96,24 @@ module smb_arb (
   reg pick_urgent_reg;
   reg [CW-1:0] pick_max_reg;
 
+  // Last pick, kept decoded beside the queue number
+  reg last_admin_reg;
+  reg [NG-1:0] last_group_hot_reg;
+  reg [MEMBER_W-1:0] last_member_reg;
+  reg [GS-1:0] last_member_hot_reg;
+
   // Mask the last pick in every stage, because each stage still holds its
-  // eligible bit for one more cycle.
-  wire last_io = pick_valid_reg && (pick_qid_reg != {QW{1'b0}});
-  wire last_admin = pick_valid_reg && (pick_qid_reg == {QW{1'b0}});
-  wire [IO_W-1:0] last_index = pick_qid_reg[IO_W-1:0] - 1'b1;
-  wire [NIOQ-1:0] last_vector = last_io ? ({{(NIOQ - 1) {1'b0}}, 1'b1} << last_index) :
-      {NIOQ{1'b0}};
+  // eligible bit for one more cycle. The group and member one-hots are zero
+  // unless the last pick was an I/O queue.
+  wire last_admin = last_admin_reg;
+  reg [NIOQ-1:0] last_vector;
+  always @(*) begin
+    for (lg = 0; lg < NG; lg = lg + 1) begin
+      for (lm = 0; lm < GS; lm = lm + 1) begin
+        last_vector[lg*GS+lm] = last_group_hot_reg[lg] && last_member_hot_reg[lm];
+      end
+    end
+  end
 
   // Sort the eligible queues by class
   wire weighted = (cc_ams == `SMB_AMS_WRR);
@@ -183,10 +195,10 @@ module smb_arb (
   always @(*) begin
     for (cc = 0; cc < NCLASS; cc = cc + 1) begin
       for (cg = 0; cg < NG; cg = cg + 1) begin
-        first_taken = last_io && (last_index[MEMBER_W+:GROUP_W] == cg[GROUP_W-1:0]) &&
-            (last_index[MEMBER_W-1:0] == s2_first_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
-        second_taken = last_io && (last_index[MEMBER_W+:GROUP_W] == cg[GROUP_W-1:0]) &&
-            (last_index[MEMBER_W-1:0] == s2_second_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
+        first_taken = last_group_hot_reg[cg] &&
+            (last_member_reg == s2_first_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
+        second_taken = last_group_hot_reg[cg] &&
+            (last_member_reg == s2_second_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W]);
         if (s2_first_valid_reg[cc*NG+cg] && !first_taken) begin
           cand_valid[cc*NG+cg] = 1'b1;
           cand_idx[cc*NG+cg]   = s2_first_idx_reg[(cc*NG+cg)*MEMBER_W+:MEMBER_W];
@@ -292,6 +304,21 @@ module smb_arb (
         pick_urgent_reg <= choose_urgent;
         pick_max_reg    <= choose_admin ? MAX_COUNT : burst_max;
       end
+    end
+  end
+
+  // Decode the pick for the masks of the next cycle
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      last_admin_reg      <= 1'b0;
+      last_group_hot_reg  <= {NG{1'b0}};
+      last_member_reg     <= {MEMBER_W{1'b0}};
+      last_member_hot_reg <= {GS{1'b0}};
+    end else begin
+      last_admin_reg      <= choose_valid && choose_admin;
+      last_group_hot_reg  <= choose_io ? ({{(NG - 1) {1'b0}}, 1'b1} << choose_group) : {NG{1'b0}};
+      last_member_reg     <= choose_idx;
+      last_member_hot_reg <= choose_io ? ({{(GS - 1) {1'b0}}, 1'b1} << choose_idx) : {GS{1'b0}};
     end
   end
 

@@ -17,7 +17,13 @@ module smb_arb_chk (
     input logic                   pick_cancel_valid,
     input logic                   pick_cancel_urgent,
     input logic                   slot_release_valid,
-    input logic                   slot_release_urgent
+    input logic                   slot_release_urgent,
+
+    // Internal signals, connected by name through the bind
+    input logic                   last_admin_reg,
+    input logic [            7:0] last_group_hot_reg,
+    input logic [            3:0] last_member_reg,
+    input logic [           15:0] last_member_hot_reg
 );
 
   localparam int SLOTS = `SMB_NFSLOT;
@@ -111,6 +117,24 @@ module smb_arb_chk (
     pick_valid ##3 pick_valid |-> (pick_qid != $past(
       pick_qid, 3
   )));
+
+  // The decoded last pick matches the registered pick
+  a_last_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && (pick_qid != 0) |-> !last_admin_reg &&
+        (last_group_hot_reg == (8'd1 << ((pick_qid - 1) >> 4))) &&
+        (last_member_reg == 4'(pick_qid - 1)) &&
+        (last_member_hot_reg == (16'd1 << ((pick_qid - 1) & 15))));
+
+  a_last_admin_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && (pick_qid == 0) |-> last_admin_reg && (last_group_hot_reg == '0) &&
+        (last_member_hot_reg == '0));
+
+  a_last_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pick_valid |-> !last_admin_reg && (last_group_hot_reg == '0) &&
+        (last_member_hot_reg == '0));
 
   // Coverage
   c_back_to_back :
