@@ -105,6 +105,11 @@ module smb_fetch (
 
   integer i;
 
+  // Register the deletion bit of each slot's SQ, so that a deletion reaches
+  // the slots a cycle late. An SQE released in that cycle is admitted, which
+  // a deletion allows.
+  reg [NSLOT-1:0] deleting_reg;
+
   // Decode slot states
   reg [NSLOT-1:0] is_free;
   reg [NSLOT-1:0] is_ar;
@@ -122,7 +127,7 @@ module smb_fetch (
       is_ar[i]     = (state_reg[i] == ST_AR);
       is_ready[i]  = (state_reg[i] == ST_READY);
       is_drop[i]   = (state_reg[i] == ST_DROP);
-      deleting[i]  = deleting_pad[qid_reg[i]];
+      deleting[i]  = deleting_reg[i];
       same_tail[i] = !is_free[i] && tail_reg[i] && (qid_reg[i] == fr_qid);
     end
   end
@@ -166,15 +171,16 @@ module smb_fetch (
     end
   end
 
-  // Pick the next address request
-  wire [ NSLOT-1:0] ar_req = is_ar & ~deleting & {NSLOT{!qsc_stop}};
+  // Pick the next address request. A quiesce stops every request alike, so
+  // it is applied after the pick, off the pick's path.
+  wire [ NSLOT-1:0] ar_req = is_ar & ~deleting;
   wire              ar_load_ok = !ar_valid_reg || ar_ready;
   wire              ar_rr_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ NSLOT-1:0] ar_rr_grant;  // the index is used
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] ar_rr_idx;
-  wire              ar_load = ar_load_ok && ar_rr_valid;
+  wire              ar_load = ar_load_ok && ar_rr_valid && !qsc_stop;
   reg               ar_urgent_found;
   reg  [SLOT_W-1:0] ar_urgent_idx;
   wire [SLOT_W-1:0] ar_pick = ar_urgent_found ? ar_urgent_idx : ar_rr_idx;
@@ -210,7 +216,7 @@ module smb_fetch (
 
   always @(*) begin
     for (i = 0; i < NSLOT; i = i + 1) begin
-      rel_req[i] = is_ready[i] && !pred_valid_reg[i] && !deleting[i] && !qsc_stop;
+      rel_req[i] = is_ready[i] && !pred_valid_reg[i] && !deleting[i];
       rel_req_urgent[i] = rel_req[i] && urgent_reg[i];
     end
   end
@@ -227,7 +233,7 @@ module smb_fetch (
   wire [ NSLOT-1:0] urg_rr_grant;  // the index is used
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] urg_rr_idx;
-  wire              rel_issue = rel_room && rel_rr_valid;
+  wire              rel_issue = rel_room && rel_rr_valid && !qsc_stop;
   wire [SLOT_W-1:0] rel_slot = urg_rr_valid ? urg_rr_idx : rel_rr_idx;
 
   smb_rr_pick #(
@@ -412,6 +418,18 @@ module smb_fetch (
         if (tail_found) begin
           tail_reg[tail_slot] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Follow the deletion bit of each slot's SQ, the new SQ on a request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deleting_reg <= {NSLOT{1'b0}};
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        deleting_reg[i] <= (alloc && (alloc_slot == i[SLOT_W-1:0])) ? deleting_pad[fr_qid] :
+            deleting_pad[qid_reg[i]];
       end
     end
   end

@@ -47,7 +47,10 @@ module smb_fetch_chk (
     input logic idle,
 
     // Internal signals, connected by name through the bind
-    input logic alloc_found
+    input logic alloc_found,
+    input logic [`SMB_NFSLOT-1:0] is_free,
+    input logic [`SMB_NFSLOT-1:0] deleting_reg,
+    input logic [`SMB_QID_W-1:0] qid_reg[`SMB_NFSLOT]
 );
 
   // Slots in use, counted from requests and token returns
@@ -141,6 +144,16 @@ module smb_fetch_chk (
       ev_valid && ev_data[`SMB_EV_CODE] == `SMB_EVC_SQE_RETRY);
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) fetch_drop_valid);
+
+  // The deletion bit of a slot in use is the deletion of its SQ a cycle ago
+  logic [`SMB_NQ-1:0] deleting_d1;
+  always @(posedge clk) deleting_d1 <= sq_deleting;
+
+  for (genvar slot = 0; slot < `SMB_NFSLOT; slot++) begin : g_slot
+    a_deleting_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !is_free[slot] && $past(rst_n) |-> (deleting_reg[slot] == deleting_d1[qid_reg[slot]]));
+  end
 
 endmodule
 
