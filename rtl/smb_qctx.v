@@ -129,6 +129,8 @@ module smb_qctx (
   integer sq;
   integer cq;
   integer hq;
+  integer dq;
+  integer rq;
 
   // Pack an error-log record
   function [EW-1:0] event_record;
@@ -150,7 +152,7 @@ module smb_qctx (
     input [QW-1:0] qid;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      io_index = qid[6:0] - 7'd1;
+      io_index = qid[6:0];
     end
   endfunction
 
@@ -200,7 +202,33 @@ module smb_qctx (
   wire [`SMB_PRIO_W-1:0] op_prio;
   wire [         VW-1:0] op_vector;
   wire                   op_ien;
+  wire                   op_size_parity;
+  wire                   op_sq_parity;
+  wire                   op_cq_parity;
   reg  [      NQ*QW-1:0] sq_cqid_flat;
+
+  // Clear the queue state one cycle after the quiesce clear. The clear reaches
+  // about 20,000 flops, and the buffer tree would not fit behind a port.
+  // Nothing moves here between the two, because fetching stays stopped.
+  reg                    clear_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= qsc_clear;
+    end
+  end
+
+  // Load the admin pair one cycle after the request, for the same reason.
+  // The registers it loads from are static while the controller is enabled.
+  reg load_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_reg <= 1'b0;
+    end else begin
+      load_reg <= admin_load;
+    end
+  end
 
   // Flatten the CQ bindings
   always @(*) begin
@@ -212,7 +240,7 @@ module smb_qctx (
   smb_qctx_qop u_qop (
       .clk            (clk),
       .rst_n          (rst_n),
-      .admin_load     (admin_load),
+      .admin_load     (load_reg),
       .qop_valid      (qop_valid),
       .qop_ready      (qop_ready),
       .qop_code       (qop_code),
@@ -245,44 +273,83 @@ module smb_qctx (
       .op_prio        (op_prio),
       .op_vector      (op_vector),
       .op_ien         (op_ien),
+      .op_size_parity (op_size_parity),
+      .op_sq_parity   (op_sq_parity),
+      .op_cq_parity   (op_cq_parity),
       .cq_create_valid(cq_create_valid),
       .cq_create_qid  (cq_create_qid)
   );
 
   // Size each pick
   wire          pick_in_range = (pick_qid <= LAST_QID);
-  wire [QW-1:0] pick_row = pick_in_range ? pick_qid : {QW{1'b0}};
   wire [QW-1:0] check_qid;
   wire [QW-1:0] check_cqid;
   wire          wb_valid;
   wire          wb_go;
   wire          wb_block;
   wire [PW-1:0] wb_head;
+  wire [CW-1:0] wb_count;
+  wire          wb_wrap;
   wire          pick_parity;
+  wire [NQ-1:0] read_hot;
+  wire [NQ-1:0] check_cq_hot;
+  wire [NQ-1:0] fr_cq_hot;
+  reg  [PW-1:0] read_head;
+  reg  [PW-1:0] read_tail;
+  reg  [QW-1:0] read_cqid;
+  reg           read_written;
+  reg  [SW-1:0] check_cq_free;
+
+  // Read the pointers of a pick and the free count of its CQ through one-hot rows
+  always @(*) begin
+    read_head     = {PW{1'b0}};
+    read_tail     = {PW{1'b0}};
+    read_cqid     = {QW{1'b0}};
+    read_written  = 1'b0;
+    check_cq_free = {SW{1'b0}};
+    for (rq = 0; rq < NQ; rq = rq + 1) begin
+      if (read_hot[rq]) begin
+        read_head = read_head | sq_fetch_head_reg[rq];
+        read_tail = read_tail | sq_tail_reg[rq];
+        read_cqid = read_cqid | sq_cqid_reg[rq];
+      end
+      if (check_cq_hot[rq]) begin
+        check_cq_free = check_cq_free | cq_free_reg[rq];
+      end
+    end
+    for (rq = 1; rq < NQ; rq = rq + 1) begin
+      if (read_hot[rq]) begin
+        read_written = read_written | sq_written_reg[rq%NIOQ];
+      end
+    end
+  end
 
   smb_qctx_pick u_pick (
       .clk               (clk),
       .rst_n             (rst_n),
       .qsc_stop          (qsc_stop),
-      .qsc_clear         (qsc_clear),
+      .qsc_clear         (clear_reg),
       .pick_valid        (pick_valid),
       .pick_qid          (pick_qid),
       .pick_urgent       (pick_urgent),
       .pick_max          (pick_max),
-      .pick_head         (sq_fetch_head_reg[pick_row]),
-      .pick_tail         (sq_tail_reg[pick_row]),
-      .pick_cqid         (sq_cqid_reg[pick_row]),
-      .pick_written      ((pick_row != {QW{1'b0}}) && sq_written_reg[io_index(pick_row)]),
+      .read_hot          (read_hot),
+      .read_head         (read_head),
+      .read_tail         (read_tail),
+      .read_cqid         (read_cqid),
+      .read_written      (read_written),
       .admin_sq_base     (admin_sq_base_reg),
       .admin_sq_size     (admin_sq_size_reg),
       .ctx_wr_en         (op_create_sq),
       .ctx_wr_index      (io_index(op_qid)),
       .ctx_wr_base       (op_base),
       .ctx_wr_size       (op_size),
+      .ctx_wr_parity     (op_sq_parity),
       .check_qid         (check_qid),
       .check_cqid        (check_cqid),
+      .check_cq_hot      (check_cq_hot),
       .check_open        (sq_created_reg[check_qid] && !sq_deleting_reg[check_qid] && !halt_reg),
-      .check_cq_free     (cq_free_reg[check_cqid]),
+      .check_cq_free     (check_cq_free),
       .tag_avail         (tag_avail),
       .admin_inflight    (admin_inflight),
       .urgent_active     (urgent_active_reg),
@@ -292,6 +359,8 @@ module smb_qctx (
       .wb_go             (wb_go),
       .wb_block          (wb_block),
       .wb_head           (wb_head),
+      .wb_count          (wb_count),
+      .wb_wrap           (wb_wrap),
       .parity_error      (pick_parity),
       .pick_cancel_valid (pick_cancel_valid),
       .pick_cancel_urgent(pick_cancel_urgent),
@@ -301,6 +370,7 @@ module smb_qctx (
       .fr_count          (fr_count),
       .fr_index          (fr_index),
       .fr_cqid           (fr_cqid),
+      .fr_cq_hot         (fr_cq_hot),
       .fr_urgent         (fr_urgent)
   );
 
@@ -325,9 +395,40 @@ module smb_qctx (
   reg  [        QW-1:0] db2_event_qid_reg;
   reg  [        SW-1:0] db2_step_reg;
   reg  [        SW-1:0] db2_step_bypass_reg;
+  reg  [        SW-1:0] db2_posted_reg;
+  reg  [        SW-1:0] db2_posted_bypass_reg;
+  reg  [        SW-1:0] db2_posted_plus_reg;
+  reg  [        SW-1:0] db2_posted_plus_bypass_reg;
+  reg                   post_valid_reg;
+  reg  [        QW-1:0] post_qid_reg;
+  reg  [        NQ-1:0] post_hot_reg;
   reg                   db2_bypass_reg;
   reg                   db_last_accept_reg;
+  reg  [        QW-1:0] db1_row_reg;
+  reg  [        NQ-1:0] db1_row_hot_reg;
+  reg  [        NQ-1:0] db2_row_hot_reg;
   wire [SIZE_RAM_W-1:0] size_ram_rd_data;
+
+  // Register the doorbell before the size read
+  reg                   db0_valid_reg;
+  reg                   db0_cq_reg;
+  reg  [        QW-1:0] db0_qid_reg;
+  reg  [          15:0] db0_value_reg;
+  reg  [        PW-1:0] db1_head_reg;
+  wire                  db_cq_apply;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      db0_valid_reg <= 1'b0;
+    end else begin
+      db0_valid_reg <= db_valid;
+    end
+    if (db_valid) begin
+      db0_cq_reg    <= db_cq;
+      db0_qid_reg   <= db_qid;
+      db0_value_reg <= db_value;
+    end
+  end
 
   // Store queue sizes, SQs in the lower half and CQs in the upper half
   smb_ram_1r1w #(
@@ -338,29 +439,82 @@ module smb_qctx (
       .clk    (clk),
       .wr_en  (op_create_sq || op_create_cq),
       .wr_addr({op_create_cq, io_index(op_qid)}),
-      .wr_data({^op_size, op_size}),
-      .rd_en  (db_valid),
-      .rd_addr({db_cq, io_index(db_qid)}),
+      .wr_data({op_size_parity, op_size}),
+      .rd_en  (db0_valid_reg),
+      .rd_addr({db0_cq_reg, io_index(db0_qid_reg)}),
       .rd_data(size_ram_rd_data)
   );
 
+  // Count a posted CQE a cycle after its report. The host sees the entry
+  // long after that, so no head doorbell can depend on the cycle.
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      post_valid_reg <= 1'b0;
+      post_hot_reg   <= {NQ{1'b0}};
+    end else begin
+      post_valid_reg <= cq_post_valid;
+      for (dq = 0; dq < NQ; dq = dq + 1) begin
+        post_hot_reg[dq] <= cq_post_valid && (cq_post_qid == dq[QW-1:0]);
+      end
+    end
+    if (cq_post_valid) begin
+      post_qid_reg <= cq_post_qid;
+    end
+  end
+
   // Register the write and read its queue size
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       db1_valid_reg <= 1'b0;
     end else begin
-      db1_valid_reg <= db_valid;
+      db1_valid_reg <= db0_valid_reg;
     end
-    if (db_valid) begin
-      db1_cq_reg    <= db_cq;
-      db1_qid_reg   <= db_qid;
-      db1_value_reg <= db_value;
+    if (db0_valid_reg) begin
+      db1_cq_reg    <= db0_cq_reg;
+      db1_qid_reg   <= db0_qid_reg;
+      db1_value_reg <= db0_value_reg;
+    end
+  end
+
+  // Decode the row for the CQ head and posted count, row 0 for an id out of range
+  always @(posedge clk) begin
+    if (db0_valid_reg) begin
+      db1_row_reg <= (db0_qid_reg <= LAST_QID) ? db0_qid_reg : {QW{1'b0}};
+      for (dq = 0; dq < NQ; dq = dq + 1) begin
+        db1_row_hot_reg[dq] <= (db0_qid_reg <= LAST_QID) ? (db0_qid_reg == dq[QW-1:0]) : (dq == 0);
+      end
+    end
+  end
+
+  // Read the CQ head a stage early, with the head that the doorbell two
+  // ahead writes in this cycle
+  wire [QW-1:0] db0_row = (db0_qid_reg <= LAST_QID) ? db0_qid_reg : {QW{1'b0}};
+  wire db0_head_clear = (op_create_cq && (op_qid == db0_row)) ||
+      (load_reg && (db0_row == {QW{1'b0}}));
+  wire db0_head_ahead = db_cq_apply && (db2_qid_reg == db0_row);
+
+  always @(posedge clk) begin
+    if (db0_valid_reg) begin
+      db1_head_reg <= db0_head_clear ? {PW{1'b0}} : db0_head_ahead ? db2_value_reg :
+          cq_head_reg[db0_row];
+    end
+  end
+
+  // Select the posted count of the row
+  wire [PW-1:0] db1_head = db1_head_reg;
+  reg  [SW-1:0] db1_posted_now;
+  always @(*) begin
+    db1_posted_now = {SW{1'b0}};
+    for (dq = 0; dq < NQ; dq = dq + 1) begin
+      if (db1_row_hot_reg[dq]) begin
+        db1_posted_now = db1_posted_now | cq_posted_reg[dq];
+      end
     end
   end
 
   wire db1_qid_ok = (db1_qid_reg <= LAST_QID);
   wire db1_admin = (db1_qid_reg == {QW{1'b0}});
-  wire [QW-1:0] db1_row = db1_qid_ok ? db1_qid_reg : {QW{1'b0}};
+  wire [QW-1:0] db1_row = db1_row_reg;
   wire db1_written = db1_cq_reg ? cq_written_reg[io_index(
       db1_row
   )] : sq_written_reg[io_index(
@@ -371,7 +525,6 @@ module smb_qctx (
   wire db1_parity = db1_qid_ok && !db1_admin && db1_written && (^size_ram_rd_data);
   wire db1_created = db1_qid_ok && (db1_cq_reg ? cq_created_reg[db1_row] : sq_created_reg[db1_row]);
   wire db1_in_range = (db1_value_reg[15:SW] == 2'b00) && (db1_value_reg[SW-1:0] <= db1_size);
-  wire [PW-1:0] db1_head = cq_head_reg[db1_row];
   wire [SW-1:0] db1_entries = db1_size + 1'b1;
   wire [SW-1:0] db1_value = db1_value_reg[PW-1:0];
 
@@ -385,8 +538,28 @@ module smb_qctx (
   wire [SW-1:0] db1_step_bypass_wrap = db1_value + db1_entries - db2_value_reg;
   wire db1_bypass = db2_valid_reg && db2_cq_reg && (db2_qid_reg == db1_qid_reg);
 
+  // Take the step of the doorbell ahead from its bypass form when the one
+  // before it was accepted
+  wire db2_ahead = db2_bypass_reg && db_last_accept_reg;
+  wire [SW-1:0] db2_step = db2_ahead ? db2_step_bypass_reg : db2_step_reg;
+
+  // Read the posted count a cycle early, with this cycle's update, so that
+  // the check in the next stage compares two registers. The doorbell ahead
+  // is taken off in the bypass form, as for the head advance.
+  wire db1_posted_clear = (op_create_cq && (op_qid == db1_row)) ||
+      (load_reg && (db1_row == {QW{1'b0}}));
+  wire db1_posted_add = post_valid_reg && (post_qid_reg == db1_row);
+  wire db1_posted_more = cq_post_valid && (cq_post_qid == db1_row);
+  wire [SW-1:0] db1_posted = db1_posted_clear ? {SW{1'b0}} :
+      db1_posted_now + {{(SW - 1) {1'b0}}, db1_posted_add};
+
+  // Add the next cycle's post too, for the doorbell's update
+  wire [SW-1:0] db1_posted_bypass = db1_posted - db2_step;
+  wire [SW-1:0] db1_posted_plus = db1_posted + {{(SW - 1) {1'b0}}, db1_posted_more};
+  wire [SW-1:0] db1_posted_plus_bypass = db1_posted_bypass + {{(SW - 1) {1'b0}}, db1_posted_more};
+
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       db2_valid_reg <= 1'b0;
     end else begin
       db2_valid_reg <= db1_valid_reg;
@@ -404,24 +577,34 @@ module smb_qctx (
       db2_step_reg <= (db1_value >= db1_head) ? db1_step_direct : db1_step_wrap;
       db2_step_bypass_reg <= (db1_value >= db2_value_reg) ? db1_step_bypass_direct :
           db1_step_bypass_wrap;
+      db2_row_hot_reg <= db1_row_hot_reg;
+      db2_posted_reg <= db1_posted;
+      db2_posted_bypass_reg <= db1_posted_bypass;
+      db2_posted_plus_reg <= db1_posted_plus;
+      db2_posted_plus_bypass_reg <= db1_posted_plus_bypass;
     end
   end
 
   // Check and apply the doorbell
-  wire [SW-1:0] db2_step = (db2_bypass_reg && db_last_accept_reg) ? db2_step_bypass_reg :
-      db2_step_reg;
+  wire [SW-1:0] db2_posted = db2_ahead ? db2_posted_bypass_reg : db2_posted_reg;
   wire db2_found = db2_qid_ok_reg && db2_created_reg;
-  wire db2_value_ok = db2_in_range_reg && (!db2_cq_reg || (db2_step <= cq_posted_reg[db2_qid_reg]));
+  wire db2_value_ok = db2_in_range_reg && (!db2_cq_reg || (db2_step <= db2_posted));
+
+  // Form the posted count of the doorbell's CQ after the step, from both forms
+  // of the count and the step
+  wire [SW-1:0] db2_posted_left = db2_posted_plus_reg - db2_step_reg;
+  wire [SW-1:0] db2_posted_bypass_left = db2_posted_plus_bypass_reg - db2_step_bypass_reg;
+  wire [SW-1:0] db2_posted_next = db2_ahead ? db2_posted_bypass_left : db2_posted_left;
   wire db2_accept = db2_valid_reg && db2_found && !db2_parity_reg && db2_value_ok;
   wire db_sq_apply = db2_accept && !db2_cq_reg;
-  wire db_cq_apply = db2_accept && db2_cq_reg;
+  assign db_cq_apply = db2_accept && db2_cq_reg;
   wire db_cq_wake = db_cq_apply && (db2_step != {SW{1'b0}});
   wire db_event = db2_valid_reg && !db2_accept;
   wire [7:0] db_event_code = !db2_found ? `SMB_EVC_DB_INVALID_REG :
       db2_parity_reg ? `SMB_EVC_PARITY : `SMB_EVC_DB_INVALID_VALUE;
 
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       db_last_accept_reg <= 1'b0;
     end else begin
       db_last_accept_reg <= db_cq_apply;
@@ -443,14 +626,14 @@ module smb_qctx (
       .clk    (clk),
       .wr_en  (op_create_sq),
       .wr_addr(io_index(op_qid)),
-      .wr_data({^op_size, op_size}),
+      .wr_data({op_size_parity, op_size}),
       .rd_en  (sqhd_valid),
       .rd_addr(io_index(sqhd_qid)),
       .rd_data(sqhd_ram_rd_data)
   );
 
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       hd1_valid_reg <= 1'b0;
     end else begin
       hd1_valid_reg <= sqhd_valid && (sqhd_qid <= LAST_QID);
@@ -494,7 +677,7 @@ module smb_qctx (
       .clk    (clk),
       .wr_en  (op_create_cq),
       .wr_addr(io_index(op_qid)),
-      .wr_data({^{op_base, op_size, op_vector, op_ien}, op_base, op_size, op_vector, op_ien}),
+      .wr_data({op_cq_parity, op_base, op_size, op_vector, op_ien}),
       .rd_en  (cqctx_rd_en),
       .rd_addr(io_index(cqctx_rd_qid)),
       .rd_data(cq_ram_rd_data)
@@ -529,18 +712,94 @@ module smb_qctx (
   assign cqctx_vector = rd1_admin_reg ? {VW{1'b0}} : rd1_word[1+:VW];
   assign cqctx_ien = rd1_admin_reg ? 1'b1 : rd1_word[0];
 
+  // Return CQ room a cycle late, from dropped SQEs and from head doorbells,
+  // and wake the SQs of that CQ in the same cycle. The free count only stays
+  // low for one more cycle, and neither the fetch unit's drop pick nor the
+  // doorbell check reaches the counter adders.
+  reg          drop_valid_reg;
+  reg [QW-1:0] drop_cqid_reg;
+  reg [NQ-1:0] drop_hot_reg;
+  reg          room_wake_reg;
+  reg [QW-1:0] room_cqid_reg;
+  reg [NQ-1:0] room_hot_reg;
+  reg [SW-1:0] room_step_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      drop_valid_reg <= 1'b0;
+      drop_hot_reg   <= {NQ{1'b0}};
+      room_wake_reg  <= 1'b0;
+      room_hot_reg   <= {NQ{1'b0}};
+    end else begin
+      drop_valid_reg <= fetch_drop_valid;
+      for (wq = 0; wq < NQ; wq = wq + 1) begin
+        drop_hot_reg[wq] <= fetch_drop_valid && (fetch_drop_cqid == wq[QW-1:0]);
+      end
+      room_wake_reg <= db_cq_wake;
+      room_hot_reg  <= db_cq_apply ? db2_row_hot_reg : {NQ{1'b0}};
+    end
+    if (fetch_drop_valid) begin
+      drop_cqid_reg <= fetch_drop_cqid;
+    end
+    if (db_cq_apply) begin
+      room_cqid_reg <= db2_qid_reg;
+      room_step_reg <= db2_step;
+    end
+  end
+
   // Wake the SQs of CQs that gain room
   reg [NQ-1:0] sq_wake;
   always @(*) begin
     for (wq = 0; wq < NQ; wq = wq + 1) begin
-      sq_wake[wq] = (fetch_drop_valid && (sq_cqid_reg[wq] == fetch_drop_cqid)) ||
-          (db_cq_wake && (sq_cqid_reg[wq] == db2_qid_reg));
+      sq_wake[wq] = (drop_valid_reg && (sq_cqid_reg[wq] == drop_cqid_reg)) ||
+          (room_wake_reg && (sq_cqid_reg[wq] == room_cqid_reg));
     end
   end
 
+  // Wake the SQ at write-back from its own CQ binding, which the pick
+  // pipeline carries, rather than through a mux of the wake vector
+  wire check_wake = (drop_valid_reg && (drop_cqid_reg == check_cqid)) ||
+      (room_wake_reg && (room_cqid_reg == check_cqid));
+
+  // Register the write-back. The fetch head, the mask and the block are
+  // written together a cycle later, because each reaches every SQ, and the SQ
+  // stays masked until then.
+  reg wb1_valid_reg;
+  reg wb1_go_reg;
+  reg wb1_block_reg;
+  reg [PW-1:0] wb1_head_reg;
+  reg [CW-1:0] wb1_count_reg;
+  reg wb1_wrap_reg;
+  reg [QW-1:0] wb1_qid_reg;
+  reg [QW-1:0] wb1_cqid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      wb1_valid_reg <= 1'b0;
+    end else begin
+      wb1_valid_reg <= wb_valid;
+    end
+    if (wb_valid) begin
+      wb1_go_reg    <= wb_go;
+      wb1_block_reg <= wb_block && !check_wake;
+      wb1_head_reg  <= wb_head;
+      wb1_count_reg <= wb_count;
+      wb1_wrap_reg  <= wb_wrap;
+      wb1_qid_reg   <= check_qid;
+      wb1_cqid_reg  <= check_cqid;
+    end
+  end
+
+  // Move the fetch head past the fetched entries, to 0 at the queue end
+  wire [PW-1:0] wb1_head_next = wb1_wrap_reg ? {PW{1'b0}} :
+      wb1_head_reg + {{(PW - CW) {1'b0}}, wb1_count_reg};
+
+  wire wb1_wake = (drop_valid_reg && (drop_cqid_reg == wb1_cqid_reg)) ||
+      (room_wake_reg && (room_cqid_reg == wb1_cqid_reg));
+
   // Update SQ pointers and flags
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       sq_created_reg  <= {NQ{1'b0}};
       sq_deleting_reg <= {NQ{1'b0}};
       sq_masked_reg   <= {NQ{1'b0}};
@@ -568,15 +827,15 @@ module smb_qctx (
         sq_cqe_head_reg[hd1_qid_reg] <= hd1_next;
       end
 
-      // Write back the fetch head and release the mask. A wake-up in the same
-      // cycle wins over a new block.
-      if (wb_valid) begin
-        sq_masked_reg[check_qid] <= 1'b0;
-        if (wb_go) begin
-          sq_fetch_head_reg[check_qid] <= wb_head;
+      // Write back the fetch head and release the mask. A wake-up in either
+      // cycle of the write-back wins over a new block.
+      if (wb1_valid_reg) begin
+        sq_masked_reg[wb1_qid_reg] <= 1'b0;
+        if (wb1_go_reg) begin
+          sq_fetch_head_reg[wb1_qid_reg] <= wb1_head_next;
         end
-        if (wb_block && !sq_wake[check_qid]) begin
-          sq_blocked_reg[check_qid] <= 1'b1;
+        if (wb1_block_reg && !wb1_wake) begin
+          sq_blocked_reg[wb1_qid_reg] <= 1'b1;
         end
       end
 
@@ -586,7 +845,7 @@ module smb_qctx (
       end
 
       // Admin SQ
-      if (admin_load) begin
+      if (load_reg) begin
         sq_created_reg[0]    <= 1'b1;
         sq_deleting_reg[0]   <= 1'b0;
         sq_blocked_reg[0]    <= 1'b0;
@@ -624,9 +883,29 @@ module smb_qctx (
     end
   end
 
+  // Count CQ room and posted entries. The doorbell's CQ takes its posted count
+  // from the doorbell pipeline, so the check only selects it.
+  wire [NQ*SW-1:0] cq_free_next;
+  wire [NQ*SW-1:0] cq_posted_next;
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_cq_count
+      wire fetch_hit = fr_valid && fr_cq_hot[gq];
+      wire doorbell_hit = db_cq_apply && db2_row_hot_reg[gq];
+      wire [SW-1:0] free_room = (room_hot_reg[gq] ? room_step_reg : {SW{1'b0}}) +
+          {{(SW - 1) {1'b0}}, drop_hot_reg[gq]};
+      wire [SW-1:0] posted_base = cq_posted_reg[gq] + {{(SW - 1) {1'b0}}, post_hot_reg[gq]};
+
+      assign cq_free_next[gq*SW+:SW] = cq_free_reg[gq] + free_room -
+          (fetch_hit ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
+      assign cq_posted_next[gq*SW+:SW] = doorbell_hit ? db2_posted_next : posted_base;
+    end
+  endgenerate
+
   // Count CQ entries
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       cq_created_reg <= {NQ{1'b0}};
       cq_written_reg <= {NIOQ{1'b0}};
       for (cq = 0; cq < NQ; cq = cq + 1) begin
@@ -636,15 +915,8 @@ module smb_qctx (
       end
     end else begin
       for (cq = 0; cq < NQ; cq = cq + 1) begin
-        cq_free_reg[cq] <= cq_free_reg[cq] +
-            ((fetch_drop_valid && (fetch_drop_cqid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
-            {SW{1'b0}}) +
-            ((db_cq_apply && (db2_qid_reg == cq[QW-1:0])) ? db2_step : {SW{1'b0}}) -
-            ((fr_valid && (fr_cqid == cq[QW-1:0])) ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}});
-        cq_posted_reg[cq] <= cq_posted_reg[cq] +
-            ((cq_post_valid && (cq_post_qid == cq[QW-1:0])) ? {{(SW - 1) {1'b0}}, 1'b1} :
-            {SW{1'b0}}) -
-            ((db_cq_apply && (db2_qid_reg == cq[QW-1:0])) ? db2_step : {SW{1'b0}});
+        cq_free_reg[cq]   <= cq_free_next[cq*SW+:SW];
+        cq_posted_reg[cq] <= cq_posted_next[cq*SW+:SW];
       end
 
       // Host head doorbell
@@ -653,7 +925,7 @@ module smb_qctx (
       end
 
       // Admin CQ
-      if (admin_load) begin
+      if (load_reg) begin
         cq_created_reg[0] <= 1'b1;
         cq_head_reg[0]    <= {PW{1'b0}};
         cq_posted_reg[0]  <= {SW{1'b0}};
@@ -676,14 +948,14 @@ module smb_qctx (
 
   // Load the admin pair and track the urgent class
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       admin_sq_base_reg <= {BASE_W{1'b0}};
       admin_sq_size_reg <= {SW{1'b0}};
       admin_cq_base_reg <= {BASE_W{1'b0}};
       admin_cq_size_reg <= {SW{1'b0}};
       urgent_active_reg <= 1'b0;
     end else begin
-      if (admin_load) begin
+      if (load_reg) begin
         admin_sq_base_reg <= asq_base[63:12];
         admin_sq_size_reg <= {2'b00, aqa_asqs};
         admin_cq_base_reg <= acq_base[63:12];
@@ -702,12 +974,22 @@ module smb_qctx (
     end
   end
 
-  // Offer eligible SQs to the arbiter
-  wire admin_room_ok = (admin_inflight < MBX_DEPTH);
+  // Offer eligible SQs to the arbiter. The mailbox room of the admin SQ is
+  // registered, and the pick pipeline sizes the fetch against the count of
+  // its own cycle.
+  reg admin_room_ok_reg;
+  always @(posedge clk) begin
+    if (!rst_n || clear_reg) begin
+      admin_room_ok_reg <= 1'b0;
+    end else begin
+      admin_room_ok_reg <= (admin_inflight < MBX_DEPTH);
+    end
+  end
+
   wire [NQ-1:0] sq_ready = sq_created_reg & ~sq_deleting_reg & sq_has_work & ~sq_masked_reg &
       ~sq_blocked_reg & {NQ{!halt_reg}};
 
-  assign sq_eligible   = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok};
+  assign sq_eligible   = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok_reg};
   assign sq_urgent     = sq_urgent_reg;
   assign sq_high       = sq_high_reg;
   assign sq_medium     = sq_medium_reg;
@@ -731,7 +1013,7 @@ module smb_qctx (
 
   // Stop fetching after a context parity error until the queues are cleared
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
+    if (!rst_n || clear_reg) begin
       halt_reg <= 1'b0;
     end else if (|ev_src_valid[EV_CQCTX:EV_PICK] || (db_event && db2_found && db2_parity_reg)) begin
       halt_reg <= 1'b1;

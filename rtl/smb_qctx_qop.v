@@ -46,6 +46,9 @@ module smb_qctx_qop (
     output wire [ `SMB_PRIO_W-1:0] op_prio,
     output wire [  `SMB_VEC_W-1:0] op_vector,
     output wire                    op_ien,
+    output wire                    op_size_parity,
+    output wire                    op_sq_parity,
+    output wire                    op_cq_parity,
     output wire                    cq_create_valid,
     output wire [  `SMB_QID_W-1:0] cq_create_qid
 );
@@ -77,6 +80,9 @@ module smb_qctx_qop (
   reg     [`SMB_PRIO_W-1:0] prio_reg;
   reg     [ `SMB_VEC_W-1:0] vector_reg;
   reg                       ien_reg;
+  reg                       size_parity_reg;
+  reg                       sq_parity_reg;
+  reg                       cq_parity_reg;
   reg     [ `SMB_QOP_W-1:0] status_reg;
   reg                       done_reg;
   reg                       cq_create_reg;
@@ -155,8 +161,19 @@ module smb_qctx_qop (
   // Hold execution for a cycle when the admin queue loads, so that the two
   // never announce a CQ together
   wire exec = (state_reg == QOP_EXEC) && !admin_load;
-  wire free_sq = (state_reg == QOP_DEL_WAIT) && (settle_reg == 3'd0) && !sq_inflight_nz[qid_reg] &&
-      !sq_masked[qid_reg];
+  reg  drained_reg;
+  wire free_sq = (state_reg == QOP_DEL_WAIT) && (settle_reg == 3'd0) && drained_reg;
+
+  // Sample the drain once the SQ has settled, and free it in the next cycle.
+  // Neither condition can return, because a deleting SQ is no longer picked.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drained_reg <= 1'b0;
+    end else begin
+      drained_reg <= (state_reg == QOP_DEL_WAIT) && (settle_reg == 3'd0) &&
+          !sq_inflight_nz[qid_reg] && !sq_masked[qid_reg] && !drained_reg;
+    end
+  end
 
   // Step through the operation
   always @(posedge clk) begin
@@ -229,6 +246,15 @@ module smb_qctx_qop (
     end
   end
 
+  // Work out the context parity with the request, ahead of the RAM writes
+  always @(posedge clk) begin
+    if (qop_valid && qop_ready) begin
+      size_parity_reg <= ^qop_size;
+      sq_parity_reg   <= ^{qop_base[63:12], qop_size};
+      cq_parity_reg   <= ^{qop_base[63:12], qop_size, qop_vector, qop_ien};
+    end
+  end
+
   assign qop_ready       = rst_n && (state_reg == QOP_IDLE);
   assign qop_done_valid  = done_reg;
   assign qop_done_status = status_reg;
@@ -246,6 +272,9 @@ module smb_qctx_qop (
   assign op_prio         = prio_reg;
   assign op_vector       = vector_reg;
   assign op_ien          = ien_reg;
+  assign op_size_parity  = size_parity_reg;
+  assign op_sq_parity    = sq_parity_reg;
+  assign op_cq_parity    = cq_parity_reg;
   assign cq_create_valid = cq_create_reg;
   assign cq_create_qid   = cq_create_qid_reg;
 

@@ -48,7 +48,16 @@ module smb_qctx_chk (
     input logic [     `SMB_NQ-1:0] sq_masked_reg,
     input logic                    db_cq_apply,
     input logic [  `SMB_QID_W-1:0] db2_qid_reg,
-    input logic [`SMB_QSIZE_W-1:0] db2_step
+    input logic [`SMB_QSIZE_W-1:0] db2_step,
+    input logic                    db2_valid_reg,
+    input logic                    db2_cq_reg,
+    input logic                    db2_qid_ok_reg,
+    input logic [`SMB_QSIZE_W-1:0] db2_posted,
+    input logic [`SMB_QSIZE_W-1:0] cq_posted_reg[`SMB_NQ],
+    input logic [`SMB_QSIZE_W-1:0] cq_free_reg[`SMB_NQ],
+    input logic                    wb_valid,
+    input logic [  `SMB_QID_W-1:0] check_cqid,
+    input logic [`SMB_QSIZE_W-1:0] check_cq_free
 );
 
   localparam NQ = `SMB_NQ;
@@ -249,6 +258,15 @@ module smb_qctx_chk (
 
   c_cq_post :
   cover property (@(posedge clk) disable iff (!rst_n) cq_post_valid && (cq_post_qid != 0));
+
+  // Counts read ahead of their stage match the counters of that stage
+  a_posted_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    db2_valid_reg && db2_cq_reg && db2_qid_ok_reg |-> (db2_posted == cq_posted_reg[db2_qid_reg]));
+
+  a_cq_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_valid |-> (check_cq_free == cq_free_reg[check_cqid]));
 
 endmodule
 
