@@ -55,62 +55,55 @@ module smb_be (
     output wire                 idle
 );
 
-  wire                     rsv_fire;
-  wire                     take_qsc;
-  wire                     take_sqdel;
-  wire                     take_abt;
-  wire                     take_dd;
-  wire                     take_cmd;
-  wire                     load;
+  localparam SRC_QSC = 0;
+  localparam SRC_SQDEL = 1;
+  localparam SRC_ABT = 2;
+  localparam SRC_DD = 3;
+  localparam SRC_CMD = 4;
+  localparam NSRC = 5;
 
-  reg                      desc_valid_reg;
-  reg  [  `SMB_DESC_W-1:0] desc_data_reg;
-  reg  [  `SMB_DESC_W-1:0] desc_next;
+  wire rsv_fire;
 
-  reg                      bec_valid_reg;
-  reg  [   `SMB_TAG_W-1:0] bec_tag_reg;
-  reg  [`SMB_STATUS_W-1:0] bec_status_reg;
-  reg                      qsc_cpl_reg;
+  reg desc_valid_reg;
+  reg [`SMB_DESC_W-1:0] desc_data_reg;
+  reg skid_valid_reg;
+  reg skid_quiesce_reg;
+  reg [`SMB_DESC_W-1:0] skid_data_reg;
+  reg [NSRC-1:0] offer_reg;
+  reg [`SMB_DESC_W-1:0] desc_next;
 
-  reg  [`SMB_CREDIT_W-1:0] limit_reg;
-  reg  [`SMB_CREDIT_W-1:0] consumed_reg;
-  reg  [`SMB_CREDIT_W-1:0] charged_reg;
-  reg  [`SMB_CREDIT_W-1:0] charged_next;
-  reg  [`SMB_CREDIT_W-1:0] headroom_reg;
-  reg                      rsv_fire_reg;
+  reg bec_valid_reg;
+  reg [`SMB_TAG_W-1:0] bec_tag_reg;
+  reg [`SMB_STATUS_W-1:0] bec_status_reg;
+  reg qsc_cpl_reg;
 
-  // Load the descriptor register when it is free
-  assign load = rst_n && (!desc_valid_reg || m_desc_ready);
+  reg [`SMB_CREDIT_W-1:0] limit_reg;
+  reg [`SMB_CREDIT_W-1:0] consumed_reg;
+  reg [`SMB_CREDIT_W-1:0] charged_reg;
+  reg [`SMB_CREDIT_W-1:0] headroom_reg;
 
-  // Pick one source in priority order
-  assign take_qsc = load && qsc_desc_valid;
-  assign take_sqdel = load && !qsc_stop && !qsc_desc_valid && sqdel_valid;
-  assign take_abt = load && !qsc_stop && !qsc_desc_valid && !sqdel_valid && abt_valid;
-  assign take_dd = load && !qsc_stop && !qsc_desc_valid && !sqdel_valid && !abt_valid && dd_valid;
-  assign take_cmd = load && !qsc_stop && !qsc_desc_valid && !sqdel_valid && !abt_valid && !dd_valid
-      && cmd_valid;
+  // Offer the ready to one source per cycle, chosen in the cycle before from
+  // the sources then waiting, so that no ready follows a valid in the same
+  // cycle. A source taken while stopping is dropped, and only the quiesce
+  // request then needs room.
+  wire [NSRC-1:0] src_valid = {cmd_valid, dd_valid, abt_valid, sqdel_valid, qsc_desc_valid};
+  wire [NSRC-1:0] taken = src_valid & offer_reg;
+  wire take_any = |taken;
+  wire push = taken[SRC_QSC] || (take_any && !qsc_stop);
 
-  // While stopping, every source but the quiesce request is taken and dropped, because the
-  // quiesce descriptor already tells the back end that every tag is dead.
-  assign qsc_desc_ready = take_qsc;
-  assign sqdel_ready = take_sqdel || (rst_n && qsc_stop);
-  assign abt_ready = take_abt || (rst_n && qsc_stop);
-  assign dd_ready = take_dd || (rst_n && qsc_stop);
-  assign cmd_ready = take_cmd || (rst_n && qsc_stop);
-
-  // Build the chosen descriptor
+  // Build the descriptor of the source taken
   always @(*) begin
     desc_next = {`SMB_DESC_W{1'b0}};
-    if (qsc_desc_valid) begin
+    if (offer_reg[SRC_QSC]) begin
       desc_next[`SMB_DESC_TYPE] = `SMB_DT_QUIESCE;
       desc_next[`SMB_DESC_CONSUMED] = consumed_reg;
-    end else if (sqdel_valid) begin
+    end else if (offer_reg[SRC_SQDEL]) begin
       desc_next[`SMB_DESC_TYPE] = `SMB_DT_ABORT_SQ;
       desc_next[`SMB_DESC_SQID] = sqdel_qid;
-    end else if (abt_valid) begin
+    end else if (offer_reg[SRC_ABT]) begin
       desc_next[`SMB_DESC_TYPE] = `SMB_DT_ABORT_TAG;
       desc_next[`SMB_DESC_TAG]  = abt_tag;
-    end else if (dd_valid) begin
+    end else if (offer_reg[SRC_DD]) begin
       desc_next[`SMB_DESC_TYPE]   = `SMB_DT_DATA_DONE;
       desc_next[`SMB_DESC_TAG]    = dd_tag;
       desc_next[`SMB_DESC_BLOCKS] = dd_blocks;
@@ -120,26 +113,74 @@ module smb_be (
     end
   end
 
-  // Register the descriptor
+  // Move descriptors through the skid and output registers. A descriptor in
+  // the skid register other than the quiesce is dropped once stopping, so
+  // nothing but the quiesce starts on the back-end stream after the stop.
+  wire out_free = !desc_valid_reg || m_desc_ready;
+  wire skid_keep = skid_valid_reg && (skid_quiesce_reg || !qsc_stop);
+  wire skid_next = out_free ? (skid_keep && push) : (skid_keep || push);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      desc_valid_reg <= 1'b0;
-    end else if (load) begin
-      desc_valid_reg <= take_qsc || take_sqdel || take_abt || take_dd || take_cmd;
+      desc_valid_reg   <= 1'b0;
+      skid_valid_reg   <= 1'b0;
+      skid_quiesce_reg <= 1'b0;
+    end else begin
+      if (out_free) begin
+        desc_valid_reg <= skid_keep || push;
+      end
+      skid_valid_reg <= skid_next;
+      if (push && (!out_free || skid_keep)) begin
+        skid_quiesce_reg <= taken[SRC_QSC];
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (load) begin
-      desc_data_reg <= desc_next;
+    if (out_free) begin
+      desc_data_reg <= skid_keep ? skid_data_reg : desc_next;
+    end
+    if (push && (!out_free || skid_keep)) begin
+      skid_data_reg <= desc_next;
     end
   end
 
   assign m_desc_valid = desc_valid_reg;
   assign m_desc_data  = desc_data_reg;
 
+  // Choose the next offer in priority order, while the skid register will be empty
+  reg [NSRC-1:0] offer_next;
+  integer k;
+  always @(*) begin
+    offer_next = {NSRC{1'b0}};
+    for (k = NSRC - 1; k >= 0; k = k - 1) begin
+      if (src_valid[k]) begin
+        offer_next = {{(NSRC - 1) {1'b0}}, 1'b1} << k;
+      end
+    end
+    if (!qsc_stop || offer_next[SRC_QSC]) begin
+      if (skid_next) begin
+        offer_next = {NSRC{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_reg <= {NSRC{1'b0}};
+    end else begin
+      offer_reg <= offer_next;
+    end
+  end
+
+  assign qsc_desc_ready = rst_n && offer_reg[SRC_QSC];
+  assign sqdel_ready    = rst_n && offer_reg[SRC_SQDEL];
+  assign abt_ready      = rst_n && offer_reg[SRC_ABT];
+  assign dd_ready       = rst_n && offer_reg[SRC_DD];
+  assign cmd_ready      = rst_n && offer_reg[SRC_CMD];
+
   // Accept completions in every cycle outside reset
-  assign s_cpl_ready  = rst_n;
+  assign s_cpl_ready    = rst_n;
 
   // Ignore the spare completion bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,47 +210,64 @@ module smb_be (
 
   // Count credit
   // The charged count is consumed plus reserved. A use moves one block from reserved to
-  // consumed, so it leaves the charged count alone and keeps its update to one add.
-  assign rsv_fire      = crd_rsv_valid && crd_rsv_ready;
+  // consumed, so it leaves the charged count alone. A reservation and a free reach the
+  // charged count one cycle late, as one registered difference, so that the count takes a
+  // single add from registers.
+  reg                rsv_ok_reg;
+  reg                rsv_fire_reg;
+  reg                rsv_fire_d2_reg;
+  reg [`SMB_BLK_W:0] charge_delta_reg;
 
-  always @(*) begin
-    charged_next = charged_reg;
-    if (rsv_fire) begin
-      charged_next = charged_next + {{(`SMB_CREDIT_W - `SMB_BLK_W) {1'b0}}, crd_rsv_blocks};
-    end
-    if (crd_free_valid) begin
-      charged_next = charged_next - {{(`SMB_CREDIT_W - `SMB_BLK_W) {1'b0}}, crd_free_blocks};
-    end
-    if (qsc_clear) begin
-      charged_next = consumed_reg + {{(`SMB_CREDIT_W - 1) {1'b0}}, crd_use_valid};
-    end
-  end
+  assign rsv_fire = crd_rsv_valid && crd_rsv_ready;
+
+  wire [`SMB_BLK_W:0] rsv_blocks = rsv_fire ? {1'b0, crd_rsv_blocks} : {(`SMB_BLK_W + 1) {1'b0}};
+  wire [`SMB_BLK_W:0] free_blocks = crd_free_valid ? {1'b0, crd_free_blocks} :
+      {(`SMB_BLK_W + 1) {1'b0}};
+  wire [`SMB_CREDIT_W-1:0] consumed_next = consumed_reg +
+      {{(`SMB_CREDIT_W - 1) {1'b0}}, crd_use_valid};
+  wire [`SMB_CREDIT_W-1:0] charged_next = charged_reg +
+      {{(`SMB_CREDIT_W - `SMB_BLK_W - 1) {charge_delta_reg[`SMB_BLK_W]}}, charge_delta_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      limit_reg    <= {`SMB_CREDIT_W{1'b0}};
-      consumed_reg <= {`SMB_CREDIT_W{1'b0}};
-      charged_reg  <= {`SMB_CREDIT_W{1'b0}};
-      headroom_reg <= {`SMB_CREDIT_W{1'b0}};
-      rsv_fire_reg <= 1'b0;
+      limit_reg        <= {`SMB_CREDIT_W{1'b0}};
+      consumed_reg     <= {`SMB_CREDIT_W{1'b0}};
+      charged_reg      <= {`SMB_CREDIT_W{1'b0}};
+      headroom_reg     <= {`SMB_CREDIT_W{1'b0}};
+      charge_delta_reg <= {(`SMB_BLK_W + 1) {1'b0}};
     end else begin
-      limit_reg    <= be_credit_limit;
-      consumed_reg <= consumed_reg + {{(`SMB_CREDIT_W - 1) {1'b0}}, crd_use_valid};
-      charged_reg  <= charged_next;
-      headroom_reg <= limit_reg - charged_reg;
-      rsv_fire_reg <= rsv_fire;
+      limit_reg        <= be_credit_limit;
+      consumed_reg     <= consumed_next;
+      charged_reg      <= qsc_clear ? consumed_next : charged_next;
+      headroom_reg     <= limit_reg - charged_reg;
+      charge_delta_reg <= qsc_clear ? {(`SMB_BLK_W + 1) {1'b0}} : rsv_blocks - free_blocks;
     end
   end
 
   // Grant a reservation
-  // The headroom register lags the charged count by one cycle, so a reservation is refused in
-  // the cycle after another one. Frees and limit updates only ever widen the true headroom.
-  assign crd_rsv_ready = rst_n && !rsv_fire_reg && !headroom_reg[`SMB_CREDIT_W-1]
-      && (headroom_reg >= {{(`SMB_CREDIT_W - `SMB_BLK_W) {1'b0}}, crd_rsv_blocks});
+  // The grant is worked out in the cycle before from the request, which holds until it is
+  // taken. The headroom register then lags the charged count by three cycles, so no grant
+  // is offered in the three cycles after another one. Frees and limit updates only ever
+  // widen the true headroom.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_ok_reg      <= 1'b0;
+      rsv_fire_reg    <= 1'b0;
+      rsv_fire_d2_reg <= 1'b0;
+    end else begin
+      rsv_ok_reg <= crd_rsv_valid && !rsv_fire && !rsv_fire_reg && !rsv_fire_d2_reg &&
+          !qsc_clear && !headroom_reg[`SMB_CREDIT_W-1] &&
+          (headroom_reg >= {{(`SMB_CREDIT_W - `SMB_BLK_W) {1'b0}}, crd_rsv_blocks});
+      rsv_fire_reg <= rsv_fire;
+      rsv_fire_d2_reg <= rsv_fire_reg;
+    end
+  end
+
+  assign crd_rsv_ready = rst_n && rsv_ok_reg;
 
   // Report status
   assign ev_valid = 1'b0;
   assign ev_data = {`SMB_EV_W{1'b0}};
-  assign idle = !desc_valid_reg;
+  assign idle = !desc_valid_reg && !skid_valid_reg;
 
 endmodule

@@ -50,7 +50,13 @@ module smb_be_chk (
 
     input wire                 ev_valid,
     input wire [`SMB_EV_W-1:0] ev_data,
-    input wire                 idle
+    input wire                 idle,
+
+    // Internal signals, connected by name through the bind
+    input wire [4:0] offer_reg,
+    input wire       push,
+    input wire       out_free,
+    input wire       skid_keep
 );
 
   logic [31:0] consumed_model;
@@ -129,6 +135,21 @@ module smb_be_chk (
         dd_valid && dd_ready,
         cmd_valid && cmd_ready
       }
+  ));
+
+  // One source is offered the ready at a time, and a descriptor taken always
+  // finds room
+  a_offer_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offer_reg));
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !out_free |-> !skid_keep);
+
+  // The grant is worked out a cycle ahead, so a reservation request holds
+  a_rsv_request_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
+      crd_rsv_blocks
   ));
 
   // Completion routing
