@@ -62,8 +62,8 @@ smb_qctx
 values, keeps the per-queue "has work" vector for the arbiter, and reserves CQ entries
 and tags for each fetch. The admin pair and every pointer that must be seen every
 cycle (tail, fetch head, reported SQ head, CQ head, posted and reserved counts) are in
-flops. The unit has about 19,700 flops, most of them these pointers, so it
-synthesizes to about 94,000 cells and is placed and routed at reduced size.
+flops. The unit has about 20,800 flops, most of them these pointers, so it
+synthesizes to about 98,000 cells and is placed and routed at reduced size.
 
 .. list-table:: Memories of ``smb_qctx``
    :header-rows: 1
@@ -84,23 +84,47 @@ synthesizes to about 94,000 cells and is placed and routed at reduced size.
      - 128 x 75 bits
      - CQ base, size, vector and interrupt enable with parity
 
-A doorbell passes two register stages. The first reads the queue size and computes
-the head advance, and the second checks it and applies it. When two head doorbells of
-one CQ follow each other, the second takes its advance from the first through a
-bypass, so no doorbell is checked against a stale head.
+A doorbell is registered as it arrives, and in that cycle its queue number is decoded
+to a one-hot row and its CQ head is read, with the head that the doorbell two ahead
+writes in that cycle. It then passes two stages. The first reads the queue size and
+the posted count and computes the head advance, and the second checks it and applies
+it. The posted count is read with the post of that cycle
+already added, so the check compares two registers. When two head doorbells of one
+CQ follow each other, the second takes its advance and its posted count from the
+first through a bypass, so no doorbell is checked against a stale head. A CQE post
+is counted one cycle after ``cq_post_valid``, which no doorbell can depend on,
+because the host sees the entry much later.
 
-A pick passes a context read of one or two cycles. The fetch count is the smallest of
-the pick's burst, the entries up to the tail without wrapping, the entries left before
-the next 4 KiB host boundary, the free unreserved entries of the bound CQ, and the tags
-available to the class. A count of zero cancels the pick. When the CQ was the reason,
-the SQ is marked blocked until a head doorbell or a returned reservation gives that CQ
-room. Otherwise the fetch head, CQ reservations and tag reservation are written back
-in one cycle, and "has work" is recomputed against the tail of that cycle.
+A pick passes a context read of one or two cycles. The SQ pointers and binding are
+read in the cycle after the pick through a one-hot row, and the free count of the
+bound CQ in the next cycle in the same way. The fetch count is the smallest of the
+pick's burst, the entries up to the tail without wrapping, the entries left before
+the next 4 KiB host boundary, the free unreserved entries of the bound CQ, and the
+tags available to the class. A count of zero cancels the pick. When the CQ was the
+reason, the SQ is marked blocked until a head doorbell or a returned reservation
+gives that CQ room. Otherwise the fetch request, with its CQ and tag reservations,
+leaves in the next cycle. The fetch head, the mask release and the block are written
+one cycle after that, together, and "has work" is recomputed against the tail of
+that cycle. A wake-up in either of the two cycles wins over the block.
 
-A queue deletion marks the SQ deleting and waits seven cycles before it trusts the
-in-flight count, so that picks already in the arbiter and reservations not yet
-counted by ``smb_ctag`` have settled. A context parity error halts fetching until the
-queues are cleared.
+The tag and mailbox counts of ``smb_ctag`` are registered, less the fetch request of
+that cycle, and the request of the next cycle is taken off in the sizing stage. The
+counts are kept as at least 16, below 0, or the low four bits, so the sizing stage
+only subtracts four bits. Tags and mailbox entries that return are seen one cycle
+late, which only sizes a fetch smaller.
+
+CQ room returns one cycle late, from dropped SQEs and from head doorbells, together
+with the wake-up of the SQs bound to that CQ. The mailbox room of the admin SQ is
+registered before it enters the eligible vector. The quiesce clear and the admin
+queue load take effect one cycle after they arrive, because each reaches thousands of
+flops. Fetching is stopped during the clear, and the admin registers are static while
+the controller is enabled. Context parity is worked out when a queue operation is
+accepted, ahead of the RAM writes.
+
+A queue deletion marks the SQ deleting and waits seven cycles before it samples the
+in-flight count and the mask, so that picks already in the arbiter and reservations
+not yet counted by ``smb_ctag`` have settled, and frees the SQ in the next cycle. A
+context parity error halts fetching until the queues are cleared.
 
 smb_arb
 -------
@@ -118,6 +142,8 @@ outstanding. Separate urgent and normal pools would drift, because an urgent req
 lands in a normal slot when slot 7 is busy and a normal request falls back to slot 7,
 so the slot a token returns from does not tell its pool. After a pick the same SQ is
 not picked again until the drop of its eligible bit is visible through the pipeline.
+Each stage masks the pick of the previous cycle, which is kept decoded in flops as a
+group one-hot and a member one-hot beside the queue number.
 
 smb_fetch
 ---------
@@ -139,6 +165,11 @@ queue may complete out of order, so a later read of a queue waits for the earlie
 before its entries are released, and a dropped read waits in the same way. Entries of
 urgent-class slots are released first. A slot returns to the pool when its last entry
 is released or dropped.
+
+Each slot keeps the deletion bit of its SQ in a flop, so a deletion reaches the slots
+one cycle after ``sq_deleting`` rises, and an SQE released in that cycle is admitted.
+A quiesce gates the address and release picks after the round robin, because it
+stops every slot alike.
 
 smb_ctag
 --------
@@ -330,13 +361,23 @@ smb_be
 ------
 
 ``smb_be`` sends descriptors in the order quiesce, abort SQ, abort tag, data done,
-command, and passes back-end completions to ``smb_ctag``. It keeps two 32-bit credit
-counters. The consumed count grows by one at each drained block and is reset only by
-``rst_n``. The reserved count grows by a command's blocks when its reservation is
-granted, shrinks by one at each drained block and by the rest when the command ends,
-and is cleared by ``qsc_clear``. A reservation is granted when the limit minus both
-counts, taken as a signed 32-bit number, covers it. While ``qsc_stop`` is high every
-request is taken and dropped, so no unit stalls on this one during a quiesce.
+command, and passes back-end completions to ``smb_ctag``. Each cycle it offers its
+ready to one source, chosen in the cycle before as the first waiting source in that
+order, so no ready depends on a valid of the same cycle. A source is offered only
+while the skid register behind the output register will be empty, so a taken
+descriptor always finds room and the stream keeps one descriptor per cycle. While
+``qsc_stop`` is high every request is taken and dropped, one source per cycle, and a
+descriptor still in the skid register is dropped unless it is the quiesce.
+
+It keeps two 32-bit credit counters. The consumed count grows by one at each drained
+block and is reset only by ``rst_n``. The charged count is the consumed count plus
+the reserved blocks. A granted reservation and a returned reservation reach it one
+cycle late as one registered difference, and ``qsc_clear`` sets it to the consumed
+count. A reservation is granted when the limit minus the charged count, taken as a
+signed 32-bit number, covers it. The grant is worked out in the cycle before from the
+held request, so the headroom lags the charged count by three cycles and no grant is
+made in the three cycles after another one. Returned blocks and limit updates that
+arrive late only delay a grant.
 
 smb_err
 -------
