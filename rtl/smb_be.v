@@ -84,8 +84,7 @@ module smb_be (
 
   // Offer the ready to one source per cycle, chosen in the cycle before from
   // the sources then waiting, so that no ready follows a valid in the same
-  // cycle. A source taken while stopping is dropped, and only the quiesce
-  // request then needs room.
+  // cycle. A source other than the quiesce taken while stopping is dropped.
   wire [NSRC-1:0] src_valid = {cmd_valid, dd_valid, abt_valid, sqdel_valid, qsc_desc_valid};
   wire [NSRC-1:0] taken = src_valid & offer_reg;
   wire take_any = |taken;
@@ -158,10 +157,8 @@ module smb_be (
         offer_next = {{(NSRC - 1) {1'b0}}, 1'b1} << k;
       end
     end
-    if (!qsc_stop || offer_next[SRC_QSC]) begin
-      if (skid_next) begin
-        offer_next = {NSRC{1'b0}};
-      end
+    if (skid_next) begin
+      offer_next = {NSRC{1'b0}};
     end
   end
 
