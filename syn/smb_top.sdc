@@ -5,9 +5,16 @@ set clk_period 2500
 set io_max_delay 1000
 set io_min_delay 50
 
+# Keep a setup margin for the wires and clock tree that synthesis does not see.
+# Synthesis closes each path only to zero slack, so the margin is asked for here.
+# Sign-off timing after routing uses the clock's own 50 ps.
+set clock_uncertainty 50
+set synth_margin 250
+
 # Clock
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -hold $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup [expr {$clock_uncertainty + $synth_margin}] [get_clocks clk]
 
 # Input and output delays
 set timed_inputs [all_inputs -no_clocks]
