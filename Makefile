@@ -44,9 +44,9 @@ coverage:
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
 	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list
 
-# Proofs of the staging rollback and the tag pool, and their assertions in simulation
+# Proofs of the staging rollback, the drain and the tag pool, and their assertions in simulation
 formal:
-	$(MAKE) -f dv/formal/Makefile SIM_WRAPPER=$(SIM_WRAPPER)
+	$(MAKE) -j2 -f dv/formal/Makefile SIM_WRAPPER=$(SIM_WRAPPER)
 
 # Deliberate faults applied to copies of the design
 mutants:

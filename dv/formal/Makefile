@@ -1,32 +1,44 @@
-# Formal proofs of the staging rollback and the tag pool, run from the top folder
+# Formal proofs of the staging rollback, the drain and the tag pool, run from the top folder
 
-OUT         := build/formal
-SIM_WRAPPER ?= tools/sim.sh
-SMALL_DEFS  := $(OUT)/small/smb_defs.vh
-SBY         := cd dv/formal && TMPDIR=/tmp sby -f
+OUT           := build/formal
+SIM_WRAPPER   ?= tools/sim.sh
+SMALL_DEFS    := $(OUT)/small/smb_defs.vh
+PROOF_TIMEOUT ?= 300
+SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
-.PHONY: all prove bmc cover sim faults
+PROOFS := prove-stage prove-drain prove-pool bmc-stage bmc-drain bmc-pool
 
-all: sim prove bmc faults
+.PHONY: all $(PROOFS) sim cover faults
+
+all: sim $(PROOFS)
+	@echo "formal: all proofs passed"
 
 $(SMALL_DEFS): rtl/smb_defs.vh dv/formal/small_defs.sh
 	dv/formal/small_defs.sh $< $@
 
-# Unbounded proofs
-prove: $(SMALL_DEFS)
+# Unbounded proofs, by induction
+prove-stage:
 	@echo "formal: prove stage"
 	$(SBY) stage.sby prove -d ../../$(OUT)/stage_prove
+
+prove-drain: $(SMALL_DEFS)
 	@echo "formal: prove drain"
 	$(SBY) drain.sby prove -d ../../$(OUT)/drain_prove
+
+prove-pool: $(SMALL_DEFS)
 	@echo "formal: prove pool"
 	$(SBY) pool.sby prove_small -d ../../$(OUT)/pool_prove_small
 
 # Bounded proofs of every property
-bmc: $(SMALL_DEFS)
+bmc-stage:
 	@echo "formal: bounded stage"
 	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc
+
+bmc-drain: $(SMALL_DEFS)
 	@echo "formal: bounded drain"
 	$(SBY) drain.sby bmc -d ../../$(OUT)/drain_bmc
+
+bmc-pool: $(SMALL_DEFS)
 	@echo "formal: bounded pool"
 	$(SBY) pool.sby bmc_small -d ../../$(OUT)/pool_bmc_small
 

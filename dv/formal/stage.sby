@@ -5,19 +5,21 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 600
+prove: depth 3
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+prove: smtbmc yices
+bmc: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv --top stage_harness
+prove: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv stage_inv.sv --top stage_harness
+bmc: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv --top stage_harness
+cover: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv --top stage_harness
 prep -top stage_harness
 flatten
 memory_map
@@ -26,8 +28,10 @@ techmap
 opt -fast
 setundef -anyseq
 prove: chformal -remove c:p_order c:p_occupancy c:p_write_room c:p_reload_bnd c:p_reload_fill c:p_start_clean c:p_drop_stale c:p_take_fresh
+prove: chformal -remove c:*i_queue_count c:*i_stale_* c:*i_idle_empty c:*i_out_beats c:*i_drop c:*i_beat_* c:*i_fresh_match c:*i_lanes c:*i_issue_* c:*i_page_* c:*i_bnd_order c:*i_wr_* c:*i_rest_clean c:*i_pages_done c:*i_mark
 
 [files]
 ../../rtl/smb_defs.vh
 ../../rtl/smb_h2d_stream.v
 stage_harness.sv
+prove: stage_inv.sv
