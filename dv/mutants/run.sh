@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the mutant table: each deliberate fault is applied to a copy of the design
 #   run.sh [UNIT...]    only rows of these units (default: the units in units.list)
+#   MUTANT_IDS="M26 M28" run.sh    only these rows
 # A mutant is killed when its test fails by a check, an assertion or the cycle watchdog.
 # A build error or a wall-clock time-out is not a kill.
 set -u
@@ -73,6 +74,10 @@ rows=()
 while IFS=$'\t' read -r id file line kind old new test; do
   case "$id" in M*) ;; *) continue ;; esac
   unit=$(basename "$file" .v | sed -E 's/^smb_//; s/_.*//')
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    case " $MUTANT_IDS " in *" $id "*) rows+=("$id") ;; esac
+    continue
+  fi
   case "$units" in *" $unit "*) rows+=("$id") ;; esac
 done <"$table"
 echo "Running ${#rows[@]} mutants of units:$units"
@@ -86,6 +91,7 @@ survived=0
 unbuilt=0
 known=0
 same=0
+waived_count=0
 for id in "${rows[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "$id: no result")
   echo "$result"
@@ -98,6 +104,7 @@ for id in "${rows[@]}"; do
         same=$((same + 1))
       elif grep -qP "^$id\t" "$waived" 2>/dev/null; then
         echo "  waived: $(grep -P "^$id\t" "$waived" | cut -f2)"
+        waived_count=$((waived_count + 1))
       elif grep -qP "^$id\t" "$open" 2>/dev/null; then
         echo "  known issue: $(grep -P "^$id\t" "$open" | cut -f2)"
         known=$((known + 1))
@@ -108,5 +115,12 @@ for id in "${rows[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $same proved equivalent, $((survived + known)) survived ($known listed as known issues), $unbuilt not built"
+echo "mutants: $killed killed, $same proved equivalent, $waived_count waived, $((survived + known)) survived ($known listed as known issues), $unbuilt not built"
+
+# Allow two waivers at most
+waivers=$(grep -cP '^M[0-9]+\t' "$waived" 2>/dev/null || true)
+if [ "${waivers:-0}" -gt 2 ]; then
+  echo "mutants: $waivers waivers, at most 2 are allowed" >&2
+  exit 1
+fi
 [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
