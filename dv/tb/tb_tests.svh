@@ -705,9 +705,76 @@ class test_perf_small extends tb_perf_test;
 endclass
 
 class test_perf_urgent extends tb_perf_test;
+  localparam int URGENT_SQ = 1;
+  localparam int FIRST_OTHER = 2;
+  localparam int LAST_OTHER = 128;
+  localparam int OTHER_DEPTH = 16;
+
+  bit stop;
+  bit quiet;
+  bit ringing;
+
   function new(tb_env env);
     super.new(env);
   endfunction
+
+  // Keep every other SQ full of reads and writes
+  task feed();
+    while (!stop) begin
+      for (int q = FIRST_OTHER; q <= LAST_OTHER && !stop; q++) begin
+        int room = env.drv.sq_room(q);
+        for (int k = 0; k < room; k++) begin
+          tb_cmd c = env.make_io(tb_chance(50) ? `SMB_OPC_READ : `SMB_OPC_WRITE, q, 1,
+                                 tb_chance(75) ? 7 : 31);
+          env.drv.submit(c, 0);
+        end
+        wait (!quiet);
+        ringing = 1;
+        env.drv.ring_sq(q);
+        ringing = 0;
+      end
+      env.drv.wait_cycles(20);
+    end
+  endtask
+
+  // Count the other SQs that hold entries in the host's view
+  function int queued_sqs();
+    int count = 0;
+    for (int q = FIRST_OTHER; q <= LAST_OTHER; q++)
+      if (env.drv.sqs[q].tail != env.drv.sqs[q].head) count++;
+    return count;
+  endfunction
+
+  // Ring the urgent SQ and return the cycle its doorbell write is accepted
+  task ring_urgent(output longint t0);
+    bit [15:0] address = 16'(SMB_BAR_DB_BASE + 8 * URGENT_SQ);
+    t0 = -1;
+    fork
+      env.drv.ring_sq(URGENT_SQ);
+      begin
+        do @(posedge env.ctl.clk);
+        while (!(env.drv.bar.awvalid === 1'b1 && env.drv.bar.awready === 1'b1 &&
+                 env.drv.bar.awaddr === address));
+        t0 = env.ctl.cycle;
+      end
+    join
+  endtask
+
+  // Time one urgent command on an idle controller, the fixed part of the path
+  task measure_idle();
+    tb_cmd c = env.make_io(`SMB_OPC_READ, URGENT_SQ, 1, 7);
+    longint t0;
+    int waited = 0;
+    env.drv.submit(c, 0);
+    ring_urgent(t0);
+    while (!c.desc_seen && waited < 20000) begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end
+    if (!c.desc_seen) tb_log::error($sformatf("urgent %s reached no descriptor", c.name()));
+    else tb_log::info($sformatf("idle controller: urgent doorbell to descriptor %0d cycles", c.t_desc - t0));
+    env.drain();
+  endtask
 
   virtual task body();
     longint worst = 0;
@@ -717,52 +784,57 @@ class test_perf_urgent extends tb_perf_test;
     target_mode();
     env.bringup(1, 8);
     env.drv.set_features(8'h01, {8'd3, 8'd3, 8'd3, 8'd3});
-    env.drv.create_cq(1, 64, 1);
-    env.drv.create_sq(1, 64, 1, 0);
-    for (int q = 2; q <= 17; q++) begin
-      env.drv.create_cq(q, 64, q % 8);
-      env.drv.create_sq(q, 64, q, 1 + q % 3);
+    env.drv.create_cq(URGENT_SQ, 64, 1);
+    env.drv.create_sq(URGENT_SQ, 64, URGENT_SQ, 0);
+    for (int q = FIRST_OTHER; q <= LAST_OTHER; q++) begin
+      env.drv.create_cq(q, 2 * OTHER_DEPTH, q % 8);
+      env.drv.create_sq(q, OTHER_DEPTH, q, 1 + q % 3);
     end
+    tb_log::info($sformatf("urgent SQ %0d and %0d other SQs created", URGENT_SQ,
+                           LAST_OTHER - FIRST_OTHER + 1));
+    measure_idle();
     fork
-      begin
-        for (int i = 0; i < 2000; i++) begin
-          int q = 2 + i % 16;
-          tb_cmd c = env.make_io(tb_chance(50) ? `SMB_OPC_READ : `SMB_OPC_WRITE, q, 1, 255);
-          env.drv.submit(c);
-          if (env.sb.cqes > 0 && i > 200 && env.outstanding() > 400) env.drv.wait_cycles(50);
-          if (stop) break;
-        end
-      end
+      feed();
       begin
         env.drv.wait_cycles(20000);
+        tb_log::info($sformatf("%0d commands outstanding before the series", env.outstanding()));
         for (int i = 0; i < series; i++) begin
-          tb_cmd c = env.make_io(`SMB_OPC_READ, 1, 1, 7);
+          tb_cmd c = env.make_io(`SMB_OPC_READ, URGENT_SQ, 1, 7);
           longint t0;
           int waited = 0;
+          int queued;
           env.drv.submit(c, 0);
-          t0 = env.ctl.cycle;
-          env.drv.ring_sq(1);
+
+          // Hold the other doorbells so that the urgent one is not queued behind them
+          quiet = 1;
+          wait (!ringing);
+          queued = queued_sqs();
+          if (queued != LAST_OTHER - FIRST_OTHER + 1)
+            tb_log::error($sformatf("only %0d other SQs hold commands at urgent doorbell %0d", queued, i));
+          ring_urgent(t0);
           while (!c.desc_seen && waited < 20000) begin
             @(posedge env.ctl.clk);
             waited++;
           end
+          quiet = 0;
           if (!c.desc_seen) tb_log::error($sformatf("urgent %s reached no descriptor", c.name()));
           else begin
-            longint lat = c.t_desc - t0;
-            sum += lat;
-            if (lat > worst) worst = lat;
+            longint latency = c.t_desc - t0;
+            tb_log::info($sformatf("urgent %0d: doorbell to descriptor %0d cycles, %0d outstanding", i,
+                                   latency, env.outstanding()));
+            sum += latency;
+            if (latency > worst) worst = latency;
           end
           env.drv.wait_cycles(tb_urand_range(500, 1500));
         end
         stop = 1;
       end
     join
+    tb_log::info($sformatf("urgent doorbell to descriptor, mean %0.1f cycles over %0d", real'(sum) / series,
+                           series));
     report_target("urgent doorbell to descriptor, worst cycles", real'(worst), "<=", 450);
-    report_target("urgent doorbell to descriptor, mean cycles", real'(sum) / series, "<=", 450);
     env.drain(2_000_000);
   endtask
-
-  bit stop;
 endclass
 
 class test_perf_disable extends tb_perf_test;
