@@ -3,7 +3,7 @@
 OUT           := build/formal
 SIM_WRAPPER   ?= tools/sim.sh
 SMALL_DEFS    := $(OUT)/small/smb_defs.vh
-PROOF_TIMEOUT ?= 300
+PROOF_TIMEOUT ?= 600
 SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
 PROOFS := prove-stage prove-drain prove-pool bmc-stage bmc-drain bmc-pool

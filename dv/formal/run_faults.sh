@@ -55,7 +55,7 @@ PY
 
   # Another property may fail first, so look further for this one
   if [[ " $failed" != *" $property "* ]]; then
-    sed -i 's/smtbmc bitwuzla$/smtbmc --keep-going bitwuzla/' "$work/dv/formal/$harness.sby"
+    sed -i -E 's/smtbmc (yices|bitwuzla)$/smtbmc --keep-going \1/' "$work/dv/formal/$harness.sby"
     (cd "$work/dv/formal" && timeout "$limit" sby -f "$harness.sby" "$task" -d ../../build/formal/run >"$work/sby.log" 2>&1)
     failed=$(grep -oE "(failed assertion|Assert failed in [a-z_]+:) [^ ]*" "$work/sby.log" | sed 's/.* //; s/.*\.//; s/\\//' | sort -u | tr '\n' ' ')
   fi
