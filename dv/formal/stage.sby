@@ -13,7 +13,7 @@ cover: depth 40
 
 [engines]
 prove: smtbmc yices
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
