@@ -80,7 +80,11 @@ while IFS=$'\t' read -r id file line kind old new test; do
   fi
   case "$units" in *" $unit "*) rows+=("$id") ;; esac
 done <"$table"
-echo "Running ${#rows[@]} mutants of units:$units"
+if [ -n "${MUTANT_IDS:-}" ]; then
+  echo "Running ${#rows[@]} mutants: $MUTANT_IDS"
+else
+  echo "Running ${#rows[@]} mutants of units:$units"
+fi
 
 for id in "${rows[@]}"; do
   grep -P "^$id\t" "$table"
