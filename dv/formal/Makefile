@@ -6,11 +6,12 @@ SMALL_DEFS    := $(OUT)/small/smb_defs.vh
 PROOF_TIMEOUT ?= 600
 SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
-PROOFS := prove-stage prove-drain prove-pool bmc-stage bmc-drain bmc-pool
+# Longest first, so that make -j2 finishes soonest
+PROOFS := bmc-pool bmc-drain bmc-stage prove-stage prove-drain prove-pool
 
 .PHONY: all $(PROOFS) sim cover faults
 
-all: sim $(PROOFS)
+all: $(PROOFS) sim
 	@echo "formal: all proofs passed"
 
 $(SMALL_DEFS): rtl/smb_defs.vh dv/formal/small_defs.sh
