@@ -78,13 +78,13 @@ make elab      # synthesis reads the design and refuses latches, loops,
 make test      # unit and top-level regression, with the target measurements
 make coverage  # the same benches in Verilator, line and branch coverage of the RTL
 make mutants   # the mutant table of deliberate faults, each on a copy of the design
-make formal    # proofs of the staging rollback and the tag pool (not part of CI)
+make formal    # proofs of the staging rollback, the drain and the tag pool
 make synth     # synthesis of the whole design and each unit at the slow corner
 make model     # protocol models (not part of CI)
 ```
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test`, `make coverage` and `make mutants`. The regression prints `N passed, N failed` and
+`make test`, `make coverage`, `make formal` and `make mutants`. The regression prints `N passed, N failed` and
 fails on any failing test that is not listed in `dv/known_issues.list`.
 
 ## Measured results
@@ -147,20 +147,30 @@ against a goal of 90%. Two units are below 90% of branches on their own: `smb_er
 timeout registers, FIXED bursts). Of the 17 cover points of the checkers, two are
 never hit: a retried SQE read and a stalled SQE release in `smb_fetch`.
 
-`make formal` runs SymbiYosys at reduced sizes (8 tags, 3 queues, 16-bit data).
-Proved without a bound: the tag counts and the per-queue in-flight counts match a
-model, the staging boundary moves only at clean page ends, and the drain takes only
-clean data and skips only failed commands. Proved only to a bound: that a tag is never
-handed out while in use (20 cycles), and the staging pointer order, occupancy, drop
-count and drain order (12 to 16 cycles, which cannot fill a 64-entry segment). Every
-property is also a bound assertion in a random simulation bench. The staging proof
-took about four minutes alone and ran past its ten-minute limit on a loaded machine,
-so `make formal` is not yet part of CI.
+`make formal` runs SymbiYosys on three harnesses: the staging stream at full size, the
+drain with 16-bit data, and the tag pool with 8 tags and 3 queues
+(`dv/formal/README.rst`). Proved without a bound: the tag counts and the per-queue
+in-flight counts match a model, the drain takes only clean data and skips only failed
+commands, and in the staging stream the boundary moves only at a clean page end and
+then to the write pointer, the written entry is the write pointer, and at most eight
+reads are in flight (k-induction of length 3). Proved only to a bound: that a tag is
+never handed out while in use (20 cycles), the drain order (12 cycles), and the
+staging pointer order, occupancy, reload, clean start and drop properties (16 cycles,
+far short of a full turn of the 64-entry segment, which needs at least 64 written
+beats). Every property is also a
+concurrent assertion in a random simulation bench, and so are the staging invariants
+that an unbounded proof of the rest would need. Each proof runs under a 600-second
+limit, and a time-out or an undecided result fails the target. On a machine shared with
+other jobs, the whole target took 8.5 minutes, most of it in the bounded pool proof
+(7 minutes).
 
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
 across the twelve units, each to a copy of the design, and runs the test named for
 it: 22 are killed, 6 are proved equivalent (`dv/mutants/equivalent.tsv`, with the
-proofs in `dv/mutants/equiv/`), and 2 survive and are listed below.
+proofs in `dv/mutants/equiv/`), and 2 are waived (`dv/mutants/waivers.tsv`). The
+waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see
+before they are overwritten: the medium-class bit of an SQ is read only once the SQ is
+created, and the admin CQ size only once the admin queue is loaded.
 
 ## Known issues
 
@@ -184,11 +194,10 @@ proofs in `dv/mutants/equiv/`), and 2 survive and are listed below.
 - Not yet covered by a test: an Abort racing the fetch of its own command, strided
   CIDs that fill one set of the CID table, and CC.EN cleared at every phase of a long
   host write burst.
-- Mutants M26 and M28 (reset values in `smb_qctx` that are overwritten before use)
-  survive `make mutants`. Neither has a test that catches it or a finished
-  equivalence proof (`dv/mutants/open.tsv`).
-- `make formal` is not part of CI, and several of its properties are proved only to
-  a bound (see Verification).
+- Mutants M26 and M28 are waived with their reasons. Neither has a test that catches
+  it or a finished equivalence proof.
+- The staging pointer order, occupancy, reload and drop properties are proved only to
+  16 cycles, short of a full turn of the staging segment (see Verification).
 - `smb_qctx` (95,000 cells) and `smb_ctag` (154,000 cells) are larger than one
   layout run takes, so `make pnr` will need them at reduced sizes. Place and route,
   equivalence checking and a netlist simulation from unknown state have not been run.
