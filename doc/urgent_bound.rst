@@ -90,9 +90,10 @@ cycle in which ``m_desc`` hands over the command descriptor.
    * - Descriptor output (``smb_be``)
      - 2
      - 1
-     - One data descriptor, which has priority over command descriptors. Data
-       descriptors come at most once per committed host page, far less than once in
-       the few cycles that the urgent descriptor waits.
+     - One data-done descriptor, which has priority over command descriptors. There is
+       one for each finished Write, and a Write of at least 4 KiB takes 64 beats of
+       host reads, so no more than one comes in the few cycles that the urgent
+       descriptor waits.
    * - Total
      - 344
      - 73
