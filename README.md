@@ -161,8 +161,8 @@ beats). Every property is also a
 concurrent assertion in a random simulation bench, and so are the staging invariants
 that an unbounded proof of the rest would need. Each proof runs under a 600-second
 limit, and a time-out or an undecided result fails the target. On a machine shared with
-other jobs, the whole target took 8.5 minutes, most of it in the bounded pool proof
-(7 minutes).
+other jobs, the whole target took 8 minutes, and the bounded pool proof alone took
+nearly all of that (474 seconds).
 
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
 across the twelve units, each to a copy of the design, and runs the test named for
