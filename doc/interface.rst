@@ -594,7 +594,8 @@ admitted unindexed.
 In addition, a found command whose completion events have not all arrived is
 stopped. A Write in a host-to-device stream stops its data as under SQ deletion, and
 its data-done descriptor carries 0/07h, unless it has already failed or its data-done
-is already being sent. A DRAM write burst of the command that starts in the cycle of
+is already being sent. A Write found before it has entered a stream is stopped in the
+same way when it enters one, so it writes no data to DRAM. A DRAM write burst of the command that starts in the cycle of
 the stop is still written, and no later one is. An abort-tag descriptor is sent for
 the command. A Read that is moving its data in a device-to-host context issues no
 host write burst after the stop, except one whose address was already issued, waits
