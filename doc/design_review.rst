@@ -58,7 +58,7 @@ current design.
      - medium
      - The Abort waits for the fetch reads of that SQ outstanding at the request,
        matches only their SQEs, and answers after that.
-     - ``ctag_unit`` Abort cases (answer and completion status agree). The race against the command's own fetch is not yet covered at the top level
+     - ``ctag_unit`` Abort cases, ``abort_race`` (the request from 40 cycles before to 40 cycles after the SQE read returns, then the CID reused at once) and ``abort_states`` (answer and completion status agree in every state)
    * - E1
      - A back-end abort of the second Write in a stream skips the first Write's
        undrained beats, and the aborted Write's beats in flight land as the next
@@ -73,7 +73,7 @@ current design.
      - high
      - The in-flight count includes reserved tags of outstanding fetch reads, whose
        SQEs are dropped on return, and no retry is issued for a deleting SQ.
-     - ``sq_delete`` (deletion with commands mid-transfer). Deletion with a slow fetch read outstanding followed by re-creation is not yet covered
+     - ``sq_delete`` (deletion with commands mid-transfer) and ``sq_recreate`` (deletion with a slow fetch read outstanding, re-creation on the same ID at once)
    * - E3
      - CC.EN cleared with Writes in progress never reports their consumption and
        leaves stale reservations, so after a few clears no full-length Write can
@@ -95,7 +95,7 @@ current design.
      - high
      - Only new bursts stop. An accepted burst sends all its data beats, and the
        DRAM reads feeding it are kept.
-     - ``cc_en_toggle`` and ``perf_disable``. Clearing CC.EN at every phase of a long host write burst is not yet covered
+     - ``cc_en_toggle``, ``perf_disable`` and ``cc_en_burst`` (CC.EN cleared with the address only, part of the data, and the last beat sent with the response outstanding)
    * - B1
      - Under saturation the held urgent tags queue behind hundreds of transfers, so
        the ninth urgent command waits tens of thousands of cycles.
@@ -122,7 +122,7 @@ current design.
      - medium
      - Insertion never waits. An entry that does not fit is admitted unindexed and
        logged, and an Abort of it answers "not found".
-     - not yet covered (strided CIDs that fill one set are not generated)
+     - ``cid_set_fill`` (sixteen strided CIDs in one set, urgent commands admitted meanwhile, Aborts of the unindexed ones)
    * - R1
      - The CQE's SQ head is the fetch head. With a fetch read outstanding or retried,
        the host sees slots as free, refills them, and the late read returns the new
@@ -131,7 +131,7 @@ current design.
      - A second head per SQ advances in queue order over SQEs received without
        error. It is the CQE's SQ head, and the fetch head is used only for
        arbitration.
-     - every top-level test (the scoreboard checks each CQE's SQ head against the entries fetched)
+     - every top-level test (the scoreboard checks each CQE's SQ head against the entries fetched) and ``sqe_retry`` (slots refilled at once from each SQ head, with slow, poisoned and retried SQE reads)
    * - R2
      - A failed Write sends data-done while its DRAM writes are still outstanding.
        The tag is reused and a late burst overwrites the new command's data, and the
@@ -155,7 +155,7 @@ current design.
      - high
      - Not fixed yet. The planned fix releases the reservation when firmware accepts
        the request and reserves again before its CQE is posted.
-     - not yet covered (listed as a known issue)
+     - ``aer_admin`` (admin CQs of 2 and 4 entries with requests outstanding). It fails on the current design and is listed as a known issue
    * - R5
      - ``rst_n`` alone in mid-traffic leaves the bridge expecting data beats and the
        back end's credit total far ahead of the reset consumed count.

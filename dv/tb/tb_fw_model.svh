@@ -89,7 +89,7 @@ class tb_fw_model;
     write(16'(SMB_APB_IRQ_ENABLE), SMB_IRQ_ALL_MASK);
   endtask
 
-  task run();
+  virtual task run();
     running = 1;
     forever begin
       bit [31:0] status;
@@ -235,7 +235,7 @@ class tb_fw_model;
     write(16'(SMB_APB_CPL_STATUS), {21'd0, st[10:8], st[7:0]});
   endtask
 
-  task handle(int tag, bit [31:0] dw[16]);
+  virtual task handle(int tag, bit [31:0] dw[16]);
     bit [7:0] opc = dw[0][7:0];
     bit [15:0] cid = dw[0][31:16];
     bit [63:0] prp1 = {dw[7], dw[6]};

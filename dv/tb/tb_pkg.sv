@@ -13,4 +13,5 @@ package tb_pkg;
 `include "tb_fw_model.svh"
 `include "tb_env.svh"
 `include "tb_tests.svh"
+`include "tb_tests_recovery.svh"
 endpackage

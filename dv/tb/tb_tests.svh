@@ -770,32 +770,62 @@ class test_perf_disable extends tb_perf_test;
     super.new(env);
   endfunction
 
+  // Commands admitted and not yet completed
+  function int in_flight(tb_cmd cmds[$]);
+    int n = 0;
+    foreach (cmds[i]) n += cmds[i].desc_seen && !cmds[i].done;
+    return n;
+  endfunction
+
   virtual task body();
-    longint cycles;
+    int clear_points[3] = '{900, 960, 1000};
+    longint worst = 0;
     env.hw_reset();
     target_mode();
     env.bringup(0, 8);
-    env.create_io_queues(8, 160, 160, 8);
-    env.be.hold = 1;
-    for (int i = 0; i < 8 * 140; i++) begin
-      tb_cmd c = env.make_io(tb_chance(60) ? `SMB_OPC_READ : `SMB_OPC_WRITE, 1 + i % 8, 1, tb_urand_range(0, 15));
-      env.drv.submit(c, 0);
-      if (i % 8 == 7) for (int s = 1; s <= 8; s++) env.drv.ring_sq(s);
-    end
-    begin
+    foreach (clear_points[round]) begin
+      tb_cmd cmds[$];
+      longint cycles;
+      longint read_beats;
+      longint write_beats;
       int waited = 0;
-      while (env.be.open_cmds < 900 && waited < 200000) begin
-        env.drv.wait_cycles(100);
-        waited += 100;
+      bit ok;
+      if (round > 0) begin
+        env.sb.writes_forbidden = 0;
+        env.drv.enable(32, 32, 0, ok);
       end
+      env.create_io_queues(8, 400, 400, 8);
+
+      // Fill every queue, then ring them together
+      for (int i = 0; i < 8 * 390; i++) begin
+        tb_cmd c = env.make_io(tb_chance(70) ? `SMB_OPC_READ : `SMB_OPC_WRITE, 1 + i % 8, 1, tb_urand_range(15, 63));
+        env.drv.submit(c, 0);
+        cmds.push_back(c);
+      end
+      for (int s = 1; s <= 8; s++) env.drv.ring_sq(s);
+      while (in_flight(cmds) < clear_points[round] && waited < 200000) begin
+        env.drv.wait_cycles(10);
+        waited += 10;
+        if (waited % 10000 == 0)
+          tb_log::info($sformatf("%0d commands in flight, %0d completed", in_flight(cmds), env.sb.cqes));
+      end
+
+      // Data must be moving both ways when CC.EN is cleared
+      read_beats = env.host.rd_beats;
+      write_beats = env.host.wr_beats;
+      env.drv.wait_cycles(64 + tb_urand_range(0, 60));
+      tb_log::info($sformatf("round %0d: %0d commands in flight, %0d host read and %0d host write beats in the last cycles",
+                             round, in_flight(cmds), env.host.rd_beats - read_beats, env.host.wr_beats - write_beats));
+      if (in_flight(cmds) < 900) tb_log::error("fewer than 900 commands in flight");
+      if (env.host.rd_beats == read_beats || env.host.wr_beats == write_beats)
+        tb_log::error("data is not moving in both directions");
+      env.stop_slack = 4;
+      env.disable_controller(40000, cycles);
+      tb_log::info($sformatf("round %0d: CSTS.RDY fell %0d cycles after CC.EN was cleared", round, cycles));
+      if (cycles < 0 || cycles > worst) worst = (cycles < 0) ? 40000 : cycles;
+      env.drv.wait_cycles(2000);
     end
-    tb_log::info($sformatf("%0d commands open at the back end", env.be.open_cmds));
-    if (env.be.open_cmds < 900) tb_log::error("fewer than 900 commands in flight");
-    env.stop_slack = 4;
-    env.disable_controller(20000, cycles);
-    env.be.hold = 0;
-    report_target("CC.EN clear to CSTS.RDY low, cycles", real'(cycles), "<=", 8000);
-    env.drv.wait_cycles(2000);
+    report_target("CC.EN clear to CSTS.RDY low, worst cycles", real'(worst), "<=", 8000);
   endtask
 endclass
 
@@ -1558,6 +1588,6 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       t_pi_types = new(env);
       return t_pi_types;
     end
-    default: return null;
+    default: return tb_create_recovery_test(name, env);
   endcase
 endfunction
