@@ -659,7 +659,8 @@ class test_abort_race extends tb_recovery_test;
       stops.requested(c);
       rfw.abort_request(c.sqid, c.cid, a);
       t_req = a.t_req;
-      tb_log::info($sformatf("race %0d: request at %+0d cycles from the SQE read data", i, t_req - t_ret));
+      tb_log::info($sformatf("race %0d: request %0d cycles %s the SQE read data", i, t_req > t_ret ? t_req - t_ret : t_ret - t_req,
+                             t_req > t_ret ? "after" : t_req == t_ret ? "with" : "before"));
       if (a.answered) begin
         stops.answered(c, a.found, a.t_ans);
         report_answer(c, a.found, 1, "race");
