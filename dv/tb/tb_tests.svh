@@ -778,7 +778,7 @@ class test_perf_disable extends tb_perf_test;
   endfunction
 
   virtual task body();
-    int clear_points[3] = '{900, 960, 1000};
+    int clear_points[3] = '{920, 960, 1000};
     longint worst = 0;
     env.hw_reset();
     target_mode();
@@ -786,8 +786,9 @@ class test_perf_disable extends tb_perf_test;
     foreach (clear_points[round]) begin
       tb_cmd cmds[$];
       longint cycles;
-      longint read_beats;
-      longint write_beats;
+      longint read_beats[$];
+      longint write_beats[$];
+      longint sampled[$];
       int waited = 0;
       bit ok;
       if (round > 0) begin
@@ -803,21 +804,30 @@ class test_perf_disable extends tb_perf_test;
         cmds.push_back(c);
       end
       for (int s = 1; s <= 8; s++) env.drv.ring_sq(s);
+
+      // Keep the host beat counts of the last 80 cycles
       while (in_flight(cmds) < clear_points[round] && waited < 200000) begin
         env.drv.wait_cycles(10);
         waited += 10;
+        read_beats.push_back(env.host.rd_beats);
+        write_beats.push_back(env.host.wr_beats);
+        sampled.push_back(env.ctl.cycle);
+        if (sampled.size() > 8) begin
+          void'(read_beats.pop_front());
+          void'(write_beats.pop_front());
+          void'(sampled.pop_front());
+        end
         if (waited % 10000 == 0)
           tb_log::info($sformatf("%0d commands in flight, %0d completed", in_flight(cmds), env.sb.cqes));
       end
+      env.drv.wait_cycles(tb_urand_range(0, 20));
 
       // Data must be moving both ways when CC.EN is cleared
-      read_beats = env.host.rd_beats;
-      write_beats = env.host.wr_beats;
-      env.drv.wait_cycles(64 + tb_urand_range(0, 60));
-      tb_log::info($sformatf("round %0d: %0d commands in flight, %0d host read and %0d host write beats in the last cycles",
-                             round, in_flight(cmds), env.host.rd_beats - read_beats, env.host.wr_beats - write_beats));
+      tb_log::info($sformatf("round %0d: clearing CC.EN with %0d commands in flight, %0d host read and %0d host write beats in the last %0d cycles",
+                             round, in_flight(cmds), env.host.rd_beats - read_beats[0],
+                             env.host.wr_beats - write_beats[0], env.ctl.cycle - sampled[0]));
       if (in_flight(cmds) < 900) tb_log::error("fewer than 900 commands in flight");
-      if (env.host.rd_beats == read_beats || env.host.wr_beats == write_beats)
+      if (env.host.rd_beats == read_beats[0] || env.host.wr_beats == write_beats[0])
         tb_log::error("data is not moving in both directions");
       env.stop_slack = 4;
       env.disable_controller(40000, cycles);
