@@ -44,6 +44,8 @@ class tb_be_observer;
   endfunction
 endclass
 
+typedef class tb_be_hook;
+
 class tb_be_agent;
   virtual tb_be_if vif;
   virtual tb_ctl_if ctl;
@@ -73,6 +75,7 @@ class tb_be_agent;
   bit hold;
   bit corrupted[int];
   bit admin_slots[int];
+  tb_be_hook place_hook;
   longint open_cmds;
   longint open_cmds_max;
 
@@ -268,5 +271,6 @@ class tb_be_agent;
         dram_mem.write64(64'(mslot) + 64'(8 * s), tuple);
       end
     end
+    if (place_hook != null) place_hook.placed(j, mslot);
   endfunction
 endclass

@@ -125,7 +125,7 @@ class tb_cmd;
   endfunction
 
   // Host address of command byte offset x
-  function bit [63:0] host_addr(int x);
+  virtual function bit [63:0] host_addr(int x);
     int first = 4096 - prp1_off;
     if (x < first) return pages[0] + 64'(prp1_off + x);
     return pages[1+(x-first)/4096] + 64'((x - first) % 4096);

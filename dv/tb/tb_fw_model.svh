@@ -5,6 +5,8 @@ class tb_fw_event;
   longint t;
 endclass
 
+typedef class tb_fw_hook;
+
 class tb_fw_model;
   virtual tb_apb_if apb;
   virtual tb_ctl_if ctl;
@@ -21,6 +23,7 @@ class tb_fw_model;
   longint move_poll_count;
   bit [31:0] coal_disable[4];
   longint last_qop_t;
+  tb_fw_hook hook;
 
   function new(virtual tb_apb_if apb, virtual tb_ctl_if ctl, tb_be_agent be, tb_mem dmem);
     this.apb = apb;
@@ -244,6 +247,11 @@ class tb_fw_model;
     int qid = cdw10[15:0];
     int qsize = cdw10[31:16];
     bit [10:0] st = 0;
+    if (hook != null && hook.claims(opc, dw)) begin
+      hook.handle(tag, dw, st);
+      if (ctl.rst_n === 1'b1) complete(tag, 0, st);
+      return;
+    end
     case (opc)
       8'h06: begin
         bit [39:0] slot = data_base + (40'(tag) << 17);

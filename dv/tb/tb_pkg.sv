@@ -12,5 +12,7 @@ package tb_pkg;
 `include "tb_host_driver.svh"
 `include "tb_fw_model.svh"
 `include "tb_env.svh"
+`include "tb_data.svh"
 `include "tb_tests.svh"
+`include "tb_tests_data.svh"
 endpackage

@@ -62,14 +62,14 @@ class tb_ref_model;
     n = ns[c.nsid-1];
     if (c.slba + c.nlb + 1 > n.size) return `SMB_ST_LBA_RANGE;
     bytes = longint'(c.nlb + 1) << lbads(c);
-    if (bytes > `SMB_MDTS_BYTES) return `SMB_ST_INVALID_FIELD;
-    if (c.psdt != 0) return `SMB_ST_INVALID_FIELD;
-    if (c.prp1[1:0] != 0) return `SMB_ST_PRP_OFFSET;
-    if (c.prp1[11:0] + bytes > 4096) begin
+    if (bytes > `SMB_MDTS_BYTES || c.psdt == 2'b11) return `SMB_ST_INVALID_FIELD;
+    if (c.psdt == 0 && c.prp1[1:0] != 0) return `SMB_ST_PRP_OFFSET;
+    if (c.psdt == 0 && c.prp1[11:0] + bytes > 4096) begin
       if (c.prp2[1:0] != 0) return `SMB_ST_PRP_OFFSET;
       if (c.prp1[11:0] + bytes <= 8192 && c.prp2[11:0] != 0) return `SMB_ST_PRP_OFFSET;
     end
-    if (n.pitype != 0 && n.ms8 && !c.prinfo[3]) return `SMB_ST_INVALID_FIELD;
+    if (n.ms8 && c.mptr[1:0] != 0 && c.psdt == 0) return `SMB_ST_INVALID_FIELD;
+    if (n.ms8 && c.mptr[2:0] != 0 && c.psdt == 2'b10) return `SMB_ST_INVALID_FIELD;
     return `SMB_ST_SUCCESS;
   endfunction
 
@@ -106,7 +106,7 @@ class tb_ref_model;
   function int meta_blocks(tb_cmd c);
     int sectors;
     if (c.nsid < 1 || c.nsid > 16) return 0;
-    if (ns[c.nsid-1].pitype == 0 || !c.prinfo[3]) return 0;
+    if (!ns[c.nsid-1].ms8) return 0;
     sectors = c.nlb + 1;
     return (8 * sectors + 63) / 64;
   endfunction
@@ -125,6 +125,7 @@ endclass
 
 // Forward agent events to the scoreboard
 typedef class tb_scoreboard;
+typedef class tb_sb_hook;
 
 class tb_host_watch extends tb_axi_observer;
   tb_scoreboard sb;
@@ -241,6 +242,7 @@ class tb_scoreboard;
   longint dds;
   longint msix_total;
   bit check_msix_each = 1;
+  tb_sb_hook hook;
 
   function new(tb_ref_model ref_model, tb_mem hmem, tb_mem dmem, virtual tb_ctl_if ctl,
                tb_be_agent be);
@@ -400,6 +402,7 @@ class tb_scoreboard;
     int lo = page_lo[pfn];
     int delta = page_delta[pfn];
     int errors = 0;
+    if (hook != null && hook.host_data(w, c)) return;
     if (w.id < 16 || w.id > 19)
       tb_log::error($sformatf("%s: data write with AWID %0d", c.name(), w.id));
     if (c.cqe_seen) tb_log::error($sformatf("%s: data write at %h after its CQE", c.name(), w.addr));
@@ -699,7 +702,7 @@ class tb_scoreboard;
     end
     if (!c.status_ok(status) && !(c.bec_seen && c.bec_status != 0))
       tb_log::error($sformatf("%s: data-done status %03h, expected %s", c.name(), status, c.exp_text()));
-    check_dram_contents(c);
+    if (hook == null || !hook.data_done(c, blocks, status)) check_dram_contents(c);
     dram_lines.delete(tag);
     meta_lines.delete(tag);
     if (c.cqe_seen) by_tag.delete(tag);

@@ -1180,7 +1180,7 @@ class test_admission extends tb_traffic_test;
       6: c = env.make_io(`SMB_OPC_WRITE, 1, 2, 32);
       7: begin
         c = env.make_io(`SMB_OPC_READ, 1, 1, 7);
-        c.psdt = 2'b01;
+        c.psdt = 2'b11;
       end
       8: begin
         c = env.make_io(`SMB_OPC_WRITE, 1, 1, 7);
@@ -1197,6 +1197,7 @@ class test_admission extends tb_traffic_test;
       11: begin
         c = env.make_io(`SMB_OPC_WRITE, 1, 3, 7);
         c.prinfo[3] = 1'b0;
+        c.mptr[1:0] = 2'b10;
       end
       default: begin
         c = env.make_io(`SMB_OPC_READ, 1, 1, 7);
@@ -1558,6 +1559,6 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       t_pi_types = new(env);
       return t_pi_types;
     end
-    default: return null;
+    default: return tb_create_data_test(name, env);
   endcase
 endfunction
