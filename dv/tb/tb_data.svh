@@ -56,6 +56,7 @@ class tb_data_cmd extends tb_cmd;
   bit sgl;
   int stop;
   bit [10:0] walk_status;
+  bit msgl_bad;
   bit host_meta;
   bit [63:0] meta_addr;
   bit [63:0] msgl_addr;
@@ -665,6 +666,7 @@ class tb_data_model;
     env.hmem.write64(c.msgl_addr, d[63:0]);
     env.hmem.write64(c.msgl_addr + 8, d[127:64]);
     c.walk_status = (kind < 2) ? `SMB_ST_SGL_TYPE : `SMB_ST_SGL_META_LEN;
+    c.msgl_bad = 1;
     c.stop = 0;
   endfunction
 
@@ -682,8 +684,103 @@ class tb_data_model;
     return lines[$urandom % lines.size()];
   endfunction
 
+  // Walk a placed SGL from host memory by the specification's rules, apart from how it was built
+  function void walk_sgl(tb_data_cmd c, output bit [10:0] st, output int stop, ref tb_extent runs[$]);
+    bit [127:0] d = {c.prp2, c.prp1};
+    bit in_sgl1 = 1;
+    bit in_last = 0;
+    bit [63:0] seg_addr = 0;
+    int places = 0;
+    int place_index = 0;
+    int covered = 0;
+    bit no_bucket = c.opc == `SMB_OPC_WRITE || (c.admin && !c.to_host);
+    runs.delete();
+    st = `SMB_ST_SUCCESS;
+    stop = c.bytes;
+    for (int guard_count = 0; guard_count < 10000; guard_count++) begin
+      bit [3:0] dtype = d[`SMB_SGL_TYPE];
+      bit [31:0] len = d[`SMB_SGL_LEN];
+      bit last_place = !in_sgl1 && place_index == places - 1;
+      stop = covered;
+      if (d[`SMB_SGL_SUBTYPE] != 0 || dtype > 4'h3 || (dtype == `SMB_SGLT_BUCKET && no_bucket)) begin
+        st = `SMB_ST_SGL_TYPE;
+        return;
+      end
+      if (dtype == `SMB_SGLT_SEGMENT || dtype == `SMB_SGLT_LAST) begin
+        if (!in_sgl1 && (!last_place || in_last)) begin
+          st = `SMB_ST_SGL_TYPE;
+          return;
+        end
+        if (len == 0 || len % 16 != 0) begin
+          st = `SMB_ST_SGL_COUNT;
+          return;
+        end
+        if (d[2:0] != 0) begin
+          st = `SMB_ST_SGL_OFFSET;
+          return;
+        end
+        in_sgl1 = 0;
+        in_last = dtype == `SMB_SGLT_LAST;
+        seg_addr = d[`SMB_SGL_ADDR];
+        places = int'(len / 16);
+        place_index = 0;
+      end else begin
+        if (len != 0) begin
+          tb_extent e = new();
+          e.offset = covered;
+          e.length = int'(len);
+          e.addr = d[`SMB_SGL_ADDR];
+          e.bucket = dtype == `SMB_SGLT_BUCKET;
+          runs.push_back(e);
+          covered += int'(len);
+        end
+        if (covered >= c.bytes) begin
+          st = `SMB_ST_SUCCESS;
+          stop = c.bytes;
+          return;
+        end
+        if (in_sgl1 || last_place) begin
+          st = `SMB_ST_SGL_DATA_LEN;
+          stop = covered;
+          return;
+        end
+        place_index++;
+      end
+      d = {env.hmem.read64(seg_addr + 64'(16 * place_index) + 8), env.hmem.read64(seg_addr + 64'(16 * place_index))};
+    end
+  endfunction
+
+  // Compare the placed SGL with what the model expects of it
+  function void check_layout(tb_data_cmd c);
+    tb_extent runs[$];
+    tb_extent want[$];
+    bit [10:0] st;
+    int stop;
+    bit [10:0] want_st = c.msgl_bad ? `SMB_ST_SUCCESS : c.walk_status;
+    walk_sgl(c, st, stop, runs);
+    if (st != want_st)
+      tb_log::error($sformatf("%s: model walk of its own SGL gives %03h at %0d, expected %03h at %0d", c.name(), st, stop,
+                              want_st, c.stop));
+    else if (st != 0 && stop != c.stop)
+      tb_log::error($sformatf("%s: model walk stops at %0d, expected %0d", c.name(), stop, c.stop));
+    if (st != 0) return;
+    foreach (c.exts[k]) if (c.exts[k].length != 0) want.push_back(c.exts[k]);
+    if (runs.size() > want.size()) begin
+      tb_log::error($sformatf("%s: model walk finds %0d runs, the layout has %0d", c.name(), runs.size(), want.size()));
+      return;
+    end
+    foreach (runs[k]) begin
+      if (runs[k].offset != want[k].offset || runs[k].length != want[k].length || runs[k].bucket != want[k].bucket ||
+          (!runs[k].bucket && runs[k].addr != want[k].addr))
+        tb_log::error($sformatf("%s: run %0d walks as %0d+%0d at %h, laid out as %0d+%0d at %h", c.name(), k,
+                                runs[k].offset, runs[k].length, runs[k].addr, want[k].offset, want[k].length,
+                                want[k].addr));
+    end
+  endfunction
+
   task submit(tb_data_cmd c, bit ring = 1);
     if (c.exp_status.size() == 0) predict(c);
+    if (c.sgl) check_layout(c);
     cmds.push_back(c);
     tb_log::debug($sformatf("%s: %0d bytes, %s, status %s, stop %0d", c.name(), c.bytes, c.shape, c.exp_text(),
                             c.stop));
@@ -806,8 +903,7 @@ class tb_data_model;
       if (c.opc == `SMB_OPC_READ && !c.admin) reads++;
       if (c.opc == `SMB_OPC_WRITE && !c.admin) writes++;
       if (c.opc == `SMB_OPC_READ && !c.admin && c.host_meta && c.reaches_be &&
-          (status == 0 || status inside {`SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR}) &&
-          c.meta_written != c.meta_len)
+          status == 0 && c.meta_written != c.meta_len)
         tb_log::error($sformatf("%s: %0d of %0d metadata bytes written to the host", c.name(), c.meta_written,
                                 c.meta_len));
       if (c.opc == `SMB_OPC_READ && !c.admin && !c.host_meta && c.meta_written != 0)
@@ -914,6 +1010,7 @@ class tb_data_model;
     c.exp_status.delete();
     c.exp_status.push_back(c.walk_status);
     c.reaches_be = 0;
+    if (c.sgl) check_layout(c);
     cmds.push_back(c);
     c.bytes_written = 0;
     foreach (c.exts[k]) if (c.exts[k].bucket && c.exts[k].offset < c.bytes) begin

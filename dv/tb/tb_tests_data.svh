@@ -43,6 +43,13 @@ class tb_data_test extends tb_traffic_test;
     model.final_check();
   endtask
 
+  // Compare the error-log entries of one code with the number expected
+  function void expect_events(bit [7:0] code, int count);
+    int seen = env.fw.count_events(code);
+    tb_log::info($sformatf("error log: %0d entries of code %02h, expected %0d", seen, code, count));
+    if (seen != count) tb_log::error($sformatf("error log holds %0d entries of code %02h, expected %0d", seen, code, count));
+  endfunction
+
   function int random_nlb(int nsid, int max_512 = 63, int max_4k = 7);
     return env.be.ns[nsid-1].lba4k ? tb_urand_range(0, max_4k) : tb_urand_range(0, max_512);
   endfunction
@@ -71,10 +78,14 @@ class test_sgl_shapes extends tb_data_test;
 
     tb_log::info("one-byte blocks, blocks crossing 4 KiB and bit buckets");
     c = model.new_cmd(`SMB_OPC_READ, 1, 1, 0);
-    model.sgl_items(c, c.bytes, 200, 30, 1, 50, 0);
-    foreach (c.exts[k]) c.exts[k].length = 1;
-    for (int k = 0; k < c.exts.size(); k++) c.exts[k].offset = k;
-    while (c.exts.size() > 128) void'(c.exts.pop_back());
+    for (int k = 0; k < 128; k++) begin
+      tb_extent e = new();
+      e.offset = k;
+      e.length = 1;
+      e.bucket = tb_chance(30);
+      if (!e.bucket) e.addr = model.place(c, 1, 1, 0);
+      c.exts.push_back(e);
+    end
     begin
       tb_extent e = new();
       e.offset = 128;
@@ -226,6 +237,7 @@ class test_sgl_host_errors extends tb_data_test;
   virtual task body();
     tb_err_rule rules[$];
     int counts[$];
+    bit on_list[$];
     start();
     bring_up(2);
     for (int i = 0; i < 60; i++) begin
@@ -265,6 +277,7 @@ class test_sgl_host_errors extends tb_data_test;
       end
       rules.push_back(env.host.add_rd_rule(line, line + 63, kind, count));
       counts.push_back(count);
+      on_list.push_back(on_segment && c.segs.size() != 0);
       model.submit(c);
       wait_room(16);
       env.drv.wait_cycles(tb_urand_range(0, 300));
@@ -285,12 +298,24 @@ class test_sgl_host_errors extends tb_data_test;
       end
       rules.push_back(env.host.add_rd_rule({c.msgl_addr[63:6], 6'd0}, {c.msgl_addr[63:6], 6'd63}, i % 3, count));
       counts.push_back(count);
+      on_list.push_back(1);
       model.submit(c);
     end
     finish();
-    foreach (rules[i])
-      if (rules[i].hits != counts[i])
-        tb_log::error($sformatf("injection at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits, counts[i]));
+    begin
+      int retries[2] = '{0, 0};
+      int fails[2] = '{0, 0};
+      foreach (rules[i]) begin
+        if (rules[i].hits != counts[i])
+          tb_log::error($sformatf("injection at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits, counts[i]));
+        retries[on_list[i]] += counts[i] >= 1;
+        fails[on_list[i]] += counts[i] >= 2;
+      end
+      expect_events(`SMB_EVC_H2D_ROLLBACK, retries[0]);
+      expect_events(`SMB_EVC_H2D_FAIL, fails[0]);
+      expect_events(`SMB_EVC_LIST_RETRY, retries[1]);
+      expect_events(`SMB_EVC_LIST_FAIL, fails[1]);
+    end
   endtask
 endclass
 
@@ -443,6 +468,18 @@ class test_pract_clear extends tb_data_test;
       end
     end
     finish();
+    begin
+      int write_fails = 0;
+      int read_fails = 0;
+      foreach (model.cmds[i]) begin
+        if (model.cmds[i].exp_status[0] == `SMB_ST_SUCCESS) continue;
+        if (model.cmds[i].opc == `SMB_OPC_WRITE) write_fails++;
+        else read_fails++;
+      end
+      expect_events(`SMB_EVC_H2D_PI_ROLLBACK, write_fails);
+      expect_events(`SMB_EVC_H2D_PI_FAIL, write_fails);
+      expect_events(`SMB_EVC_PI_READ_ERR, read_fails);
+    end
     foreach (statuses[st]) tb_log::info($sformatf("status %03h: %0d commands", st, statuses[st]));
     if (statuses.num() != 4) tb_log::error($sformatf("%0d distinct statuses, expected success and the three checks",
                                                      statuses.num()));
@@ -528,9 +565,18 @@ class test_meta_poison extends tb_data_test;
       model.submit(c);
     end
     finish();
-    foreach (rules[i])
-      if (rules[i].hits != counts[i])
-        tb_log::error($sformatf("injection at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits, counts[i]));
+    begin
+      int retries = 0;
+      int fails = 0;
+      foreach (rules[i]) begin
+        if (rules[i].hits != counts[i])
+          tb_log::error($sformatf("injection at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits, counts[i]));
+        retries += counts[i] >= 1;
+        fails += counts[i] >= 2;
+      end
+      expect_events(`SMB_EVC_H2D_ROLLBACK, retries);
+      expect_events(`SMB_EVC_H2D_FAIL, fails);
+    end
   endtask
 endclass
 
@@ -584,13 +630,13 @@ class test_sgl_moves extends tb_data_test;
     c.bytes = 4096;
     c.stop = 4096;
     model.use_sgl(c, 6, 0, 0, 3);
-    for (int b = 0; b < 4; b++) c.expect_byte[536+b] = model.SGLS[8*b+:8];
+    for (int b = 0; b < 4; b++) c.expect_byte[536+b] = tb_data_model::SGLS[8*b+:8];
     model.submit_admin(c);
     env.drv.wait_done(c);
     begin
       bit [31:0] sgls;
       for (int b = 0; b < 4; b++) sgls[8*b+:8] = env.hmem.read_byte(c.host_addr(536 + b));
-      if (sgls != model.SGLS) tb_log::error($sformatf("Identify SGLS reads %h at the host", sgls));
+      if (sgls != tb_data_model::SGLS) tb_log::error($sformatf("Identify SGLS reads %h at the host", sgls));
     end
     model.identify_sgls = 0;
 
@@ -654,9 +700,10 @@ class test_perf_sgl extends tb_data_test;
     env.drain();
     t_start = cmds[warm-1].t_cqe;
     t_end = cmds[0].t_cqe;
+    // Count only the data of commands that completed with success
     foreach (cmds[i]) begin
       if (cmds[i].t_cqe > t_end) t_end = cmds[i].t_cqe;
-      if (i >= warm) bytes += cmds[i].bytes;
+      if (i >= warm && cmds[i].cqe_seen && cmds[i].cqe[123:113] == 0) bytes += cmds[i].bytes;
     end
     rate = (t_end > t_start) ? real'(bytes) / real'(t_end - t_start) : 0.0;
   endtask
