@@ -57,6 +57,7 @@ class tb_data_cmd extends tb_cmd;
   int stop;
   bit [10:0] walk_status;
   bit msgl_bad;
+  longint stopped_at = -1;
   bit host_meta;
   bit [63:0] meta_addr;
   bit [63:0] msgl_addr;
@@ -794,6 +795,9 @@ class tb_data_model;
     if (!$cast(c, base)) return 0;
     if (w.id < 16 || w.id > 19) tb_log::error($sformatf("%s: data write with AWID %0d", c.name(), w.id));
     if (c.cqe_seen) tb_log::error($sformatf("%s: data write at %h after its CQE", c.name(), w.addr));
+    if (c.stopped_at >= 0 && w.t_aw > c.stopped_at)
+      tb_log::error($sformatf("%s: host write at %h issued at cycle %0d, after Abort found it at %0d", c.name(), w.addr,
+                              w.t_aw, c.stopped_at));
     foreach (w.data[b]) begin
       bit [63:0] line = {w.addr[63:6], 6'd0} + 64 * b;
       for (int i = 0; i < 64; i++) begin

@@ -342,6 +342,7 @@ class test_sgl_abort extends tb_data_test;
       waited += 16;
     end
     found = value[0];
+    if (found) c.stopped_at = env.ctl.cycle;
   endtask
 
   virtual task body();
@@ -366,6 +367,8 @@ class test_sgl_abort extends tb_data_test;
     foreach (victims[i]) begin
       bit [10:0] status = victims[i].cqe[123:113];
       if (!victims[i].cqe_seen) continue;
+      tb_log::info($sformatf("%s: Abort %s, CQE status %03h", victims[i].name(), found[i] ? "found" : "not found",
+                             status));
       if (found[i] != (status == `SMB_ST_ABORT_REQUESTED))
         tb_log::error($sformatf("%s: Abort answered found %0d, CQE status %03h", victims[i].name(), found[i], status));
     end
