@@ -129,6 +129,18 @@ endclass
 
 typedef class tb_data_model;
 
+// Bus rules of metadata slot writes and of list reads
+class tb_data_watch extends tb_axi_observer;
+  tb_data_model model;
+  virtual function void on_write(string name, tb_wr_rec w);
+    if (name == "dram") model.meta_strobes(w);
+  endfunction
+  virtual function void on_ar(string name, tb_rd_req r);
+    if (name == "host" && r.id == `SMB_ID_LIST && (r.len != 1 || r.addr[5:0] != 0))
+      tb_log::error($sformatf("list read at %h of %0d beats, expected one aligned beat", r.addr, r.len));
+  endfunction
+endclass
+
 // Scoreboard, back-end and firmware hooks of the model
 class tb_sb_hook;
   tb_data_model model;
@@ -162,6 +174,7 @@ class tb_data_model;
   tb_sb_hook sb_hook;
   tb_be_hook be_hook;
   tb_fw_hook fw_hook;
+  tb_data_watch watch;
   tb_data_cmd cmds[$];
   tb_data_cmd admin_by_cid[int];
   bit [63:0] tuple_xor[bit [63:0]];
@@ -183,6 +196,10 @@ class tb_data_model;
     sb_hook.model = this;
     be_hook.model = this;
     fw_hook.model = this;
+    watch = new();
+    watch.model = this;
+    env.dram.observers.push_back(watch);
+    env.host.observers.push_back(watch);
     env.sb.hook = sb_hook;
     env.be.place_hook = be_hook;
     env.fw.hook = fw_hook;
@@ -885,6 +902,29 @@ class tb_data_model;
       end
     end
     return 1;
+  endfunction
+
+  // Strobes of a metadata slot write cover exactly the tuples of the command in that block
+  function void meta_strobes(tb_wr_rec w);
+    bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
+    int tag;
+    int x;
+    tb_cmd c;
+    if (w.id != `SMB_DID_META_WRITE || a < env.be.meta_base || a >= env.be.meta_base + (64'd1024 << 11)) return;
+    tag = int'((a - env.be.meta_base) >> 11);
+    x = int'((a - env.be.meta_base) & 64'h7C0);
+    if (!env.sb.by_tag.exists(tag)) return;
+    c = env.sb.by_tag[tag];
+    foreach (w.strb[b]) begin
+      int first = (x + 64 * b) / 8;
+      int count = c.nlb + 1 - first;
+      bit [63:0] want;
+      if (count > 8) count = 8;
+      want = (count <= 0) ? 64'd0 : (count == 8) ? '1 : (64'd1 << (8 * count)) - 1;
+      if (w.strb[b] != want)
+        tb_log::error($sformatf("%s: metadata slot write at block %0d with strobe %h, expected %h", c.name(),
+                                (x + 64 * b) / 64, w.strb[b], want));
+    end
   endfunction
 
   // Metadata of Reads in the back end's slot
