@@ -66,6 +66,7 @@ class tb_data_cmd extends tb_cmd;
   int meta_written;
   int bucket_bytes;
   int cache_index;
+  int addr_cache;
   bit [7:0] expect_byte[int];
   string shape;
 
@@ -93,9 +94,15 @@ class tb_data_cmd extends tb_cmd;
 
   // Command offset of a host byte, or -1
   function int offset_of(bit [63:0] a);
+    if (addr_cache < exts.size() && !exts[addr_cache].bucket && a >= exts[addr_cache].addr &&
+        a < exts[addr_cache].addr + 64'(exts[addr_cache].length))
+      return exts[addr_cache].offset + int'(a - exts[addr_cache].addr);
     foreach (exts[k]) begin
       if (exts[k].bucket || exts[k].length == 0) continue;
-      if (a >= exts[k].addr && a < exts[k].addr + 64'(exts[k].length)) return exts[k].offset + int'(a - exts[k].addr);
+      if (a >= exts[k].addr && a < exts[k].addr + 64'(exts[k].length)) begin
+        addr_cache = k;
+        return exts[k].offset + int'(a - exts[k].addr);
+      end
     end
     return -1;
   endfunction
