@@ -621,7 +621,7 @@ class tb_data_model;
       case (kind)
         0, 1: if (data) picks.push_back(w);
         2: if (data && !w.in_sqe) picks.push_back(w);
-        3: if (data) picks.push_back(w);
+        3, 7: if (data) picks.push_back(w);
         4, 5, 6: if (w.pointer) picks.push_back(w);
         default: ;
       endcase
@@ -648,6 +648,11 @@ class tb_data_model;
       4: begin
         d.bits[`SMB_SGL_LEN] = 0;
         c.walk_status = `SMB_ST_SGL_COUNT;
+      end
+      7: begin
+        d.bits[`SMB_SGL_TYPE] = `SMB_SGLT_BUCKET;
+        d.bits[`SMB_SGL_LEN] = 0;
+        c.walk_status = `SMB_ST_SGL_TYPE;
       end
       5: begin
         d.bits[`SMB_SGL_LEN] = d.bits[`SMB_SGL_LEN] + 32'(tb_chance(50) ? 8 : tb_urand_range(1, 15));

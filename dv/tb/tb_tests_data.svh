@@ -157,12 +157,12 @@ class test_sgl_errors extends tb_data_test;
 
     tb_log::info("bad descriptors reached by the walk");
     for (int round = 0; round < 4; round++) begin
-      for (int kind = 0; kind <= 6; kind++) begin
+      for (int kind = 0; kind <= 7; kind++) begin
         for (int dir = 0; dir < 2; dir++) begin
           bit [7:0] opc = dir ? `SMB_OPC_WRITE : `SMB_OPC_READ;
           int nsid = tb_chance(50) ? 1 : 2;
           tb_data_cmd c;
-          if (kind == 3 && opc == `SMB_OPC_READ) continue;
+          if ((kind == 3 || kind == 7) && opc == `SMB_OPC_READ) continue;
           c = model.new_cmd(opc, 1 + dir, nsid, random_nlb(nsid));
           model.use_sgl(c, tb_urand_range(2, 16), 0, 0, tb_urand_range(1, 5));
           if (!model.sgl_break(c, kind)) continue;
