@@ -731,6 +731,33 @@ class test_perf_sgl extends tb_data_test;
   endtask
 endclass
 
+// Credit for exactly one full Write with host metadata, with lost limit updates
+class test_meta_credit extends tb_data_test;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    start();
+    env.be.credit_window = 2080;
+    env.be.credit_lost_pct = 50;
+    bring_up(3);
+    for (int i = 0; i < 48; i++) begin
+      int nsid = (i % 3 == 0) ? 7 : (i % 3 == 1) ? 3 : 8;
+      bit [7:0] opc = (i % 4 == 3) ? `SMB_OPC_READ : `SMB_OPC_WRITE;
+      tb_data_cmd c = model.new_cmd(opc, 1 + i % 3, nsid, env.be.ns[nsid-1].lba4k ? 31 : 255);
+      if (nsid == 3) c.prinfo[3] = tb_chance(50);
+      if (tb_chance(50)) model.use_prp(c, 4 * tb_urand_range(0, 1023), 0);
+      else model.use_sgl(c, tb_urand_range(1, 16), 0, 0, tb_urand_range(1, 6));
+      if (!(env.be.ns[nsid-1].pitype != 0 && c.prinfo[3])) model.use_meta(c, c.sgl && tb_chance(50));
+      if (opc == `SMB_OPC_WRITE && c.host_meta) model.host_tuples(c);
+      model.submit(c);
+      if ((i + 1) % 12 == 0) tb_log::info($sformatf("%0d of 48 submitted, %0d outstanding", i + 1, env.outstanding()));
+    end
+    finish();
+  endtask
+endclass
+
 // PRP traffic through the model, which the design today accepts
 class test_data_model_prp extends tb_data_test;
   function new(tb_env env);
@@ -770,6 +797,7 @@ function automatic tb_test tb_create_data_test(string name, tb_env env);
   test_sgl_moves t_sgl_moves;
   test_perf_sgl t_perf_sgl;
   test_data_model_prp t_data_model_prp;
+  test_meta_credit t_meta_credit;
   case (name)
     "sgl_shapes": begin
       t_sgl_shapes = new(env);
@@ -810,6 +838,10 @@ function automatic tb_test tb_create_data_test(string name, tb_env env);
     "perf_sgl": begin
       t_perf_sgl = new(env);
       return t_perf_sgl;
+    end
+    "meta_credit": begin
+      t_meta_credit = new(env);
+      return t_meta_credit;
     end
     "data_model_prp": begin
       t_data_model_prp = new(env);
