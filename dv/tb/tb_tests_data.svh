@@ -758,7 +758,7 @@ class test_meta_credit extends tb_data_test;
   endtask
 endclass
 
-// PRP traffic through the model, which the design today accepts
+// PRP traffic through the model, with corrupted tuples on Reads
 class test_data_model_prp extends tb_data_test;
   function new(tb_env env);
     super.new(env);
