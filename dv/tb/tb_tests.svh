@@ -1292,7 +1292,7 @@ class test_admission extends tb_traffic_test;
       6: c = env.make_io(`SMB_OPC_WRITE, 1, 2, 32);
       7: begin
         c = env.make_io(`SMB_OPC_READ, 1, 1, 7);
-        c.psdt = 2'b01;
+        c.psdt = 2'b11;
       end
       8: begin
         c = env.make_io(`SMB_OPC_WRITE, 1, 1, 7);
@@ -1309,6 +1309,7 @@ class test_admission extends tb_traffic_test;
       11: begin
         c = env.make_io(`SMB_OPC_WRITE, 1, 3, 7);
         c.prinfo[3] = 1'b0;
+        c.mptr[1:0] = 2'b10;
       end
       default: begin
         c = env.make_io(`SMB_OPC_READ, 1, 1, 7);
@@ -1670,6 +1671,11 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       t_pi_types = new(env);
       return t_pi_types;
     end
-    default: return tb_create_recovery_test(name, env);
+    default: begin
+      tb_test t;
+      t = tb_create_recovery_test(name, env);
+      if (t == null) t = tb_create_data_test(name, env);
+      return t;
+    end
   endcase
 endfunction
