@@ -377,10 +377,33 @@ the list and segment readers taking turns.
 A walker is picked only when its previous page has left the unit, and the room bit of
 its data unit is sampled at the pick, two cycles before ``pg_valid``. A room bit that
 is registered and falls in the cycle after a page is taken is therefore safe. One
-walker gets at most one page every three cycles. ``walk_ready`` is low while the
-walker has a walk running, a page inside the unit, a descriptor being decoded or a
-line read outstanding, so a walker can stay busy after an error page until its
-prefetched reads return.
+walker gets at most one page every three cycles. ``walk_ready`` has one bit per
+walker, and a bit is low while its walker has a walk running, a page inside the unit,
+a descriptor being decoded or a line read outstanding, so a walker can stay busy after
+an error page until its prefetched reads return.
+
+No ready of ``smb_dptr`` or of the data units depends on an index presented in the
+same cycle. Each side offers a vector with one bit per walker and the other side
+selects the bit of its own registered index.
+
+.. list-table:: Ready vectors between the walkers and the data units
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+     - Source
+   * - ``h2d_walk_ready``, ``d2h_walk_ready``
+     - ``smb_dptr``
+     - Register, set in the cycle after its walker is idle and cleared in the cycle
+       after a walk is taken, so a walker is offered one cycle after it goes idle
+   * - ``h2d_pg_ready``
+     - ``smb_h2d``
+     - The room bits of the streams
+   * - ``d2h_pg_ready``
+     - ``smb_d2h``
+     - The intake readies of the page queues of the contexts
+
+Every walker is offered in the first cycle after reset.
 
 A PRP walk takes the number of list entries, and so whether PRP2 is a page or a list
 pointer and where the chain pointer stands, from the buffer length in ``XF_TOTAL``
@@ -473,6 +496,11 @@ A stream holds up to four commands that are not yet done (32 command places in a
 and takes a new command only once the previous command's last page has committed and
 its beats in flight have returned. Urgent records take the highest free stream and
 normal records the lowest. A record first reserves its credit, then starts its walk.
+
+``h2dq_ready`` comes from the intake state alone. It leaves out the quiesce stop,
+because the tag unit holds ``h2dq_valid`` low during a stop. The unit uses a copy of
+``data_base`` registered one cycle late, which is safe because firmware sets it before
+the controller is enabled.
 The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
 yet committed, and stays low after a failure until the walk's last page has arrived.
 A page may have any byte address and any length from one byte to 4 KiB.
@@ -559,6 +587,10 @@ alignment with byte granularity, and writes one host burst per page piece.
    * - Metadata buffer
      - 128 x 512 bits
      - 32 beats per context, the whole metadata of a 128 KiB command
+
+``d2hq_ready`` depends only on registers and the urgent bit of the offered record. It
+leaves out the quiesce stop, because the tag unit holds ``d2hq_valid`` low during a
+stop, and it uses a copy of ``urgent_active`` registered one cycle late.
 
 A context needs the metadata slot when its namespace has a PI type other than 0, so
 that the tuples are checked, or when the command has host metadata (8-byte metadata

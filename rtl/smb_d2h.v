@@ -26,12 +26,12 @@ module smb_d2h (
 
     // Walkers
     output wire                  walk_valid,
-    input  wire                  walk_ready,
+    input  wire [ `SMB_NCTX-1:0] walk_ready,
     output wire [`SMB_CTX_W-1:0] walk_ctx,
     output wire [ `SMB_XF_W-1:0] walk_xfer,
     output wire [ `SMB_NCTX-1:0] pg_room,
     input  wire                  pg_valid,
-    output wire                  pg_ready,
+    output wire [ `SMB_NCTX-1:0] pg_ready,
     input  wire [`SMB_CTX_W-1:0] pg_ctx,
     input  wire [ `SMB_PG_W-1:0] pg_data,
 
@@ -136,27 +136,41 @@ module smb_d2h (
   wire in_urgent = d2hq_xfer[`SMB_XF_URGENT];
   wire [NCTX-1:0] free_ctx = ~busy_reg;
 
+  // Copy the urgent setting
+  // The setting changes only when a queue is created or deleted, so a copy a cycle
+  // late keeps the port delay off the intake ready.
+  reg urgent_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_active_reg <= 1'b0;
+    end else begin
+      urgent_active_reg <= urgent_active;
+    end
+  end
+
   // Keep the last context for urgent work while an urgent queue exists
-  wire [NCTX-1:0] normal_ok = urgent_active ? {1'b0, free_ctx[2:0]} : free_ctx;
+  wire [NCTX-1:0] normal_ok = urgent_active_reg ? {1'b0, free_ctx[2:0]} : free_ctx;
   reg [`SMB_CTX_W-1:0] pick_ctx;
-  reg pick_ok;
   always @(*) begin
-    pick_ok  = 1'b0;
     pick_ctx = 2'd0;
     if (in_urgent && free_ctx[`SMB_CTX_URGENT]) begin
-      pick_ok  = 1'b1;
       pick_ctx = `SMB_CTX_URGENT;
     end else begin
       for (i = NCTX - 1; i >= 0; i = i - 1) begin
         if (in_urgent ? free_ctx[i] : normal_ok[i]) begin
-          pick_ok  = 1'b1;
           pick_ctx = i[`SMB_CTX_W-1:0];
         end
       end
     end
   end
 
-  assign d2hq_ready = rst_n && !qsc_stop && !qsc_clear && !walk_valid_reg && pick_ok;
+  // Offer the intake from registers and the urgent bit alone
+  // The requester holds its valid low in a stop, so the stop is left out of the
+  // ready to keep it off the port-to-port path.
+  wire normal_room = |normal_ok;
+  wire urgent_room = free_ctx[`SMB_CTX_URGENT];
+  assign d2hq_ready = rst_n && !walk_valid_reg && (normal_room || (in_urgent && urgent_room));
   wire accept = d2hq_valid && d2hq_ready;
 
   wire [`SMB_BYTES_W-1:0] in_bytes = d2hq_xfer[`SMB_XF_BYTES];
@@ -183,7 +197,7 @@ module smb_d2h (
       walk_valid_reg <= 1'b0;
     end else if (accept) begin
       walk_valid_reg <= 1'b1;
-    end else if (walk_valid && walk_ready) begin
+    end else if (walk_valid && walk_ready[walk_ctx_reg]) begin
       walk_valid_reg <= 1'b0;
     end
   end
@@ -222,7 +236,7 @@ module smb_d2h (
   wire [NCTX-1:0] head_bucket;
   wire [NCTX-1:0] head_meta;
 
-  assign pg_ready = rst_n && pf_in_ready[pg_ctx];
+  assign pg_ready = {NCTX{rst_n}} & pf_in_ready;
 
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_page

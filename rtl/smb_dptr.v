@@ -10,23 +10,23 @@ module smb_dptr (
 
     // Write walkers, one per stream
     input  wire                     h2d_walk_valid,
-    output wire                     h2d_walk_ready,
+    output wire [ `SMB_NSTREAM-1:0] h2d_walk_ready,
     input  wire [`SMB_STREAM_W-1:0] h2d_walk_stream,
     input  wire [    `SMB_XF_W-1:0] h2d_walk_xfer,
     input  wire [ `SMB_NSTREAM-1:0] h2d_pg_room,
     output wire                     h2d_pg_valid,
-    input  wire                     h2d_pg_ready,
+    input  wire [ `SMB_NSTREAM-1:0] h2d_pg_ready,
     output wire [`SMB_STREAM_W-1:0] h2d_pg_stream,
     output wire [    `SMB_PG_W-1:0] h2d_pg_data,
 
     // Read walkers, one per context
     input  wire                  d2h_walk_valid,
-    output wire                  d2h_walk_ready,
+    output wire [ `SMB_NCTX-1:0] d2h_walk_ready,
     input  wire [`SMB_CTX_W-1:0] d2h_walk_ctx,
     input  wire [ `SMB_XF_W-1:0] d2h_walk_xfer,
     input  wire [ `SMB_NCTX-1:0] d2h_pg_room,
     output wire                  d2h_pg_valid,
-    input  wire                  d2h_pg_ready,
+    input  wire [ `SMB_NCTX-1:0] d2h_pg_ready,
     output wire [`SMB_CTX_W-1:0] d2h_pg_ctx,
     output wire [ `SMB_PG_W-1:0] d2h_pg_data,
 

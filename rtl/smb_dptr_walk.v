@@ -14,7 +14,7 @@ module smb_dptr_walk #(
 
     // Walk requests
     input  wire                 walk_valid,
-    output wire                 walk_ready,
+    output wire [        N-1:0] walk_ready,
     input  wire [    IDX_W-1:0] walk_idx,
     /* verilator lint_off UNUSEDSIGNAL */
     // The data and PI fields of the transfer record are for the data units
@@ -24,7 +24,7 @@ module smb_dptr_walk #(
     // Page requests
     input  wire [        N-1:0] pg_room,
     output wire                 pg_valid,
-    input  wire                 pg_ready,
+    input  wire [        N-1:0] pg_ready,
     output wire [    IDX_W-1:0] pg_idx,
     output wire [`SMB_PG_W-1:0] pg_data,
 
@@ -139,10 +139,35 @@ module smb_dptr_walk #(
     end
   end
 
-  assign walk_ready = rst_n && !busy[walk_idx];
+  // Offer each walker from a register
+  // A walker taken this cycle is held busy in the register, because its own busy
+  // flags only rise a cycle later. Every walker is idle out of reset, so all are
+  // offered in the first cycle after it.
+  reg  [N-1:0] free_reg;
+  wire [N-1:0] walk_pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= {N{1'b1}};
+    end else if (qsc_clear) begin
+      free_reg <= {N{1'b0}};
+    end else begin
+      free_reg <= ~busy & ~walk_pick;
+    end
+  end
+
+  assign walk_ready = {N{rst_n}} & free_reg;
   assign pending = (|line_pending) || sgl_pending;
 
-  wire walk_fire = walk_valid && walk_ready;
+  wire walk_fire = walk_valid && walk_ready[walk_idx];
+
+  // Decode the taken walker by compare, so an unset index with no valid stays clear
+  genvar tw;
+  generate
+    for (tw = 0; tw < N; tw = tw + 1) begin : g_walk_pick
+      assign walk_pick[tw] = walk_fire && (walk_idx == tw);
+    end
+  endgenerate
 
   // Place the walk in command byte space
   wire [63:0] walk_prp1 = walk_xfer[`SMB_XF_PRP1];
@@ -429,7 +454,7 @@ module smb_dptr_walk #(
       .s1_idx        (s1_idx),
       .s1_stop       (s1_stop),
       .pg_valid      (pg_valid),
-      .pg_ready      (pg_ready),
+      .pg_ready      (pg_ready[pg_idx]),
       .pg_idx        (pg_idx),
       .pg_data       (pg_data)
   );

@@ -26,12 +26,12 @@ module smb_h2d (
 
     // Walkers
     output wire                     walk_valid,
-    input  wire                     walk_ready,
+    input  wire [ `SMB_NSTREAM-1:0] walk_ready,
     output wire [`SMB_STREAM_W-1:0] walk_stream,
     output wire [    `SMB_XF_W-1:0] walk_xfer,
     output wire [ `SMB_NSTREAM-1:0] pg_room,
     input  wire                     pg_valid,
-    output wire                     pg_ready,
+    output wire [ `SMB_NSTREAM-1:0] pg_ready,
     input  wire [`SMB_STREAM_W-1:0] pg_stream,
     input  wire [    `SMB_PG_W-1:0] pg_data,
 
@@ -100,6 +100,15 @@ module smb_h2d (
   localparam IN_WALK = 2'd3;
 
   integer k;
+
+  // Copy the data base
+  // The setting is static while the controller runs, so a copy a cycle late takes
+  // the port delay off the drain address adders.
+  reg [`SMB_DADDR_W-1:0] data_base_reg;
+
+  always @(posedge clk) begin
+    data_base_reg <= data_base;
+  end
 
   // Command slots, four per stream in order
   reg [NSLOT-1:0] slot_valid_reg;
@@ -184,7 +193,8 @@ module smb_h2d (
     end
   end
 
-  wire start = (in_state_reg == IN_WALK) && walk_ready;
+  wire walk_taken = walk_ready[in_stream_reg];
+  wire start = (in_state_reg == IN_WALK) && walk_taken;
   wire [4:0] start_slot = {in_stream_reg, alloc_ptr_reg[in_stream_reg][1:0]};
 
   always @(posedge clk) begin
@@ -194,7 +204,7 @@ module smb_h2d (
     end else begin
       case (in_state_reg)
         IN_EMPTY: begin
-          if (h2dq_valid && !qsc_stop) begin
+          if (h2dq_valid) begin
             in_state_reg <= IN_HELD;
           end
         end
@@ -210,7 +220,7 @@ module smb_h2d (
           end
         end
         default: begin
-          if (walk_ready) begin
+          if (walk_taken) begin
             in_state_reg <= IN_EMPTY;
           end
         end
@@ -224,7 +234,10 @@ module smb_h2d (
     end
   end
 
-  assign h2dq_ready     = rst_n && (in_state_reg == IN_EMPTY) && !qsc_stop;
+  // Offer the intake from the state alone
+  // The requester holds its valid low in a stop, so the stop is left out of the
+  // ready to keep it off the port-to-port path.
+  assign h2dq_ready     = rst_n && (in_state_reg == IN_EMPTY);
   assign crd_rsv_valid  = (in_state_reg == IN_RESERVE);
   assign crd_rsv_blocks = in_blocks;
   assign walk_valid     = (in_state_reg == IN_WALK);
@@ -287,7 +300,7 @@ module smb_h2d (
   wire [              `SMB_NSTREAM-1:0] tuple_room;
   wire [            `SMB_NSTREAM*6-1:0] tuple_boundary;
 
-  assign pg_ready = rst_n && pg_room[pg_stream];
+  assign pg_ready = {`SMB_NSTREAM{rst_n}} & pg_room;
 
   genvar g;
   generate
@@ -311,7 +324,7 @@ module smb_h2d (
           .fail_status  (s_fail_status[g*`SMB_STATUS_W+:`SMB_STATUS_W]),
           .close_valid  (s_close_valid[g]),
           .close_end    (s_close_end[g*7+:7]),
-          .pg_valid     (pg_valid && pg_ready && (pg_stream == g)),
+          .pg_valid     (pg_valid && pg_ready[g] && (pg_stream == g)),
           .pg_data      (pg_data),
           .pg_room      (pg_room[g]),
           .cand_valid   (s_request_valid[g]),
@@ -615,7 +628,7 @@ module smb_h2d (
       .rst_n         (rst_n),
       .clear         (qsc_clear),
       .stop          (qsc_stop),
-      .data_base     (data_base),
+      .data_base     (data_base_reg),
       .head_valid    (head_valid),
       .head_failed   (head_failed),
       .head_closed   (head_closed),

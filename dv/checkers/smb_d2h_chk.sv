@@ -26,12 +26,12 @@ module smb_d2h_chk (
 
     // Walkers
     input wire                  walk_valid,
-    input wire                  walk_ready,
+    input wire [ `SMB_NCTX-1:0] walk_ready,
     input wire [`SMB_CTX_W-1:0] walk_ctx,
     input wire [ `SMB_XF_W-1:0] walk_xfer,
     input wire [ `SMB_NCTX-1:0] pg_room,
     input wire                  pg_valid,
-    input wire                  pg_ready,
+    input wire [ `SMB_NCTX-1:0] pg_ready,
     input wire [`SMB_CTX_W-1:0] pg_ctx,
     input wire [ `SMB_PG_W-1:0] pg_data,
 
@@ -91,6 +91,10 @@ module smb_d2h_chk (
     input wire                  bq_out_ready
 );
 
+  // Handshakes of the indexed ready vectors
+  wire walk_take = walk_ready[walk_ctx];
+  wire pg_take = pg_ready[pg_ctx];
+
   localparam NCTX = `SMB_NCTX;
 
   // Valid held until ready, payload stable
@@ -116,7 +120,7 @@ module smb_d2h_chk (
 
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_valid && !walk_ready |=> (walk_valid || qsc_stop) && $stable(
+    walk_valid && !walk_take |=> (walk_valid || qsc_stop) && $stable(
       {walk_ctx, walk_xfer}
   ));
 
@@ -140,7 +144,8 @@ module smb_d2h_chk (
   assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !aw_valid);
 
   a_stop_no_intake :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d2hq_ready && !walk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qsc_stop |-> !(d2hq_valid && d2hq_ready) && !walk_valid);
 
   a_stop_no_new_dram_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_dram_arvalid && !$past(
@@ -149,10 +154,14 @@ module smb_d2h_chk (
       qsc_stop
   ));
 
+  // The requester holds the intake in a stop, which the ready leaves out
+  a_intake_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d2hq_valid);
+
   // The urgent context stays free for urgent records
   a_urgent_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_valid && walk_ready && urgent_active && (walk_ctx == `SMB_CTX_URGENT) |->
+    walk_valid && walk_take && urgent_active && (walk_ctx == `SMB_CTX_URGENT) |->
       walk_xfer[`SMB_XF_URGENT]);
 
   // The tuple check and a metadata burst never read the metadata buffer in one cycle
@@ -162,7 +171,7 @@ module smb_d2h_chk (
   // A metadata page comes only for a Read whose metadata was read, and holds whole tuples
   a_meta_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pg_valid && pg_ready && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
+    pg_valid && pg_take && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
       meta_reg[pg_ctx] && !pg_data[`SMB_PG_BUCKET] && (pg_data[`SMB_PG_OFFSET] == 0) &&
       (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd2048) &&
       (pg_data[`SMB_PG_LEN] % 8 == 0));
@@ -170,7 +179,7 @@ module smb_d2h_chk (
   // A data page lies within one host page, and a Bit Bucket within 4 KiB
   a_data_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pg_valid && pg_ready && !pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
+    pg_valid && pg_take && !pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
       (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       (pg_data[`SMB_PG_BUCKET] ||
        ({1'b0, pg_data[11:0]} + pg_data[`SMB_PG_LEN] <= 14'd4096)));
@@ -193,7 +202,7 @@ module smb_d2h_chk (
   // Readies are low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_reset_ready : assert (!d2hq_ready && !pg_ready && !m_dram_rready);
+      a_reset_ready : assert (!d2hq_ready && (pg_ready == '0) && !m_dram_rready);
     end
   end
 
@@ -300,11 +309,11 @@ module smb_d2h_chk (
       end
 
       // A metadata page holds one tuple per sector of the Read
-      if (pg_valid && pg_ready && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR]) begin
+      if (pg_valid && pg_take && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR]) begin
         a_meta_page_tuples : assert (int'(pg_data[`SMB_PG_LEN]) == meta_bytes[pg_ctx]);
       end
 
-      if (pg_valid && pg_ready && !pg_data[`SMB_PG_ERR] && !pg_data[`SMB_PG_BUCKET]) begin
+      if (pg_valid && pg_take && !pg_data[`SMB_PG_ERR] && !pg_data[`SMB_PG_BUCKET]) begin
         piece_t piece;
         longint unsigned room;
         piece.addr = pg_data[`SMB_PG_ADDR];
@@ -343,7 +352,7 @@ module smb_d2h_chk (
         tag_stopped.delete(done_tag);
         open_bursts.delete(done_tag);
       end
-      if (walk_valid && walk_ready) begin
+      if (walk_valid && walk_take) begin
         a_walk_tag_free : assert (!tag_live.exists(walk_xfer[`SMB_XF_TAG]));
         tag_live[walk_xfer[`SMB_XF_TAG]] = 1;
         ctx_tag[walk_ctx] = walk_xfer[`SMB_XF_TAG];

@@ -9,22 +9,22 @@ module smb_dptr_chk (
     input wire qsc_clear,
 
     input wire                     h2d_walk_valid,
-    input wire                     h2d_walk_ready,
+    input wire [ `SMB_NSTREAM-1:0] h2d_walk_ready,
     input wire [`SMB_STREAM_W-1:0] h2d_walk_stream,
     input wire [    `SMB_XF_W-1:0] h2d_walk_xfer,
     input wire [ `SMB_NSTREAM-1:0] h2d_pg_room,
     input wire                     h2d_pg_valid,
-    input wire                     h2d_pg_ready,
+    input wire [ `SMB_NSTREAM-1:0] h2d_pg_ready,
     input wire [`SMB_STREAM_W-1:0] h2d_pg_stream,
     input wire [    `SMB_PG_W-1:0] h2d_pg_data,
 
     input wire                  d2h_walk_valid,
-    input wire                  d2h_walk_ready,
+    input wire [ `SMB_NCTX-1:0] d2h_walk_ready,
     input wire [`SMB_CTX_W-1:0] d2h_walk_ctx,
     input wire [ `SMB_XF_W-1:0] d2h_walk_xfer,
     input wire [ `SMB_NCTX-1:0] d2h_pg_room,
     input wire                  d2h_pg_valid,
-    input wire                  d2h_pg_ready,
+    input wire [ `SMB_NCTX-1:0] d2h_pg_ready,
     input wire [`SMB_CTX_W-1:0] d2h_pg_ctx,
     input wire [ `SMB_PG_W-1:0] d2h_pg_data,
 
@@ -46,17 +46,44 @@ module smb_dptr_chk (
     input wire track_out_valid
 );
 
+
+  // Handshakes of the indexed ready vectors
+  wire h2d_walk_take = h2d_walk_ready[h2d_walk_stream];
+  wire h2d_pg_take = h2d_pg_ready[h2d_pg_stream];
+  wire d2h_walk_take = d2h_walk_ready[d2h_walk_ctx];
+  wire d2h_pg_take = d2h_pg_ready[d2h_pg_ctx];
+
+  // A walker taken in one cycle is not offered in the next
+  a_h2d_walk_ready_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (h2d_walk_valid && h2d_walk_take) |=> !h2d_walk_ready[$past(
+      h2d_walk_stream
+  )]);
+  a_d2h_walk_ready_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (d2h_walk_valid && d2h_walk_take) |=> !d2h_walk_ready[$past(
+      d2h_walk_ctx
+  )]);
+
+  // A walker is offered only while its own state is idle
+  a_h2d_walk_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (h2d_walk_ready & u_h2d.busy) == '0);
+  a_d2h_walk_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+      (d2h_walk_ready & u_d2h.busy) == '0);
+
   // Page requests held until taken
   a_h2d_pg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (h2d_pg_valid && !h2d_pg_ready && !qsc_clear) |=> (h2d_pg_valid && $stable(
+      (h2d_pg_valid && !h2d_pg_take && !qsc_clear) |=> (h2d_pg_valid && $stable(
       h2d_pg_stream
   ) && $stable(
       h2d_pg_data
   )));
   a_d2h_pg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d2h_pg_valid && !d2h_pg_ready && !qsc_clear) |=> (d2h_pg_valid && $stable(
+      (d2h_pg_valid && !d2h_pg_take && !qsc_clear) |=> (d2h_pg_valid && $stable(
       d2h_pg_ctx
   ) && $stable(
       d2h_pg_data
@@ -108,19 +135,19 @@ module smb_dptr_chk (
       d2h_open  <= '0;
       d2h_first <= '0;
     end else begin
-      if (h2d_pg_valid && h2d_pg_ready) begin
+      if (h2d_pg_valid && h2d_pg_take) begin
         h2d_first[h2d_pg_stream] <= 1'b0;
         if (h2d_pg_data[`SMB_PG_LAST]) h2d_open[h2d_pg_stream] <= 1'b0;
       end
-      if (h2d_walk_valid && h2d_walk_ready) begin
+      if (h2d_walk_valid && h2d_walk_take) begin
         h2d_open[h2d_walk_stream]  <= 1'b1;
         h2d_first[h2d_walk_stream] <= 1'b1;
       end
-      if (d2h_pg_valid && d2h_pg_ready) begin
+      if (d2h_pg_valid && d2h_pg_take) begin
         d2h_first[d2h_pg_ctx] <= 1'b0;
         if (d2h_pg_data[`SMB_PG_LAST]) d2h_open[d2h_pg_ctx] <= 1'b0;
       end
-      if (d2h_walk_valid && d2h_walk_ready) begin
+      if (d2h_walk_valid && d2h_walk_take) begin
         d2h_open[d2h_walk_ctx]  <= 1'b1;
         d2h_first[d2h_walk_ctx] <= 1'b1;
       end
@@ -137,10 +164,10 @@ module smb_dptr_chk (
   // A walk is taken only when the walker's previous walk has ended
   a_h2d_walk_closed :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
-      (h2d_walk_valid && h2d_walk_ready) |-> !h2d_open[h2d_walk_stream]);
+      (h2d_walk_valid && h2d_walk_take) |-> !h2d_open[h2d_walk_stream]);
   a_d2h_walk_closed :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
-      (d2h_walk_valid && d2h_walk_ready) |-> !d2h_open[d2h_walk_ctx]);
+      (d2h_walk_valid && d2h_walk_take) |-> !d2h_open[d2h_walk_ctx]);
 
   // SGL decode and segment reads inside each walker group
   a_h2d_sgl_push_room :
@@ -191,12 +218,12 @@ module smb_dptr_chk (
   // Walk requests are held until taken
   a_h2d_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (h2d_walk_valid && !h2d_walk_ready) |=> (h2d_walk_valid && $stable(
+      (h2d_walk_valid && !h2d_walk_take) |=> (h2d_walk_valid && $stable(
       h2d_walk_stream
   )));
   a_d2h_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (d2h_walk_valid && !d2h_walk_ready) |=> (d2h_walk_valid && $stable(
+      (d2h_walk_valid && !d2h_walk_take) |=> (d2h_walk_valid && $stable(
       d2h_walk_ctx
   )));
 
@@ -218,7 +245,7 @@ module smb_dptr_chk (
 
   // Quiet while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(h2d_walk_ready || d2h_walk_ready));
+  assert property (@(posedge clk) !rst_n |-> !(|h2d_walk_ready || |d2h_walk_ready));
   a_reset_no_pages :
   assert property (@(posedge clk) !rst_n |=> !(h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid));
 

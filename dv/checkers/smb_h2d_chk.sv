@@ -5,6 +5,7 @@
 module smb_h2d_chk (
     input logic clk,
     input logic rst_n,
+    input logic qsc_stop,
     input logic qsc_clear,
 
     input logic                    ar_valid,
@@ -13,8 +14,9 @@ module smb_h2d_chk (
     input logic [`SMB_HADDR_W-1:0] ar_addr,
     input logic [  `SMB_LEN_W-1:0] ar_len,
 
+    input logic                    h2dq_valid,
     input logic                    h2dq_ready,
-    input logic                    pg_ready,
+    input logic [`SMB_NSTREAM-1:0] pg_ready,
     input logic                    m_dram_bready,
     input logic [  `SMB_DID_W-1:0] m_dram_awid,
     input logic [`SMB_DADDR_W-1:0] m_dram_awaddr,
@@ -41,7 +43,7 @@ module smb_h2d_chk (
     input logic [   `SMB_TAG_W-1:0] dd_tag,
     input logic [   `SMB_BLK_W-1:0] dd_blocks,
     input logic                     walk_valid,
-    input logic                     walk_ready,
+    input logic [ `SMB_NSTREAM-1:0] walk_ready,
     input logic [`SMB_STREAM_W-1:0] walk_stream,
     input logic                     stop_valid,
     input logic [`SMB_STATUS_W-1:0] stop_status,
@@ -70,7 +72,7 @@ module smb_h2d_chk (
 
   // Nothing accepted in reset
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && !pg_ready && !m_dram_bready);
+  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && (pg_ready == '0) && !m_dram_bready);
 
   // AR handshake
   a_ar_hold :
@@ -125,9 +127,12 @@ module smb_h2d_chk (
   ) && $stable(
       dd_blocks
   ));
+  // The requester holds the intake in a stop, which the ready leaves out
+  a_intake_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !h2dq_valid);
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_ready |=> walk_valid && $stable(
+      walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
       walk_stream
   ));
 

@@ -17,8 +17,9 @@ module tb_smb_dptr;
   logic qsc_clear = 1'b0;
 
   logic h2d_walk_valid = 1'b0;
-  wire h2d_walk_ready;
+  wire [NumStream-1:0] h2d_walk_free;
   logic [`SMB_STREAM_W-1:0] h2d_walk_stream = '0;
+  wire h2d_walk_ready = h2d_walk_free[h2d_walk_stream];
   logic [`SMB_XF_W-1:0] h2d_walk_xfer = '0;
   logic [NumStream-1:0] h2d_pg_room = '0;
   wire h2d_pg_valid;
@@ -27,8 +28,9 @@ module tb_smb_dptr;
   wire [`SMB_PG_W-1:0] h2d_pg_data;
 
   logic d2h_walk_valid = 1'b0;
-  wire d2h_walk_ready;
+  wire [NumCtx-1:0] d2h_walk_free;
   logic [`SMB_CTX_W-1:0] d2h_walk_ctx = '0;
+  wire d2h_walk_ready = d2h_walk_free[d2h_walk_ctx];
   logic [`SMB_XF_W-1:0] d2h_walk_xfer = '0;
   logic [NumCtx-1:0] d2h_pg_room = '0;
   wire d2h_pg_valid;
@@ -57,21 +59,21 @@ module tb_smb_dptr;
       .qsc_stop       (qsc_stop),
       .qsc_clear      (qsc_clear),
       .h2d_walk_valid (h2d_walk_valid),
-      .h2d_walk_ready (h2d_walk_ready),
+      .h2d_walk_ready (h2d_walk_free),
       .h2d_walk_stream(h2d_walk_stream),
       .h2d_walk_xfer  (h2d_walk_xfer),
       .h2d_pg_room    (h2d_pg_room),
       .h2d_pg_valid   (h2d_pg_valid),
-      .h2d_pg_ready   (h2d_pg_ready),
+      .h2d_pg_ready   ({NumStream{h2d_pg_ready}}),
       .h2d_pg_stream  (h2d_pg_stream),
       .h2d_pg_data    (h2d_pg_data),
       .d2h_walk_valid (d2h_walk_valid),
-      .d2h_walk_ready (d2h_walk_ready),
+      .d2h_walk_ready (d2h_walk_free),
       .d2h_walk_ctx   (d2h_walk_ctx),
       .d2h_walk_xfer  (d2h_walk_xfer),
       .d2h_pg_room    (d2h_pg_room),
       .d2h_pg_valid   (d2h_pg_valid),
-      .d2h_pg_ready   (d2h_pg_ready),
+      .d2h_pg_ready   ({NumCtx{d2h_pg_ready}}),
       .d2h_pg_ctx     (d2h_pg_ctx),
       .d2h_pg_data    (d2h_pg_data),
       .ar_valid       (ar_valid),
@@ -934,7 +936,7 @@ module tb_smb_dptr;
   always @(posedge clk) begin
     rst_n_last <= rst_n;
     if (!rst_n) begin
-      if (h2d_walk_ready || d2h_walk_ready) begin
+      if ((h2d_walk_free != '0) || (d2h_walk_free != '0)) begin
         $error("walk taken during reset");
         failed++;
       end

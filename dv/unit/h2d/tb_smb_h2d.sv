@@ -113,7 +113,8 @@ module tb_smb_h2d;
   logic [`SMB_STREAM_W-1:0] walk_stream;
   logic [`SMB_XF_W-1:0] walk_xfer;
   logic [`SMB_NSTREAM-1:0] pg_room;
-  logic pg_valid, pg_ready;
+  logic pg_valid;
+  logic [`SMB_NSTREAM-1:0] pg_free;
   logic [`SMB_STREAM_W-1:0] pg_stream;
   logic [`SMB_PG_W-1:0] pg_data;
   logic ar_valid, ar_ready;
@@ -166,16 +167,16 @@ module tb_smb_h2d;
       .stop_valid     (stop_valid),
       .stop_tag       (stop_tag),
       .stop_status    (stop_status),
-      .h2dq_valid     (h2dq_valid),
+      .h2dq_valid     (h2dq_valid && !qsc_stop),
       .h2dq_ready     (h2dq_ready),
       .h2dq_xfer      (h2dq_xfer),
       .walk_valid     (walk_valid),
-      .walk_ready     (walk_ready),
+      .walk_ready     ({`SMB_NSTREAM{walk_ready}}),
       .walk_stream    (walk_stream),
       .walk_xfer      (walk_xfer),
       .pg_room        (pg_room),
       .pg_valid       (pg_valid),
-      .pg_ready       (pg_ready),
+      .pg_ready       (pg_free),
       .pg_stream      (pg_stream),
       .pg_data        (pg_data),
       .ar_valid       (ar_valid),
@@ -612,8 +613,9 @@ module tb_smb_h2d;
   endfunction
 
   // Command feed with tag allocation
+  // Hold the record back in a stop, as the tag unit does
   task automatic feed_step();
-    if (h2dq_valid && h2dq_ready) begin
+    if (h2dq_valid && h2dq_ready && !qsc_stop) begin
       h2dq_valid <= 1'b0;
       void'(feed_q.pop_front());
     end else if (!h2dq_valid && (feed_q.size() > 0) && ($urandom_range(0, 99) < feed_pct)) begin
@@ -666,7 +668,7 @@ module tb_smb_h2d;
     walk_ready <= ($urandom_range(0, 99) < walk_ready_pct);
 
     if (pg_valid) begin
-      if (!pg_ready) fail("page request refused");
+      if (!pg_free[pg_stream]) fail("page request refused");
     end
     pg_valid <= 1'b0;
     if ($urandom_range(0, 99) < pg_pct) begin
