@@ -181,6 +181,16 @@ module smb_h2d_stream (
   wire [2:0] request_beats = span[8:6];
   wire request_page_end = (len_full == issue_left_reg);
 
+  // Step the read address
+  // A read never crosses a 512-byte block, so the upper bits take only the carry out
+  // of the block, chosen between the bits and their increment to keep the add short.
+  wire [9:0] issue_low_next = {1'b0, issue_addr_reg[8:0]} + len_full[9:0];
+  wire [`SMB_HADDR_W-10:0] issue_high = issue_addr_reg[`SMB_HADDR_W-1:9];
+  wire [`SMB_HADDR_W-10:0] issue_high_step = issue_high + 1'b1;
+  wire [`SMB_HADDR_W-1:0] issue_addr_next = {
+    issue_low_next[9] ? issue_high_step : issue_high, issue_low_next[8:0]
+  };
+
   assign cand_valid = (state_reg == ST_ACTIVE) && issue_loaded_reg && !stop &&
       (out_reads_reg < 4'd8) && fits && tuple_room;
   assign cand_addr = issue_addr_reg;
@@ -378,7 +388,7 @@ module smb_h2d_stream (
 
       // Issue a read
       if (issuing) begin
-        issue_addr_reg       <= issue_addr_reg + {51'd0, len_full};
+        issue_addr_reg       <= issue_addr_next;
         issue_left_reg       <= issue_left_reg - len_full;
         issue_meta_first_reg <= 1'b0;
         if (!issue_meta_reg) begin

@@ -258,6 +258,9 @@ module smb_h2d_stream_chk (
     input logic                    issue_meta_reg,
     input logic                    issue_loaded_reg,
     input logic [`SMB_PGLEN_W-1:0] issue_left_reg,
+    input logic                    issuing,
+    input logic [             8:0] issue_low,
+    input logic [            12:0] len_full,
     input logic                    clean_meta,
     input logic [             6:0] meta_sum,
     input logic                    commit,
@@ -266,6 +269,11 @@ module smb_h2d_stream_chk (
     input logic                    check2_valid_reg,
     input logic                    check2_end_reg
 );
+
+  // A read stays within its 512-byte block, which the address step relies on
+  a_read_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issuing |-> (({4'd0, issue_low} + len_full) <= 13'd512));
 
   // Start only with nothing in flight
   a_start_quiet :
@@ -313,7 +321,10 @@ module smb_h2d_stream_chk (
 
 endmodule
 
-bind smb_h2d_stream smb_h2d_stream_chk u_chk (.*);
+bind smb_h2d_stream smb_h2d_stream_chk u_chk (
+    .*,
+    .issue_low(issue_addr_reg[8:0])
+);
 
 // Host-to-device metadata unit
 
