@@ -86,6 +86,7 @@ module smb_err (
   reg                      admin_load_reg;
   reg                      qsc_stop_reg;
   reg                      qsc_desc_valid_reg;
+  reg                      qsc_clear_reg;
   wire                     all_idle;
 
   reg     [ `SMB_NSRC-1:0] hold_valid_reg;
@@ -154,8 +155,10 @@ module smb_err (
       admin_load_reg     <= 1'b0;
       qsc_stop_reg       <= 1'b0;
       qsc_desc_valid_reg <= 1'b0;
+      qsc_clear_reg      <= 1'b0;
     end else begin
       admin_load_reg <= 1'b0;
+      qsc_clear_reg  <= 1'b0;
       case (state_reg)
         ST_OFF, ST_STOPPED: begin
           if (!cc_en) begin
@@ -205,7 +208,8 @@ module smb_err (
         end
         ST_CLEAR: begin
           if (all_idle) begin
-            state_reg <= ST_FINISH;
+            qsc_clear_reg <= 1'b1;
+            state_reg     <= ST_FINISH;
           end
         end
         ST_FINISH: begin
@@ -229,7 +233,7 @@ module smb_err (
   assign admin_load = admin_load_reg;
   assign qsc_stop = qsc_stop_reg;
   assign qsc_desc_valid = qsc_desc_valid_reg;
-  assign qsc_clear = (state_reg == ST_CLEAR) && all_idle;
+  assign qsc_clear = qsc_clear_reg;
 
   // Set CFS on a fatal event
   always @(*) begin

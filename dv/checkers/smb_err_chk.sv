@@ -113,6 +113,9 @@ module smb_err_chk (
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> qsc_stop && (&unit_idle));
 
+  a_clear_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> $past(&unit_idle) && !$past(qsc_clear));
+
   a_desc_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) qsc_desc_valid |-> qsc_stop);
 
