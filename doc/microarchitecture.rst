@@ -54,8 +54,11 @@ one every two cycles. ``smb_cq`` has priority on the table read port and gets it
 data the cycle after its read enable. A mailbox entry becomes visible to firmware two
 cycles after ``mbx_valid``, which has no ready because the admin in-flight limit
 keeps the mailbox from overflowing. Each pop is passed to ``smb_ctag`` as
-``mbx_pop_valid`` with the tag of the entry removed, so that an Asynchronous Event
-Request can leave the admin count.
+``mbx_pop_valid`` with the tag of the entry removed, one cycle after the APB access,
+so that an Asynchronous Event Request can leave the admin count. The APB wait for a
+request write is registered from the request state of the next cycle, so
+``s_apb_pready`` depends on no port and still drops exactly while the previous request
+of that kind is pending.
 
 The firmware port watches ``qsc_stop`` and acts in the first cycle it is high. The
 mailbox pointers are set equal, which drops every entry, and the count dropped is

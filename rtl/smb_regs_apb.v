@@ -172,13 +172,28 @@ module smb_regs_apb (
   reg move_take_reg;
   reg answer_take_reg;
 
-  // Hold a request write while the previous request of its kind is pending
-  wire stall = access && s_apb_pwrite &&
-       (((apb_word == `SMB_APB_MOVE_CMD) && fwm_valid_reg) ||
-        ((apb_word == `SMB_APB_CPL_STATUS) && fwc_valid_reg) ||
-        ((apb_word == `SMB_APB_ABORT_REQ) && abr_valid_reg));
+  // Hold a request write while the previous request of its kind is pending. The wait
+  // is registered from the request state of the next cycle, so pready depends on no
+  // port. The address and direction are held through the transfer, so the wait seen
+  // in the access phase is the same as one decoded there.
+  reg stall_reg;
+  wire fwm_held = fwm_valid_reg && !fwm_ready && !qsc_start;
+  wire fwc_held = fwc_valid_reg && !fwc_ready && !qsc_start;
+  wire abr_held = abr_valid_reg && !abr_ready && !qsc_start;
+  wire stall_next = s_apb_psel && s_apb_pwrite &&
+       (((apb_word == `SMB_APB_MOVE_CMD) && fwm_held) ||
+        ((apb_word == `SMB_APB_CPL_STATUS) && fwc_held) ||
+        ((apb_word == `SMB_APB_ABORT_REQ) && abr_held));
 
-  assign s_apb_pready  = rst_n && !stall;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_reg <= 1'b0;
+    end else begin
+      stall_reg <= stall_next;
+    end
+  end
+
+  assign s_apb_pready  = rst_n && !stall_reg;
   assign s_apb_pslverr = 1'b0;
 
   wire write_done = access && s_apb_pwrite && s_apb_pready;
@@ -312,8 +327,24 @@ module smb_regs_apb (
 
   wire [`SMB_TAG_W-1:0] mbx_head_tag = mbx_live ? mbx_head[MBX_W-1:`SMB_SQE_W] : {`SMB_TAG_W{1'b0}};
 
-  assign mbx_pop_valid = mbx_pop;
-  assign mbx_pop_tag   = mbx_head_tag;
+  // Report the pop a cycle late, from registers
+  reg mbx_pop_valid_reg;
+  reg [`SMB_TAG_W-1:0] mbx_pop_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mbx_pop_valid_reg <= 1'b0;
+      mbx_pop_tag_reg   <= {`SMB_TAG_W{1'b0}};
+    end else begin
+      mbx_pop_valid_reg <= mbx_pop;
+      if (mbx_pop) begin
+        mbx_pop_tag_reg <= mbx_head_tag;
+      end
+    end
+  end
+
+  assign mbx_pop_valid = mbx_pop_valid_reg;
+  assign mbx_pop_tag   = mbx_pop_tag_reg;
   wire [31:0] mbx_head_word = mbx_live ? mbx_head[{1'b0, s_apb_paddr[5:2], 5'd0}+:32] : 32'd0;
 
   // Stage queue operations

@@ -200,6 +200,12 @@ module smb_regs_chk (
   a_apb_read_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
+  a_apb_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready == !(
+      (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_MOVE_CMD) && fwm_valid) ||
+      (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_CPL_STATUS) && fwc_valid) ||
+      (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_ABORT_REQ) && abr_valid)));
   a_apb_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pslverr);
   a_apb_setup_then_access :
@@ -253,7 +259,7 @@ module smb_regs_chk (
   a_mvd_room :
   assert property (@(posedge clk) disable iff (!rst_n) mvd_valid |-> mvd_room);
   a_pop_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> mbx_fill != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> $past(mbx_fill) != 0);
 
   // A quiesce drops the mailbox and every firmware request, and none starts while it runs
   a_quiesce_drops :
