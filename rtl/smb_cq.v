@@ -176,6 +176,9 @@ module smb_cq #(
   reg     [             63:0] msg_addr_reg;
   reg     [             31:0] msg_data_reg;
   reg                         bitmap_turn_reg;
+  reg     [    `SMB_NVEC-1:0] send_mask_reg;
+  reg                         send_ok_reg;
+  reg                         send_stop_reg;
   wire                        mq_in_valid;
   wire                        mq_in_ready;
   wire                        mq_out_valid;
@@ -533,15 +536,31 @@ module smb_cq #(
       .grant_idx  (send_vec)
   );
 
+  // Sample the mask, MSI-X state and quiesce for the send decision
+  // The message read starts from registers alone, so it sees these one cycle late. A
+  // read started in the first cycle of a quiesce is dropped in SEND_READ, and a vector
+  // that changed its mask in the last cycle is neither sent nor parked until they agree.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_mask_reg <= {`SMB_NVEC{1'b1}};
+      send_ok_reg   <= 1'b0;
+      send_stop_reg <= 1'b0;
+    end else begin
+      send_mask_reg <= msix_mask;
+      send_ok_reg   <= sendable;
+      send_stop_reg <= qsc_stop;
+    end
+  end
+
   // Choose the next message
   // Queued per-entry messages and the picked vectors take turns, so a steady stream of
   // entries cannot hold back a PBA or coalescing message.
-  assign take_bitmap = (send_state_reg == SEND_IDLE) && !qsc_stop && send_grant_valid
+  assign take_bitmap = (send_state_reg == SEND_IDLE) && !send_stop_reg && send_grant_valid
       && (bitmap_turn_reg || !mq_out_valid);
-  assign head_send = (send_state_reg == SEND_IDLE) && !qsc_stop && mq_out_valid && !take_bitmap
-      && sendable && !msix_mask[mq_out_data];
+  assign head_send = (send_state_reg == SEND_IDLE) && !send_stop_reg && mq_out_valid
+      && !take_bitmap && send_ok_reg && !send_mask_reg[mq_out_data];
   assign head_park = (send_state_reg == SEND_IDLE) && !qsc_stop && mq_out_valid && !take_bitmap
-      && !head_send && !blocked_any;
+      && !head_send && !blocked_any && (msix_mask[mq_out_data] || !sendable);
   assign mq_out_ready = head_send || head_park;
   assign send_pick = take_bitmap;
   assign send_start = take_bitmap || head_send;
@@ -589,7 +608,7 @@ module smb_cq #(
       pba_clr_valid_reg <= 1'b0;
     end else begin
       pba_set_valid_reg <= blocked_any || head_park;
-      pba_clr_valid_reg <= send_start && msix_pba[start_vec];
+      pba_clr_valid_reg <= send_start && !qsc_stop && msix_pba[start_vec];
     end
   end
 
