@@ -122,18 +122,32 @@ module smb_hif (
   localparam AXI_SIZE_64 = 3'd6;
   localparam AXI_BURST_INCR = 2'b01;
 
-  wire        [      1:0] ar_fifo_count;
-  wire        [      1:0] aw_fifo_count;
-  wire        [      3:0] order_count;
-  wire        [      1:0] w_fifo_count;
+  wire [ 1:0] ar_fifo_count;
+  wire [ 1:0] aw_fifo_count;
+  wire [ 3:0] order_count;
+  wire [ 1:0] w_fifo_count;
 
   // ---------------------------------------------------------------------
   // Read pacing
   // ---------------------------------------------------------------------
 
+  // Sample the pacing depth, so a new setting takes effect a cycle after it is written
+  reg  [15:0] pace_depth_reg;
+  reg         pace_off_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pace_depth_reg <= `SMB_PACE_DEPTH_RESET;
+      pace_off_reg   <= (`SMB_PACE_DEPTH_RESET == 0);
+    end else begin
+      pace_depth_reg <= pace_depth;
+      pace_off_reg   <= (pace_depth == 16'd0);
+    end
+  end
+
   reg signed  [BAL_W-1:0] balance_reg;
-  wire signed [BAL_W-1:0] depth = $signed({2'b00, pace_depth});
-  wire                    pace_off = (pace_depth == 16'd0);
+  wire signed [BAL_W-1:0] depth = $signed({2'b00, pace_depth_reg});
+  wire                    pace_off = pace_off_reg;
   wire signed [BAL_W-1:0] f_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, f_ar_len}) + 18'sd1;
   wire signed [BAL_W-1:0] l_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, l_ar_len}) + 18'sd1;
   wire signed [BAL_W-1:0] h_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, h_ar_len}) + 18'sd1;
@@ -154,10 +168,22 @@ module smb_hif (
   wire                    ar_fifo_in_ready;
   wire                    ar_fifo_out_valid;
   wire        [ AR_W-1:0] ar_fifo_out_data;
-  wire                    ar_open = rst_n && cfg_bus_master_en && ar_fifo_in_ready;
+  wire                    ar_out_ready;
 
-  wire                    urgent_grant = ar_open && f_ar_valid && f_ar_urgent && urgent_floor_ok;
-  wire        [      2:0] ar_req = {h_ar_valid, l_ar_valid, f_ar_valid && !f_ar_urgent};
+  // Grant from a register, one cycle after the pick. A granted client holds its request,
+  // so the grant is taken in the next cycle unless the client withdrew it. The address
+  // FIFO must have room for the granted read in the cycle it is taken.
+  reg         [      2:0] ar_grant_reg;
+  wire        [      2:0] ar_take = ar_grant_reg & {h_ar_valid, l_ar_valid, f_ar_valid};
+  wire        [      1:0] ar_fill_next = ar_fifo_count + {1'b0, |ar_take} - {1'b0, ar_out_ready};
+  wire                    ar_open = cfg_bus_master_en && (ar_fill_next < 2'd2);
+
+  // Pick among requests that hold no grant yet
+  wire                    f_wait = f_ar_valid && !ar_grant_reg[CLIENT_FETCH];
+  wire                    l_wait = l_ar_valid && !ar_grant_reg[CLIENT_LIST];
+  wire                    h_wait = h_ar_valid && !ar_grant_reg[CLIENT_H2D];
+  wire                    urgent_grant = ar_open && f_wait && f_ar_urgent && urgent_floor_ok;
+  wire        [      2:0] ar_req = {h_wait, l_wait, f_wait && !f_ar_urgent};
   wire        [      2:0] ar_paced = {h_paced, l_paced, f_paced};
   wire                    rr_valid;
   wire        [      2:0] rr_grant;
@@ -179,31 +205,37 @@ module smb_hif (
       .grant_idx  (rr_idx)
   );
 
-  wire [2:0] ar_take = urgent_grant ? 3'b001 : (rr_take ? rr_grant : 3'b000);
-  assign f_ar_ready = ar_take[CLIENT_FETCH];
-  assign l_ar_ready = ar_take[CLIENT_LIST];
-  assign h_ar_ready = ar_take[CLIENT_H2D];
+  wire [2:0] ar_grant_next = urgent_grant ? 3'b001 : (rr_take ? rr_grant : 3'b000);
 
-  reg [AR_W-1:0] ar_pick_data;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_grant_reg <= 3'b000;
+    end else begin
+      ar_grant_reg <= ar_grant_next;
+    end
+  end
+
+  assign f_ar_ready = rst_n && ar_grant_reg[CLIENT_FETCH];
+  assign l_ar_ready = rst_n && ar_grant_reg[CLIENT_LIST];
+  assign h_ar_ready = rst_n && ar_grant_reg[CLIENT_H2D];
+
+  // Charge the bucket when the grant is picked, so the next pick sees it
   reg signed [BAL_W-1:0] ar_charge;
   always @(*) begin
     case (1'b1)
-      ar_take[CLIENT_LIST]: begin
-        ar_pick_data = {l_ar_id, l_ar_addr, l_ar_len};
-        ar_charge    = l_beats;
-      end
-      ar_take[CLIENT_H2D]: begin
-        ar_pick_data = {h_ar_id, h_ar_addr, h_ar_len};
-        ar_charge    = h_beats;
-      end
-      ar_take[CLIENT_FETCH]: begin
-        ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
-        ar_charge    = f_beats;
-      end
-      default: begin
-        ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
-        ar_charge    = {BAL_W{1'b0}};
-      end
+      ar_grant_next[CLIENT_LIST]: ar_charge = l_beats;
+      ar_grant_next[CLIENT_H2D]: ar_charge = h_beats;
+      ar_grant_next[CLIENT_FETCH]: ar_charge = f_beats;
+      default: ar_charge = {BAL_W{1'b0}};
+    endcase
+  end
+
+  reg [AR_W-1:0] ar_pick_data;
+  always @(*) begin
+    case (1'b1)
+      ar_take[CLIENT_LIST]: ar_pick_data = {l_ar_id, l_ar_addr, l_ar_len};
+      ar_take[CLIENT_H2D]: ar_pick_data = {h_ar_id, h_ar_addr, h_ar_len};
+      default: ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
     endcase
   end
 
@@ -219,7 +251,6 @@ module smb_hif (
     end
   end
 
-  wire ar_out_ready;
   smb_fifo #(
       .WIDTH(AR_W),
       .DEPTH(2),
@@ -487,8 +518,11 @@ module smb_hif (
       !r_valid_reg && !b_valid_reg && !w_fifo_out_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The one-hot grants and the FIFO flags are used, so indexes and counts stay unread
-  wire unused_index = &{1'b0, rr_idx, aw_rr_idx, ar_fifo_count, aw_fifo_count, order_count, w_fifo_count};
+  // The one-hot grants and the FIFO flags are used, so indexes and counts stay unread.
+  // Room in the address FIFO is reserved when a read is granted.
+  wire unused_index = &{
+    1'b0, rr_idx, aw_rr_idx, ar_fifo_in_ready, aw_fifo_count, order_count, w_fifo_count
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -148,9 +148,14 @@ module smb_hif_chk (
       m_axi_awvalid && !m_axi_awready
   ));
 
+  // A read grant is registered, so it follows bus mastering a cycle late
   a_bme_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !cfg_bus_master_en |-> !f_ar_ready && !l_ar_ready && !h_ar_ready && !d_aw_ready && !c_aw_ready);
+    !cfg_bus_master_en |-> !d_aw_ready && !c_aw_ready);
+  a_bme_read_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_bus_master_en && !$past(
+      cfg_bus_master_en
+  ) |-> !f_ar_ready && !l_ar_ready && !h_ar_ready);
 
   // No write burst is granted while quiescing
   a_stop_aw :
@@ -166,8 +171,29 @@ module smb_hif_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({d_aw_ready, c_aw_ready}));
 
   a_urgent_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    f_ar_valid && f_ar_urgent |-> !l_ar_ready && !h_ar_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) f_ar_valid && f_ar_urgent && $past(
+      f_ar_valid && f_ar_urgent && !f_ar_ready
+  ) |-> !l_ar_ready && !h_ar_ready);
+
+  // A read grant comes from a register and goes to a held request
+  a_ar_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) f_ar_ready |-> $past(
+      f_ar_valid
+  ) && !$past(
+      f_ar_ready
+  ));
+  a_ar_list_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) l_ar_ready |-> $past(
+      l_ar_valid
+  ) && !$past(
+      l_ar_ready
+  ));
+  a_ar_h2d_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) h_ar_ready |-> $past(
+      h_ar_valid
+  ) && !$past(
+      h_ar_ready
+  ));
 
   // Readies to the host
   a_r_ready :
@@ -226,6 +252,7 @@ module smb_hif_chk (
   // Pacing against a bucket model
   int balance;
   int charge;
+  logic [15:0] depth_seen;
   int reads_out;
   int writes_out;
   int w_count;
@@ -234,6 +261,7 @@ module smb_hif_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       balance = int'(`SMB_PACE_DEPTH_RESET);
+      depth_seen = `SMB_PACE_DEPTH_RESET;
       reads_out = 0;
       writes_out = 0;
       w_count = 0;
@@ -248,15 +276,16 @@ module smb_hif_chk (
       if (f_ar_valid && f_ar_ready) charge = int'(f_ar_len) + 1;
       if (l_ar_valid && l_ar_ready) charge = int'(l_ar_len) + 1;
       if (h_ar_valid && h_ar_ready) charge = int'(h_ar_len) + 1;
-      if (pace_depth != 0 && charge != 0 && !(f_ar_valid && f_ar_ready && f_ar_urgent)) begin
-        a_paced : assert (balance >= charge || balance >= int'(pace_depth));
+      if (depth_seen != 0 && charge != 0 && !(f_ar_valid && f_ar_ready && f_ar_urgent)) begin
+        a_paced : assert (balance >= charge || balance >= int'(depth_seen));
       end
-      if (pace_depth == 0) begin
+      if (depth_seen == 0) begin
         balance = 0;
       end else begin
-        balance = (balance >= int'(pace_depth)) ? int'(pace_depth) : balance + 1;
+        balance = (balance >= int'(depth_seen)) ? int'(depth_seen) : balance + 1;
         balance = balance - charge;
       end
+      depth_seen = pace_depth;
 
       // Idle only with nothing outstanding
       if (charge != 0) reads_out++;
