@@ -264,12 +264,24 @@ module smb_ctag (
 
   // Advance the stages, a quiesce discards entries without a tag
   wire                 cmd_room;
-  wire                 s2_go = stop || (tag_ready && cmd_room);
+  // Admission, the discard and the held outputs follow the quiesce a cycle late,
+  // because the stop has a wide fan-out and no port may wait for it. A unit that takes
+  // an output in the first cycle of a quiesce drops it, and the clear empties the rest.
+  reg                  stop_seen_reg;
+  wire                 s2_go = stop_seen_reg || (tag_ready && cmd_room);
   wire                 s2_load = !s2_valid_reg || s2_go;
   wire                 s1_load = !s1_valid_reg || s2_load;
-  wire                 admit = s2_valid_reg && s2_go && !stop;
+  wire                 admit = s2_valid_reg && tag_ready && cmd_room && !stop_seen_reg;
 
   assign sqe_ready = rst_n && s1_load;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_reg <= 1'b0;
+    end else begin
+      stop_seen_reg <= stop;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
@@ -371,12 +383,12 @@ module smb_ctag (
       .in_ready (cmd_room),
       .in_data  (desc),
       .out_valid(cmd_out_valid),
-      .out_ready(cmd_ready && !stop),
+      .out_ready(cmd_ready && !stop_seen_reg),
       .out_data (cmd_desc),
       .count    (cmd_count)
   );
 
-  assign cmd_valid = cmd_out_valid && !stop;
+  assign cmd_valid = cmd_out_valid && !stop_seen_reg;
 
   // Send admin entries to the mailbox
   assign mbx_valid = admit && s2_admin;

@@ -364,7 +364,19 @@ module smb_ctag_cid (
     end
   end
 
-  assign abr_ready  = rst_n && !stop && (ab_state_reg == AB_IDLE);
+  // Refuse requests from the cycle after the stop. One taken in the first cycle of a
+  // quiesce is ended without an answer, as the firmware port drops it too.
+  reg stop_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_reg <= 1'b0;
+    end else begin
+      stop_seen_reg <= stop;
+    end
+  end
+
+  assign abr_ready  = rst_n && !stop_seen_reg && (ab_state_reg == AB_IDLE);
   assign abs_valid  = abs_valid_reg;
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;

@@ -433,7 +433,18 @@ module smb_ctag_join (
   // Send a granted Asynchronous Event Request ahead of the normal path, but never switch
   // away from a completion already on offer
   wire             aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
-  wire             cpl_take = cpl_ready && !stop;
+  // Hold completions back from the cycle after the stop, so no port waits for it
+  reg              stop_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_reg <= 1'b0;
+    end else begin
+      stop_seen_reg <= stop;
+    end
+  end
+
+  wire cpl_take = cpl_ready && !stop_seen_reg;
 
   smb_fifo #(
       .WIDTH(CPL_W),
@@ -490,11 +501,11 @@ module smb_ctag_join (
     end
   end
 
-  assign aer_rsv_valid = aer_valid && !aer_granted_reg && !stop;
+  assign aer_rsv_valid = aer_valid && !aer_granted_reg && !stop_seen_reg;
   assign cpl_word      = aer_go ? aer_word : norm_word;
 
   // Hold completions during a quiesce
-  assign cpl_valid     = (out_valid || aer_go) && !stop;
+  assign cpl_valid     = (out_valid || aer_go) && !stop_seen_reg;
   assign cpl_tag       = cpl_word[0+:TAG_W];
   assign cpl_sqid      = cpl_word[TAG_W+:`SMB_QID_W];
   assign cpl_cqid      = cpl_word[TAG_W+`SMB_QID_W+:`SMB_QID_W];

@@ -260,8 +260,19 @@ module smb_ctag_xfer (
   wire d2h_in_ready;
   wire d2h_out_valid;
 
-  assign h2dq_valid = h2d_out_valid && !stop;
-  assign d2hq_valid = d2h_out_valid && !stop;
+  // Hold them back from the cycle after the stop, so no port waits for it
+  reg  stop_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_reg <= 1'b0;
+    end else begin
+      stop_seen_reg <= stop;
+    end
+  end
+
+  assign h2dq_valid = h2d_out_valid && !stop_seen_reg;
+  assign d2hq_valid = d2h_out_valid && !stop_seen_reg;
 
   smb_fifo #(
       .WIDTH(`SMB_XF_W),
@@ -275,7 +286,7 @@ module smb_ctag_xfer (
       .in_ready (h2d_in_ready),
       .in_data  (record),
       .out_valid(h2d_out_valid),
-      .out_ready(h2dq_ready && !stop),
+      .out_ready(h2dq_ready && !stop_seen_reg),
       .out_data (h2dq_xfer),
       .count    (h2d_count)
   );
@@ -292,7 +303,7 @@ module smb_ctag_xfer (
       .in_ready (d2h_in_ready),
       .in_data  (record),
       .out_valid(d2h_out_valid),
-      .out_ready(d2hq_ready && !stop),
+      .out_ready(d2hq_ready && !stop_seen_reg),
       .out_data (d2hq_xfer),
       .count    (d2h_count)
   );

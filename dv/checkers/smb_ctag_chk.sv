@@ -128,10 +128,12 @@ module smb_ctag_chk (
       cpl_valid && !cpl_ready |=> qsc_stop ||
       (cpl_valid && $stable({cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0})));
 
-  // Nothing leaves during a quiesce
+  // Nothing leaves during a quiesce after its first cycle, in which the outputs are
+  // still offered from registers
   a_quiet_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qsc_stop |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid && !mbx_valid);
+      qsc_stop && $past(qsc_stop) |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid &&
+      !mbx_valid && !abr_ready);
 
   // Internal FIFOs never overflow
   a_h2d_mvd_room :
