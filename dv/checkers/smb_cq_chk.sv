@@ -180,6 +180,9 @@ module smb_cq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       msix_rd_en |-> sendable_past && !mask_past[msix_rd_vec]);
 
+  a_msix_not_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) msix_rd_en |-> !$past(qsc_stop));
+
   a_pba_set_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
       pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
