@@ -215,6 +215,15 @@ smb_ctag
 builds the transfer records of the data units, keeps the CID table for Abort, keeps
 the per-SQ in-flight counts, and joins the events of each command.
 
+``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
+combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
+``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
+``aer_rsv_valid`` and ``abr_ready``) follow a registered copy of the stop, one cycle
+late, and so does the discard of the two entry stages behind ``sqe_ready``. A
+transfer in the first cycle of a quiesce is popped as usual and dropped by its
+receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear`` empties what
+was admitted then.
+
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1
 
@@ -659,6 +668,12 @@ vectors that do not coalesce. The other picks vectors that are pending, due and
 unmasked, from a registered eligible set. The coalescing tick is a parameter
 (``COAL_TICK``, default 40,000 cycles).
 
+A message read starts from registers only. The head of the per-CQE queue is sent on
+the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
+is how the eligible set sees them too. The head is parked in the PBA only when the live
+mask or state also blocks it, and waits a cycle while the two disagree. A read started
+in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
 from being held. An Asynchronous Event Request gives its reservation back while it
@@ -707,7 +722,9 @@ event, keeps the error log and sweeps the command timeouts.
      - Entries waiting for firmware
 
 The sequence moves through load, ready, drain, descriptor, wait for the quiesce
-completion, clear and finish. Each of the nine event sources and the timeout sweep has
+completion, clear and finish. ``qsc_clear`` is a register, set in the cycle after the
+clear state saw every unit idle, so it comes in the finish state and in the same cycle
+as the CSTS.RDY update. Each of the nine event sources and the timeout sweep has
 a one-entry stage, and these stages and the lost-event record are picked round robin
 into the log. A source whose stage is still full when its next event comes loses that
 event, and the loss is counted into the lost-event record. The count saturates,
@@ -735,7 +752,13 @@ smb_hif
 
 ``smb_hif`` shares ``m_axi`` among its clients. Three read clients (fetch, list and
 streams) are granted with an urgent fetch read first and the others round robin,
-under the token bucket. The bucket is an 18-bit signed balance. Two write clients
+under the token bucket. The bucket is an 18-bit signed balance. The read grant is
+picked from the held requests and registered, so a client sees its ready one cycle
+after it raised its request, and no ready depends on a client input. A client with a
+grant outstanding is left out of the next pick, and the bucket and the room in the
+address FIFO are charged at the pick. A grant whose request was withdrawn (a quiesce)
+moves nothing. ``pace_depth`` is sampled into a register, so a new depth takes effect
+one cycle after its write. Two write clients
 (device-to-host data and CQ) are granted round robin on the address channel, and a
 small FIFO of granted clients keeps the data beats in address order. Read data and
 write responses are registered once and routed by ID. ``idle`` is high when no read
