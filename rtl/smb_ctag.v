@@ -523,6 +523,8 @@ module smb_ctag (
   );
 
   // Store the context and build transfer records
+  wire             xfer_h2dq_valid;
+  wire             xfer_h2dq_ready;
   wire             xfer_d2hq_valid;
   wire             xfer_d2hq_ready;
   wire             parity_error;
@@ -569,8 +571,8 @@ module smb_ctag (
       .d2h_normal_valid(d2h_normal_valid),
       .d2h_normal_ready(d2h_normal_ready),
       .d2h_normal_tag  (d2h_normal_tag),
-      .h2dq_valid      (h2dq_valid),
-      .h2dq_ready      (h2dq_ready),
+      .h2dq_valid      (xfer_h2dq_valid),
+      .h2dq_ready      (xfer_h2dq_ready),
       .h2dq_xfer       (h2dq_xfer),
       .d2hq_valid      (xfer_d2hq_valid),
       .d2hq_ready      (xfer_d2hq_ready),
@@ -592,6 +594,17 @@ module smb_ctag (
   wire abort_stop_valid;
   wire [TAG_W-1:0] abort_stop_tag;
   wire [`SMB_NTAG-1:0] halted;
+
+  // Repeat the stop of a halted Write when its stream takes it
+  // A Write still needs its data-done, so it is not skipped like a Read. The next Write
+  // is held back until the repeated stop has gone out, so one held entry is enough.
+  wire [TAG_W-1:0] h2dq_head_tag = h2dq_xfer[`SMB_XF_TAG];
+  wire h2dq_head_halted = !h2dq_xfer[`SMB_XF_MOVE] && halted[h2dq_head_tag];
+  reg h2d_restop_pend_reg;
+  wire h2d_restop_take = h2dq_valid && h2dq_ready && h2dq_head_halted;
+
+  assign h2dq_valid      = xfer_h2dq_valid && !h2d_restop_pend_reg;
+  assign xfer_h2dq_ready = h2dq_ready && !h2d_restop_pend_reg;
 
   // Take a stopped Read off the device-to-host queue, because it must never enter a context
   // A record already offered stays offered. When it is taken after a stop, the stop is sent
@@ -816,18 +829,24 @@ module smb_ctag (
   reg restop_pend_reg;
   reg [TAG_W-1:0] restop_tag_reg;
   reg [ST_W-1:0] restop_status_reg;
+  reg [TAG_W-1:0] h2d_restop_tag_reg;
+  reg [ST_W-1:0] h2d_restop_status_reg;
 
   wire tmo_take = tmo_valid && tmo_ok && !stop;
   wire tmo_out = tmo_pend_reg && !abort_stop_valid;
   wire restop_out = restop_pend_reg && !abort_stop_valid && !tmo_pend_reg;
+  wire h2d_restop_out = h2d_restop_pend_reg && !abort_stop_valid && !tmo_pend_reg &&
+      !restop_pend_reg;
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear || stop) begin
-      tmo_pend_reg    <= 1'b0;
-      restop_pend_reg <= 1'b0;
+      tmo_pend_reg        <= 1'b0;
+      restop_pend_reg     <= 1'b0;
+      h2d_restop_pend_reg <= 1'b0;
     end else begin
-      tmo_pend_reg    <= (tmo_pend_reg && !tmo_out) || tmo_take;
-      restop_pend_reg <= (restop_pend_reg && !restop_out) || restop_take;
+      tmo_pend_reg        <= (tmo_pend_reg && !tmo_out) || tmo_take;
+      restop_pend_reg     <= (restop_pend_reg && !restop_out) || restop_take;
+      h2d_restop_pend_reg <= (h2d_restop_pend_reg && !h2d_restop_out) || h2d_restop_take;
     end
   end
 
@@ -838,6 +857,11 @@ module smb_ctag (
     if (restop_take) begin
       restop_tag_reg <= d2hq_head_tag;
       restop_status_reg <= stopped[d2hq_head_tag] ? `SMB_ST_ABORT_REQUESTED :
+          `SMB_ST_INTERNAL_ERROR;
+    end
+    if (h2d_restop_take) begin
+      h2d_restop_tag_reg <= h2dq_head_tag;
+      h2d_restop_status_reg <= stopped[h2dq_head_tag] ? `SMB_ST_ABORT_REQUESTED :
           `SMB_ST_INTERNAL_ERROR;
     end
   end
@@ -852,13 +876,16 @@ module smb_ctag (
     end else if (tmo_pend_reg) begin
       stop_tag_mux    = tmo_pend_tag_reg;
       stop_status_mux = `SMB_ST_INTERNAL_ERROR;
-    end else begin
+    end else if (restop_pend_reg) begin
       stop_tag_mux    = restop_tag_reg;
       stop_status_mux = restop_status_reg;
+    end else begin
+      stop_tag_mux    = h2d_restop_tag_reg;
+      stop_status_mux = h2d_restop_status_reg;
     end
   end
 
-  assign stop_valid  = abort_stop_valid || tmo_out || restop_out;
+  assign stop_valid  = abort_stop_valid || tmo_out || restop_out || h2d_restop_out;
   assign stop_tag    = stop_tag_mux;
   assign stop_status = stop_status_mux;
 

@@ -234,6 +234,36 @@ module smb_h2d (
     end
   end
 
+  // Hold a stop that reaches a Write before it has a slot
+  // Such a Write opens its slot failed, so it writes no data and its data-done carries
+  // the stop status.
+  reg in_stop_reg;
+  reg [`SMB_STATUS_W-1:0] in_stop_status_reg;
+
+  wire take_stop = stop_valid && (stop_tag == h2dq_xfer[`SMB_XF_TAG]) && !h2dq_xfer[`SMB_XF_MOVE];
+  wire held_stop = stop_valid && (stop_tag == in_xfer_reg[`SMB_XF_TAG]) && !in_move &&
+      (in_state_reg != IN_EMPTY);
+  wire in_stopped = in_stop_reg || held_stop;
+  wire [`SMB_STATUS_W-1:0] in_stopped_status = held_stop ? stop_status : in_stop_status_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      in_stop_reg <= 1'b0;
+    end else if (h2dq_valid && h2dq_ready) begin
+      in_stop_reg <= take_stop;
+    end else if (held_stop) begin
+      in_stop_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (h2dq_valid && h2dq_ready) begin
+      in_stop_status_reg <= stop_status;
+    end else if (held_stop) begin
+      in_stop_status_reg <= stop_status;
+    end
+  end
+
   // Offer the intake from the state alone
   // The requester holds its valid low in a stop, so the stop is left out of the
   // ready to keep it off the port-to-port path.
@@ -879,8 +909,8 @@ module smb_h2d (
         slot_move_reg[start_slot]         <= in_move;
         slot_rsv_reg[start_slot]          <= in_move ? {`SMB_BLK_W{1'b0}} : in_blocks;
         slot_closed_reg[start_slot]       <= 1'b0;
-        slot_failed_reg[start_slot]       <= 1'b0;
-        slot_status_reg[start_slot]       <= `SMB_ST_SUCCESS;
+        slot_failed_reg[start_slot]       <= in_stopped;
+        slot_status_reg[start_slot]       <= in_stopped ? in_stopped_status : `SMB_ST_SUCCESS;
         slot_off_reg[start_slot]          <= in_offset[16:0] & 17'h1ffc0;
         slot_rem_reg[start_slot]          <= in_slot_blocks;
         slot_lo_reg[start_slot]           <= in_offset[5:0];

@@ -106,6 +106,8 @@ module smb_ctag_chk (
     input logic restop_take,
     input logic d2hq_offered_reg,
     input logic restop_pend_reg,
+    input logic h2d_restop_take,
+    input logic h2d_restop_pend_reg,
     input logic detach_valid
 );
 
@@ -221,10 +223,11 @@ module smb_ctag_chk (
   a_stop_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       stop_valid && (stop_status == `SMB_ST_ABORT_REQUESTED) |->
-      (abs_valid && abs_found) || restop_pend_reg);
+      (abs_valid && abs_found) || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stop_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR) |-> tmo_pend_reg || restop_pend_reg);
+      stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR) |->
+      tmo_pend_reg || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stopped :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
       tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
@@ -233,6 +236,11 @@ module smb_ctag_chk (
       restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
   a_restop_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) restop_take |-> !restop_pend_reg);
+  a_h2d_restop_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
+      h2d_restop_take |=> ##[0:3] stop_valid && !abs_valid && !tmo_pend_reg && !restop_pend_reg);
+  a_h2d_restop_holds_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) h2d_restop_pend_reg |-> !h2dq_valid);
   a_timeout_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) tmo_take |-> !tmo_pend_reg || tmo_out);
 

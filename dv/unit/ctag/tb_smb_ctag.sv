@@ -194,6 +194,7 @@ module tb_smb_ctag;
     bit         popped;
     bit         timed_out;
     bit         halted;
+    bit         write_halted;
     bit         no_record;
     bit         aer_granted;
   } cmd_t;
@@ -776,6 +777,7 @@ module tb_smb_ctag;
       cmds[cid].popped       = 1'b0;
       cmds[cid].timed_out    = 1'b0;
       cmds[cid].halted       = 1'b0;
+      cmds[cid].write_halted = 1'b0;
       cmds[cid].no_record    = 1'b0;
       cmds[cid].aer_granted  = 1'b0;
       admit_count++;
@@ -970,6 +972,7 @@ module tb_smb_ctag;
     tmo_expect_q.push_back(tag);
     tmo_deadline_q.push_back(cycle + 2);
     cmds[cid].timed_out = 1'b1;
+    if (cmds[cid].kind == KIND_WRITE) cmds[cid].write_halted = 1'b1;
     halt_read(cid);
   endtask
 
@@ -1052,6 +1055,13 @@ module tb_smb_ctag;
       if (h2d) begin
         cmds[cid].await_h2dq = 1'b0;
         h2dq_order.push_back(cmds[cid].urgent);
+        // A halted Write taken by a stream gets its stop again
+        if (cmds[cid].write_halted) begin
+          restop_q.push_back(tag);
+          restop_status_q.push_back(cmds[cid].exp_abort ? `SMB_ST_ABORT_REQUESTED :
+                                    `SMB_ST_INTERNAL_ERROR);
+          restop_deadline_q.push_back(cycle + 5);
+        end
       end else begin
         cmds[cid].await_d2hq = 1'b0;
         if (cmds[cid].halted || (abs_valid && abs_found && stop_valid && stop_tag == tag &&
@@ -1109,6 +1119,7 @@ module tb_smb_ctag;
         cmds[abort_cid].exp_abort = 1'b1;
         check_stop(abort_cid);
         if (stop_valid) halt_read(abort_cid);
+        if (stop_valid && cmds[abort_cid].kind == KIND_WRITE) cmds[abort_cid].write_halted = 1'b1;
       end
     end else if (stop_valid) begin
       fail($sformatf("stop for sq %0d cid %0d, which was not found", abort_sqid, abort_cid));
