@@ -145,7 +145,7 @@ module smb_d2h_chk (
 
   a_stop_no_intake :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qsc_stop |-> !(d2hq_valid && d2hq_ready) && !walk_valid);
+    qsc_stop |-> !walk_valid);
 
   a_stop_no_new_dram_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_dram_arvalid && !$past(
@@ -154,9 +154,10 @@ module smb_d2h_chk (
       qsc_stop
   ));
 
-  // The requester holds the intake in a stop, which the ready leaves out
+  // The requester holds the intake from the second cycle of a stop, which the ready leaves
+  // out. A record taken in the first cycle never reaches the walker and the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d2hq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !d2hq_valid);
 
   // The urgent context stays free for urgent records
   a_urgent_ctx :

@@ -127,9 +127,10 @@ module smb_h2d_chk (
   ) && $stable(
       dd_blocks
   ));
-  // The requester holds the intake in a stop, which the ready leaves out
+  // The requester holds the intake from the second cycle of a stop, which the ready leaves
+  // out. A record taken in the first cycle waits in the intake until the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !h2dq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !h2dq_valid);
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(

@@ -1036,6 +1036,7 @@ class test_reset_each extends tb_recovery_test;
   endtask
 
   virtual task body();
+    int handled_before;
     bit ok;
     longint cycles;
     bit [31:0] value;
@@ -1061,11 +1062,20 @@ class test_reset_each extends tb_recovery_test;
     tb_log::info("CC.EN in mid-traffic with firmware state pending");
     env.bringup(0, 4);
     env.create_io_queues(4, 64, 64, 4);
+    handled_before = rfw.handled;
     traffic();
     begin
       tb_cmd held[$];
       tb_cmd slow;
       int waited = 0;
+
+      // Let the Identify of the traffic finish, so the mailbox holds exactly the three below
+      while (rfw.handled == handled_before && waited < 40000) begin
+        env.drv.wait_cycles(10);
+        waited += 10;
+      end
+      if (rfw.handled == handled_before) tb_log::error("the Identify of the traffic was never handled");
+      waited = 0;
 
       // Queue operation that cannot finish: delete SQ 3 with its Reads held at the back end
       env.be.hold = 1;

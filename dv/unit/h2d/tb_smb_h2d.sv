@@ -1551,8 +1551,8 @@ module tb_smb_h2d;
 
     // Each tuple fault against random PRCHK, masks and types, once and for good
     for (int fault = FAULT_GUARD; fault <= FAULT_ESC_REF; fault++) begin
-      string name = $sformatf("tuple_check_fault%0d", fault);
-      int fails;
+      automatic string name = $sformatf("tuple_check_fault%0d", fault);
+      automatic int fails;
       start_phase(name);
       add_host_cmds(6, MODE_CHECK, fault, 1, 0);
       add_host_cmds(6, MODE_CHECK, fault, 0, 1);
