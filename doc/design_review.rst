@@ -5,8 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had only 
 requirements and the plan. They worked concrete cases through it and reported the
 faults they could show. A second reading of the plan added cases R1 to R5. Each row
 gives the failing case, its severity, the fix now in the design, and the test or run
-that covers it. A row whose cover is "not yet covered" has no passing test on the
-current design.
+that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +101,7 @@ current design.
      - high
      - Urgent commands go to the head of both data queues, with one stream and one
        device-to-host context kept for them while an urgent SQ exists.
-     - ``perf_urgent`` (a series of urgent commands over a saturated run, worst 374 cycles)
+     - ``perf_urgent`` (a series of urgent commands with all 127 other queues saturated)
    * - B2
      - Urgent reads outside the token bucket add to a backlog that grows with each
        one, past the 450-cycle budget.
@@ -147,15 +146,17 @@ current design.
        counted.
      - high
      - The boundary moves only at page ends, with the running guard checkpointed
-       there. Checking host-supplied tuples (PRACT clear) is not built.
-     - ``h2d_poison`` (poison in the last beat of a protected 4 KiB page)
+       there. With PRACT clear, a host tuple is checked at the page holding its
+       sector's last byte, and a mismatch rolls that page back like poison.
+     - ``h2d_poison`` (poison in the last beat of a protected 4 KiB page), ``meta_poison`` and ``pract_clear`` (the same with PRACT clear, and tuple mismatches once and twice), ``h2d_unit`` tuple check cases
    * - R4
      - Asynchronous Event Requests hold every admin CQ reservation, so no later admin
        command is fetched.
      - high
-     - Not fixed yet. The planned fix releases the reservation when firmware accepts
-       the request and reserves again before its CQE is posted.
-     - ``aer_admin`` (admin CQs of 2 and 4 entries with requests outstanding). It fails on the current design and is listed as a known issue
+     - The request returns its admin CQ reservation when it enters the mailbox and
+       leaves the admin count when firmware pops it. Its completion waits apart for
+       an entry that is neither filled nor reserved.
+     - ``aer_admin`` (admin CQs of 2 and 4 entries with requests outstanding), ``ctag_unit`` held completions, ``qctx_aer_unit`` (the admin CQ is never over-committed)
    * - R5
      - ``rst_n`` alone in mid-traffic leaves the bridge expecting data beats and the
        back end's credit total far ahead of the reset consumed count.
