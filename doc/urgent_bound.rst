@@ -45,10 +45,10 @@ cycle in which ``m_desc`` hands over the command descriptor.
      - Nothing. The write data is taken one cycle after the address and the doorbell
        leaves the data register one cycle later.
    * - Queue context (``smb_qctx``)
-     - 3
+     - 4
      - 0
-     - Nothing. The doorbell pipeline (queue size read, value check, tail update)
-       accepts one doorbell per cycle and never stalls.
+     - Nothing. The doorbell pipeline (arrival register, queue size read, value check,
+       tail update) accepts one doorbell per cycle and never stalls.
    * - Arbitration (``smb_arb``)
      - 3
      - 1
@@ -68,10 +68,10 @@ cycle in which ``m_desc`` hands over the command descriptor.
        serve one host-to-device read and one PRP list read, each waiting for its own
        8 beats of tokens. That is 3 reads of 8 beats.
    * - Host read issue (``smb_hif``)
+     - 3
      - 2
-     - 2
-     - Two reads in the address FIFO. The urgent read is granted at once, even with a
-       short token balance.
+     - Two reads in the address FIFO. The urgent read is granted from its held request
+       in the next cycle, even with a short token balance.
    * - Host read latency
      - 320
      - 40
@@ -88,18 +88,18 @@ cycle in which ``m_desc`` hands over the command descriptor.
      - 4
      - Four descriptors in the command FIFO, each leaving in one cycle.
    * - Descriptor output (``smb_be``)
-     - 2
+     - 3
      - 1
      - One data-done descriptor, which has priority over command descriptors. There is
        one for each finished Write, and a Write of at least 4 KiB takes 64 beats of
        host reads, so no more than one comes in the few cycles that the urgent
        descriptor waits.
    * - Total
-     - 344
+     - 347
      - 73
-     - 417 cycles in the worst case, against the target of 450.
+     - 420 cycles in the worst case, against the target of 450.
 
-The fixed path of 344 cycles agrees within one cycle with the 343 cycles that
+The fixed path of 347 cycles agrees within one cycle with the 346 cycles that
 ``make test`` (``perf_urgent``) measures for an urgent command on an idle controller.
 
 Results
@@ -115,13 +115,13 @@ Results
      - 450
      - Requirement
    * - Static worst case
-     - 417
+     - 420
      - This derivation
    * - Measured, idle controller
-     - 343
+     - 346
      - ``make test``, ``perf_urgent``
    * - Measured worst of 16 urgent commands under saturation
-     - 373
+     - 376
      - ``make test``, ``perf_urgent``
 
 The ``perf_urgent`` test creates the urgent queue and 127 other queue pairs, keeps every

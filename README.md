@@ -46,22 +46,34 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
 - Eight SQE fetch reads in flight with one slot kept for urgent queues, in-order
   release per queue, retry of a failed SQE read.
 - 1,024 tags, admission checks (opcode, namespace, LBA range, MDTS of 128 KiB,
-  PRP offsets), a command descriptor for every Read, Write and Flush.
+  PRP offsets, metadata pointer alignment), a command descriptor for every Read,
+  Write and Flush.
 - PRP1, PRP2 and PRP lists with chaining, walked ahead of the data.
+- SGL data pointers: Data Block, Bit Bucket, Segment and Last Segment descriptors,
+  blocks of any byte address and length, segments fetched ahead of the data, every
+  SGL error status, and metadata SGL segments.
 - Eight host-to-device streams with a 32 KiB cut-through staging SRAM. Poison, SLVERR
-  or DECERR on a Write's data reloads the stream's write pointer in one cycle, the
-  page is read again once, and a second failure fails the command. Credit is
-  reserved for a whole command and consumed only by committed data.
+  or DECERR on a Write's data or metadata, or a failed tuple check, reloads the
+  stream's write pointer in one cycle, the page is read again once, and a second
+  failure fails the command. Credit is reserved for a whole command and consumed
+  only by committed data.
 - Four device-to-host contexts, host bursts split at 4 KiB, CQEs only after every
   data write response.
-- End-to-end protection information of types 1 to 3 on 512-byte and 4 KiB sectors
-  with PRACT set: tuples generated on Writes, checked and stripped on Reads.
+- End-to-end protection information of types 1 to 3 on 512-byte and 4 KiB sectors.
+  With PRACT set, tuples are generated on Writes and checked and stripped on Reads.
+  With PRACT clear, the host's tuples are fetched with each page and checked on
+  Writes, and checked and returned on Reads. Namespaces with 8-byte metadata and no
+  protection information move their metadata unchecked.
 - CQ entry reservation per fetched SQE, MSI-X messages with masking, the PBA and
   interrupt coalescing.
-- Admin commands through a firmware mailbox, firmware data moves and completions.
-- Abort of a command by (SQ ID, CID) through a CID table. SQ deletion with drain.
-- CC.EN clear and CC.SHN quiesce, fatal status on parity and SQE or CQE write errors,
-  an error log for firmware, back-end command timeouts.
+- Admin commands through a firmware mailbox, firmware data moves of any dword offset
+  and length through PRPs or SGLs, and firmware completions. Asynchronous Event
+  Requests hold no admin CQ entry.
+- Abort of a command by (SQ ID, CID) through a CID table, which stops the data of a
+  Read or a Write. SQ deletion with drain.
+- CC.EN clear and CC.SHN quiesce, which also drop the firmware's pending work, fatal
+  status on parity and SQE or CQE write errors, an error log for firmware, and
+  back-end command timeouts that stop the command's data.
 
 The ports, registers and every externally visible rule are in
 `doc/interface.rst`. The units and their memories are in
@@ -93,13 +105,21 @@ Figures from `make test` (the `perf_*` tests of the top-level testbench, host re
 latency 320 cycles, a host that takes one beat per cycle, a back end that answers at
 once):
 
-| Target | Required | Measured |
-|---|---|---|
-| 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 |
-| 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 |
-| 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 |
-| PRP1-only urgent command, doorbell to descriptor, cycles (worst of a series) | at most 450 | 374 |
-| CC.EN clear with 900 commands in flight, cycles to CSTS.RDY low | at most 8,000 | 261 |
+| Target | Required | Measured | Test |
+|---|---|---|---|
+| 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 | `perf_seq` |
+| 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 | `perf_seq` |
+| The same with one SGL Data Block per command, reads and writes | at least 40 | 63.0, 64.0 | `perf_sgl` |
+| The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
+| 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
+| PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 376 | `perf_urgent` |
+| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 369 | `perf_disable` |
+
+No host write follows CSTS.RDY falling in `perf_disable`. The urgent bound is derived
+stage by stage in `doc/urgent_bound.rst`, after the worst-case delay reasoning of the
+InfiniBand link-layer paper cited there: 347 cycles of fixed path and at most 73
+cycles of waiting under saturation, 420 in all, against the 450-cycle target.
+`perf_urgent` measures 346 cycles on an idle controller.
 
 Figures from `make synth` (ASAP7 slow corner, one 400 MHz clock, the SRAM arrays
 mapped to the platform's register-file macros). Slack is synthesis's estimate with
