@@ -979,6 +979,14 @@ module tb_smb_ctag;
   // A stopped Read taken by a context after its stop gets the stop again
   task automatic check_restop();
     restops++;
+    // A Write marked by an Abort lookup, found or still open, may be stopped again when its
+    // stream takes it, even if its record was taken in the cycle of the mark
+    if ((restop_q.size() == 0 || restop_q[0] != stop_tag) &&
+        stop_status == `SMB_ST_ABORT_REQUESTED && tag_cid.exists(stop_tag) &&
+        cmds[tag_cid[stop_tag]].kind == KIND_WRITE &&
+        (cmds[tag_cid[stop_tag]].exp_abort ||
+         (abort_open && tag_cid[stop_tag] == abort_cid && cmds[abort_cid].qid == abort_sqid)))
+      return;
     if (restop_q.size() == 0) begin
       fail($sformatf("stop of tag %0d status %h with no cause", stop_tag, stop_status));
       return;
@@ -1649,6 +1657,8 @@ module tb_smb_ctag;
       waited++;
     end
     if (!idle) fail("not idle 100 cycles into a quiesce");
+    // Outputs follow a registered copy of the stop, so they are held from its second cycle
+    if (waited == 0) @(posedge clk);
     repeat (5) begin
       @(posedge clk);
       if (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid)

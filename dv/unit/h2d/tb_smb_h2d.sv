@@ -55,6 +55,8 @@ module tb_smb_h2d;
     bit stop_early;
     bit stop_sent;
     bit stop_walked;
+    bit stop_in_unit;
+    bit taken;
     longint stop_cycle;
     int stop_code;
     longint walk_cycle;
@@ -617,6 +619,7 @@ module tb_smb_h2d;
   task automatic feed_step();
     if (h2dq_valid && h2dq_ready && !qsc_stop) begin
       h2dq_valid <= 1'b0;
+      feed_q[0].taken = 1;
       void'(feed_q.pop_front());
     end else if (!h2dq_valid && (feed_q.size() > 0) && ($urandom_range(0, 99) < feed_pct)) begin
       Cmd c = feed_q[0];
@@ -1008,6 +1011,13 @@ module tb_smb_h2d;
   // Stop commands by tag some time after they start, and now and then a tag with no command
   task automatic stop_step();
     bit sent = 0;
+
+    // Note whether the stop seen now found the record inside the unit, which holds it
+    if (stop_valid && by_tag.exists(int'(stop_tag))) begin
+      Cmd s = by_tag[int'(stop_tag)];
+      if (s.stop_sent && (s.stop_cycle == cycle - 1)) s.stop_in_unit = s.taken;
+    end
+
     stop_valid <= 1'b0;
     foreach (cmds[i]) begin
       Cmd c = cmds[i];
@@ -1035,9 +1045,10 @@ module tb_smb_h2d;
     end
   endtask
 
-  // Whether a stop reached the command in a stream before its data-done was offered
+  // Whether a stop reached the command in the unit before its data-done was offered
   function automatic bit stop_applied(Cmd c);
-    return c.stop_sent && c.stop_walked && !((c.dd_first >= 0) && (c.dd_first <= c.stop_cycle + 2));
+    return c.stop_sent && (c.stop_walked || c.stop_in_unit) &&
+        !((c.dd_first >= 0) && (c.dd_first <= c.stop_cycle + 2));
   endfunction
 
   task automatic delete_step();
