@@ -819,7 +819,8 @@ reaches the metadata slot.
 On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
 data and on the same ID, the host metadata entries of the sectors whose last byte
 lies in that page. A sector that spans several pages is checked when its last page
-arrives.
+arrives. An attempt of a page that has both a read error and a failed check counts as
+a read error.
 
 A Write that has failed or been stopped writes no more of its data to buffer DRAM.
 

@@ -122,33 +122,37 @@ cycles of waiting under saturation, 420 in all, against the 450-cycle target.
 `perf_urgent` measures 346 cycles on an idle controller.
 
 Figures from `make synth` (ASAP7 slow corner, one 400 MHz clock, the SRAM arrays
-mapped to the platform's register-file macros). Slack is synthesis's estimate with
-wires, clock tree and port buffers, and every unit is also synthesized alone under the
-same constraints, where a port path carries the full port delay:
+mapped to the platform's register-file macros). The constraints ask synthesis for a
+setup margin of 250 ps beyond the clock's 50 ps uncertainty, kept free for the wires
+and clock tree of the layout, so the slack below is what remains after that margin.
+Slack is synthesis's estimate with wires, clock tree and port buffers. Every unit is
+also synthesized alone under the same constraints, where a port path carries the full
+port delay of 1,000 ps at each end:
 
-| Design | Cells | Flops | Macros | Worst slack (ps) |
+| Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 561,105 | 108,226 | 223 | +54 |
-| `smb_regs` | 12,812 | 3,001 | 14 | +21 |
-| `smb_qctx` | 95,385 | 19,660 | 4 | +4 |
-| `smb_arb` | 10,744 | 1,019 | 0 | +5 |
-| `smb_fetch` | 5,840 | 1,022 | 8 | +13 |
-| `smb_ctag` | 154,498 | 23,585 | 107 | +47 |
-| `smb_dptr` | 41,636 | 10,412 | 12 | +17 |
-| `smb_h2d` | 98,191 | 23,840 | 34 | +57 |
-| `smb_d2h` | 39,413 | 9,334 | 40 | +24 |
-| `smb_pi` | 3,712 | 605 | 0 | +10 |
-| `smb_cq` | 28,239 | 5,823 | 0 | +25 |
-| `smb_be` | 1,250 | 281 | 0 | +27 |
-| `smb_err` | 50,638 | 7,032 | 4 | +46 |
-| `smb_hif` | 8,054 | 2,063 | 0 | +24 |
+| `smb_top` | 689,354 | 136,293 | 235 | +3.0 |
+| `smb_regs` | 13,071 | 3,067 | 14 | +26.6 |
+| `smb_qctx` | 97,333 | 20,836 | 4 | +13.2 |
+| `smb_arb` | 10,953 | 1,048 | 0 | +70.6 |
+| `smb_fetch` | 5,689 | 1,030 | 8 | +0.1 |
+| `smb_ctag` | 190,451 | 27,706 | 107 | +17.7 |
+| `smb_dptr` | 96,113 | 23,410 | 24 | +43.5 |
+| `smb_h2d` | 130,279 | 31,747 | 34 | +1.6 |
+| `smb_d2h` | 43,989 | 9,776 | 40 | +15.6 |
+| `smb_pi` | 3,749 | 605 | 0 | +68.7 |
+| `smb_cq` | 27,783 | 5,953 | 0 | +30.3 |
+| `smb_be` | 1,542 | 431 | 0 | +76.1 |
+| `smb_err` | 52,597 | 8,058 | 4 | +20.0 |
+| `smb_hif` | 8,102 | 2,083 | 0 | +29.9 |
 
-The worst path of the whole design runs from the quiesce stop register in `smb_err`
-to the completion pick of `smb_ctag` (+54 ps). The thinnest unit margins are in
-`smb_qctx`, from a doorbell's queue number to the posted-entry count of a CQ (+4 ps),
-and in `smb_arb`, from the last pick to the second-candidate flags of a group (+5 ps).
-`build/synth/report.txt` lists the worst paths of every design. Place and route
-(`make pnr`) is not set up yet.
+Every design keeps the full 250 ps. The thinnest are `smb_fetch`, whose worst path
+runs from the quiesce stop input through one gate to the read address valid, the
+staging drain of `smb_h2d`, from a drain pointer to the DRAM write address, and the
+whole design, from bus master enable to the host read address valid. Area grew with
+SGL walking, host metadata and the retiming: `smb_dptr` holds per-walker SGL state
+and a second line memory. `build/synth/report.txt` lists the worst paths of every
+design. Place and route (`make pnr`) is not set up yet.
 
 ## Verification
 
@@ -194,30 +198,27 @@ created, and the admin CQ size only once the admin queue is loaded.
 
 ## Known issues
 
-- SGL data pointers are not built. A command with PSDT other than 0 completes with
-  Invalid Field in Command.
-- Protection information with PRACT clear (host-supplied tuples) is not built. Such
-  commands are refused at admission.
-- An Asynchronous Event Request keeps its admin CQ reservation until it completes,
-  so enough of them can stop the admin queue from being fetched.
-- Abort stops a Write in its stream, but a found Read still moves its data (its CQE
-  carries Command Abort Requested). A back-end command timeout sends an abort
-  descriptor but does not stop the Write's data.
-- There are no per-CQ pending lists. A completion for a full CQ holds the completion
-  pipeline. This cannot happen while every fetched command holds a CQ reservation.
-- A firmware move must end at the end of the command's data buffer, and a move from
-  the host to the slot must be whole 64-byte blocks.
-- Clearing CC.EN does not empty the firmware mailbox or cancel a queue operation in
-  progress.
-- The queue context merges its events one per source, so a second event from a source
-  whose first is still waiting is lost without being counted.
-- Not yet covered by a test: an Abort racing the fetch of its own command, strided
-  CIDs that fill one set of the CID table, and CC.EN cleared at every phase of a long
-  host write burst.
+Work on the block may land with known issues. These are the ones open now:
+
+- There are no per-CQ pending lists. A completion for a full CQ would hold the
+  completion pipeline, which cannot happen while every fetched command holds a CQ
+  reservation. Completed Asynchronous Event Requests, which hold none, wait apart.
 - Mutants M26 and M28 are waived with their reasons. Neither has a test that catches
   it or a finished equivalence proof.
 - The staging pointer order, occupancy, reload and drop properties are proved only to
-  16 cycles, short of a full turn of the staging segment (see Verification).
-- `smb_qctx` (95,000 cells) and `smb_ctag` (154,000 cells) are larger than one
-  layout run takes, so `make pnr` will need them at reduced sizes. Place and route,
-  equivalence checking and a netlist simulation from unknown state have not been run.
+  a bound, short of a full turn of the staging segment (see Verification).
+- Two cover points of the checkers are never hit: a Read stop that withdraws a host
+  write address not yet taken (`smb_d2h`), and completion events of several sources
+  for one tag in the same cycle (`smb_ctag`).
+- The changes of this release that touch the architecture have not had a design
+  review of their own: the page commit that waits two cycles for its tuple checks,
+  the tag unit's reaction to a quiesce one cycle late (so an intake can be taken in
+  the first quiesce cycle and is dropped by the clear), and the repeated stop of a
+  Write that a stream takes after its Abort. The protocol models do not include the
+  two-cycle commit.
+- `rtl/smb_qctx.v` and `rtl/smb_h2d.v` have grown past 1,000 lines and are due to be
+  split.
+- `smb_qctx` (97,000 cells), `smb_dptr` (96,000), `smb_h2d` (130,000) and `smb_ctag`
+  (190,000) are larger than one layout run takes, so `make pnr` will need them at
+  reduced sizes. Place and route, equivalence checking and a netlist simulation from
+  unknown state have not been run.
