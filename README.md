@@ -158,11 +158,18 @@ design. Place and route (`make pnr`) is not set up yet.
 
 The top-level testbench in `dv/tb/` is class-based SystemVerilog with a host-memory
 agent, a back-end agent with a buffer-DRAM model and credit driver, an MSI-X sink, a
-host driver, a firmware model and one transaction-level reference model
-(`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`, `smb_pi`,
-`smb_ctag` and the RAM wrapper have benches of their own in `dv/unit/`, and every
-unit has a bound checker in `dv/checkers/`. `make test` runs 54 simulations, three of
-them from a random initial state, and all pass.
+host driver, a firmware model and one transaction-level reference model, which also
+lays out SGLs and host metadata buffers and predicts where a failing command's data
+stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
+`smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
+wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
+`dv/checkers/`. `make test` runs 86 simulations, three of them from a random initial
+state, and all pass. Among them are random SGL shapes, every SGL error, PRACT clear
+with each check and its escape values, plain metadata, Abort in every state of a
+command and racing its fetch, strided CIDs that fill a set of the CID table, SQ
+deletion and re-creation with a fetch read outstanding, each reset alone in mid-traffic
+with an access on every port in the first cycle after it, and CC.EN cleared at every
+phase of a host write burst.
 
 Coverage from `make coverage` (54 runs in Verilator, one exclusion with its reason in
 `dv/verilator/exclusions.list`): 97.6% of lines and 94.7% of branches over the RTL,
