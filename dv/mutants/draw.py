@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw RTL lines for mutation and append their rows to the mutant table.
 
-Lines are drawn with shuf, half from control logic and half from datapath logic,
-spread over the units. Each line gets the first operator of the fixed list that
+Lines are drawn with shuf until the table holds the given number of rows (30 by
+default), so that half of the table is control logic and half datapath logic, spread
+over the units. Each line gets the first operator of the fixed list that
 applies to it. Existing rows are kept; a new draw only adds rows.
 """
 import re
@@ -92,9 +93,12 @@ def shuf(items, count):
 
 
 def main():
-    total = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    size = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     rows = [line for line in existing if line.startswith("M")]
+    total = max(size - len(rows), 0)
+    have_control = sum(1 for line in rows if line.split("\t")[3] == "control")
+    want_control = min(max(size // 2 - have_control, 0), total)
     seen = {tuple(line.split("\t")[1:3]) for line in rows}
     control, data = [], []
     for unit in UNITS:
@@ -103,12 +107,12 @@ def main():
                 continue
             target = control if CONTROL.search(row[2]) else data
             target.append((unit,) + row)
-    picked = shuf(control, total // 2) + shuf(data, total - total // 2)
+    picked = shuf(control, want_control) + shuf(data, total - want_control)
     lines = existing or [
         "# Deliberate test bugs. Each row is one fault that the mutant runner applies to a copy of the design; none of them is in the product.",
         "id\tfile\tline\tkind\told\tnew\ttest",
     ]
-    next_id = len(rows) + 1
+    next_id = max((int(line.split("\t")[0][1:]) for line in rows), default=0) + 1
     for unit, path, number, text in picked:
         kind = "control" if CONTROL.search(text) else "data"
         old_text = text.strip()
