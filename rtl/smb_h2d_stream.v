@@ -2,7 +2,10 @@
 
 `include "smb_defs.vh"
 
-module smb_h2d_stream (
+module smb_h2d_stream #(
+    // Entries of the staging segment, as a power of two; reduced only in proofs
+    parameter SEG_W = 6
+) (
     input wire clk,
     input wire rst_n,
     input wire clear,
@@ -19,7 +22,7 @@ module smb_h2d_stream (
     output wire                     fail_valid,
     output wire [`SMB_STATUS_W-1:0] fail_status,
     output wire                     close_valid,
-    output wire [              6:0] close_end,
+    output wire [          SEG_W:0] close_end,
 
     // Page requests
     input  wire                 pg_valid,
@@ -38,7 +41,7 @@ module smb_h2d_stream (
     input  wire       beat_last,
     output wire       beat_accept,
     output wire       beat_write,
-    output wire [5:0] beat_entry,
+    output wire [SEG_W-1:0] beat_entry,
     output wire [5:0] beat_lo,
     output wire [5:0] beat_fill,
     output wire       beat_complete,
@@ -60,9 +63,9 @@ module smb_h2d_stream (
     output wire [31:0] ev_info,
 
     // Staging pointers
-    input  wire [6:0] rd_ptr,
-    output wire [6:0] wr_ptr,
-    output wire [6:0] bnd_ptr,
+    input  wire [SEG_W:0] rd_ptr,
+    output wire [SEG_W:0] wr_ptr,
+    output wire [SEG_W:0] bnd_ptr,
     output wire       busy
 );
 
@@ -73,14 +76,16 @@ module smb_h2d_stream (
   localparam NPAGE = 4;
   localparam NQUEUE = 8;
   localparam MAX_READ = 10'd512;
+  localparam POS_W = SEG_W + 7;
+  localparam [SEG_W:0] SEG_TOP = 1 << SEG_W;
 
   reg [1:0] state_reg;
-  reg [6:0] wr_ptr_reg;
+  reg [SEG_W:0] wr_ptr_reg;
   reg [5:0] fill_reg;
-  reg [6:0] boundary_ptr_reg;
+  reg [SEG_W:0] boundary_ptr_reg;
   reg [5:0] boundary_fill_reg;
-  reg [12:0] issue_pos_reg;
-  reg [12:0] end_pos_reg;
+  reg [POS_W-1:0] issue_pos_reg;
+  reg [POS_W-1:0] end_pos_reg;
   reg seen_last_reg;
 
   // Host metadata of the command
@@ -132,13 +137,13 @@ module smb_h2d_stream (
   reg check1_end_reg;
   reg check1_close_reg;
   reg [1:0] check1_page_reg;
-  reg [6:0] check1_ptr_reg;
+  reg [SEG_W:0] check1_ptr_reg;
   reg [5:0] check1_fill_reg;
   reg check2_valid_reg;
   reg check2_end_reg;
   reg check2_close_reg;
   reg [1:0] check2_page_reg;
-  reg [6:0] check2_ptr_reg;
+  reg [SEG_W:0] check2_ptr_reg;
   reg [5:0] check2_fill_reg;
 
   reg fail_valid_reg;
@@ -167,14 +172,15 @@ module smb_h2d_stream (
 
   // Cut a read at the last entry boundary of a command that ends inside an entry, so
   // that its closing beat never spills into a second entry. Only moves end that way.
-  wire [12:0] tail_dist = {end_pos_reg[12:6], 6'd0} - issue_pos_reg;
-  wire tail_cut = !issue_meta_reg && (end_pos_reg[5:0] != 6'd0) && (tail_dist != 13'd0) &&
+  wire [POS_W-1:0] tail_dist = {end_pos_reg[POS_W-1:6], 6'd0} - issue_pos_reg;
+  wire tail_cut = !issue_meta_reg && (end_pos_reg[5:0] != 6'd0) &&
+      (tail_dist != {POS_W{1'b0}}) &&
       (tail_dist < len_page);
   wire [12:0] len_full = tail_cut ? tail_dist : len_page;
   // A read may end partway into the entry past the room, because that partial beat
   // stays in the carry register and is written only with the next read's bytes.
-  wire [12:0] room_end = {rd_ptr ^ 7'h40, 6'd0};
-  wire [12:0] room_floor = room_end + 13'd63 - issue_pos_reg;
+  wire [POS_W-1:0] room_end = {rd_ptr ^ SEG_TOP, 6'd0};
+  wire [POS_W-1:0] room_floor = room_end + {{SEG_W{1'b0}}, 7'd63} - issue_pos_reg;
   wire fits = issue_meta_reg || (len_full <= room_floor);
   wire [9:0] span = {4'd0, issue_addr_reg[5:0]} + len_full[9:0] - 10'd1;
   wire [5:0] request_last_lane = span[5:0];
@@ -212,7 +218,7 @@ module smb_h2d_stream (
   wire head_cmd_last = head_page_end && page_last_reg[head_page];
   wire tail_write = head_cmd_last && (sum[5:0] != 6'd0);
   wire entry_done = sum[6] || tail_write;
-  wire [6:0] wr_ptr_next = wr_ptr_reg + {6'd0, entry_done};
+  wire [SEG_W:0] wr_ptr_next = wr_ptr_reg + {{SEG_W{1'b0}}, entry_done};
 
   // A failed check belongs to the beat two cycles back and wins over a beat error now
   wire active = (state_reg == ST_ACTIVE);
@@ -235,12 +241,12 @@ module smb_h2d_stream (
   wire page_failure = pg_valid && active && pg_err;
   wire stopping = active && !closing && !empty_close &&
       (open_failed || second_failure || page_failure);
-  wire [6:0] boundary_ptr_now = commit ? check2_ptr_reg : boundary_ptr_reg;
+  wire [SEG_W:0] boundary_ptr_now = commit ? check2_ptr_reg : boundary_ptr_reg;
   wire [5:0] boundary_fill_now = commit ? check2_fill_reg : boundary_fill_reg;
 
   assign beat_accept = clean_data;
   assign beat_write = clean_data && entry_done;
-  assign beat_entry = wr_ptr_reg[5:0];
+  assign beat_entry = wr_ptr_reg[SEG_W-1:0];
   assign beat_lo = lo;
   assign beat_fill = head_meta ? meta_fill : fill_reg;
   assign beat_complete = sum[6];
@@ -279,7 +285,7 @@ module smb_h2d_stream (
     pg_data[`SMB_PG_BUCKET],
     span[9],
     len_full[12:10],
-    start_bytes[`SMB_BYTES_W-1:13],
+    start_bytes[`SMB_BYTES_W-1:POS_W],
     meta_sum[6],
     pg_entries[8:4]
   };
@@ -288,12 +294,12 @@ module smb_h2d_stream (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_reg            <= ST_IDLE;
-      wr_ptr_reg           <= 7'd0;
+      wr_ptr_reg           <= {(SEG_W + 1) {1'b0}};
       fill_reg             <= 6'd0;
-      boundary_ptr_reg     <= 7'd0;
+      boundary_ptr_reg     <= {(SEG_W + 1) {1'b0}};
       boundary_fill_reg    <= 6'd0;
-      issue_pos_reg        <= 13'd0;
-      end_pos_reg          <= 13'd0;
+      issue_pos_reg        <= {POS_W{1'b0}};
+      end_pos_reg          <= {POS_W{1'b0}};
       seen_last_reg        <= 1'b0;
       host_reg             <= 1'b0;
       lba4k_reg            <= 1'b0;
@@ -344,7 +350,7 @@ module smb_h2d_stream (
         fill_reg            <= start_lane;
         boundary_fill_reg   <= start_lane;
         issue_pos_reg       <= {wr_ptr_reg, start_lane};
-        end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[12:0];
+        end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[POS_W-1:0];
         host_reg            <= start_host;
         lba4k_reg           <= start_lba4k;
         pos_tail_reg        <= {`SMB_BYTES_W{1'b0}};
