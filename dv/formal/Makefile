@@ -7,7 +7,7 @@ PROOF_TIMEOUT ?= 600
 SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
 # Longest first, so that make -j2 finishes soonest
-PROOFS := bmc-pool bmc-drain bmc-stage prove-stage prove-drain prove-pool
+PROOFS := bmc-pool bmc-drain bmc-stage-seg bmc-stage prove-stage prove-drain prove-pool
 
 .PHONY: all $(PROOFS) sim cover faults
 
@@ -35,6 +35,10 @@ bmc-stage:
 	@echo "formal: bounded stage"
 	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc
 
+bmc-stage-seg:
+	@echo "formal: bounded stage, 8-entry segment"
+	$(SBY) stage.sby bmc_seg -d ../../$(OUT)/stage_bmc_seg
+
 bmc-drain: $(SMALL_DEFS)
 	@echo "formal: bounded drain"
 	$(SBY) drain.sby bmc -d ../../$(OUT)/drain_bmc
@@ -46,6 +50,7 @@ bmc-pool: $(SMALL_DEFS)
 # Reachability of the cases the properties are about
 cover: $(SMALL_DEFS)
 	$(SBY) stage.sby cover -d ../../$(OUT)/stage_cover
+	$(SBY) stage.sby cover_seg -d ../../$(OUT)/stage_cover_seg
 	$(SBY) drain.sby cover -d ../../$(OUT)/drain_cover
 	$(SBY) pool.sby cover_small -d ../../$(OUT)/pool_cover_small
 

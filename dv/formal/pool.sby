@@ -26,6 +26,7 @@ techmap
 opt -fast
 setundef -anyseq
 prove_small: chformal -remove c:p_exclusive c:p_ready_bound
+bmc_small: chformal -remove c:p_avail c:p_admin_count c:p_inflight_nz
 
 [files]
 small: ../../build/formal/small/smb_defs.vh

@@ -13,6 +13,8 @@ module pool_harness (
     input logic [ `SMB_QID_W-1:0] drop_qid,
     input logic                   alloc_req,
     input logic [ `SMB_QID_W-1:0] alloc_qid,
+    input logic                   detach_req,
+    input logic [ `SMB_TAG_W-1:0] detach_tag,
     input logic                   free_req,
     input logic [ `SMB_TAG_W-1:0] free_tag
 );
@@ -29,6 +31,7 @@ module pool_harness (
 
   // Model of the callers
   logic [      NTAG-1:0] owned;
+  logic [      NTAG-1:0] detached;
   logic [`SMB_QID_W-1:0] owner        [0:NTAG-1];
   logic [     CNT_W-1:0] rsv_q        [0:NQ-1];
   logic [     CNT_W-1:0] inflight_q   [0:NQ-1];
@@ -45,6 +48,10 @@ module pool_harness (
       !(alloc_valid && (alloc_qid == drop_qid) && (rsv_q[drop_qid] == 1));
   wire tag_free_valid = free_req && owned[free_tag];
 
+  // Detach only an admin tag in use, once, and never in the cycle of its free
+  wire detach_valid = detach_req && owned[detach_tag] && (owner[detach_tag] == 0) &&
+      !detached[detach_tag] && !(tag_free_valid && (free_tag == detach_tag));
+
   smb_ctag_pool u_pool (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -58,6 +65,8 @@ module pool_harness (
       .alloc_qid       (alloc_qid),
       .alloc_ready     (alloc_ready),
       .alloc_tag       (alloc_tag),
+      .detach_valid    (detach_valid),
+      .detach_tag      (detach_tag),
       .tag_free_valid  (tag_free_valid),
       .tag_free_tag    (free_tag),
       .tag_avail       (tag_avail),
@@ -69,6 +78,7 @@ module pool_harness (
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       owned         <= '0;
+      detached      <= '0;
       rsv_total     <= '0;
       owned_count   <= '0;
       free_past     <= 1'b0;
@@ -78,14 +88,18 @@ module pool_harness (
         inflight_q[q] <= '0;
       end
     end else begin
-      free_past     <= tag_free_valid;
+      free_past     <= tag_free_valid && !detached[free_tag];
       free_qid_past <= owner[free_tag];
       rsv_total <= rsv_total + (tag_rsv_valid ? {{(CNT_W - `SMB_FCNT_W) {1'b0}}, rsv_count} : '0) -
           CNT_W'(fetch_drop_valid) - CNT_W'(alloc_valid);
       owned_count <= owned_count + CNT_W'(alloc_valid) - CNT_W'(tag_free_valid);
+      if (detach_valid) begin
+        detached[detach_tag] <= 1'b1;
+      end
       if (alloc_valid) begin
-        owned[alloc_tag] <= 1'b1;
-        owner[alloc_tag] <= alloc_qid;
+        owned[alloc_tag]    <= 1'b1;
+        owner[alloc_tag]    <= alloc_qid;
+        detached[alloc_tag] <= 1'b0;
       end
       if (tag_free_valid) begin
         owned[free_tag] <= 1'b0;
@@ -96,7 +110,8 @@ module pool_harness (
             CNT_W'(fetch_drop_valid && (drop_qid == q)) - CNT_W'(alloc_valid && (alloc_qid == q));
         inflight_q[q] <= inflight_q[q] +
             ((tag_rsv_valid && (rsv_qid == q)) ? {{(CNT_W - `SMB_FCNT_W) {1'b0}}, rsv_count} : '0) -
-            CNT_W'(fetch_drop_valid && (drop_qid == q)) - CNT_W'(free_past && (free_qid_past == q));
+            CNT_W'(fetch_drop_valid && (drop_qid == q)) - CNT_W'(detach_valid && (q == 0)) -
+            CNT_W'(free_past && (free_qid_past == q));
       end
     end
   end

@@ -47,8 +47,14 @@ PY
     continue
   fi
 
+  # Pool properties proved without a bound are left out of its bounded proof
   task=bmc
-  [ "$harness" = pool ] && task=bmc_small
+  if [ "$harness" = pool ]; then
+    case "$property" in
+      p_exclusive | p_ready_bound) task=bmc_small ;;
+      *) task=prove_small ;;
+    esac
+  fi
   start=$SECONDS
   (cd "$work/dv/formal" && timeout "$limit" sby -f "$harness.sby" "$task" -d ../../build/formal/run >"$work/sby.log" 2>&1)
   failed=$(grep -oE "(failed assertion|Assert failed in [a-z_]+:) [^ ]*" "$work/sby.log" | sed 's/.* //; s/.*\.//; s/\\//' | sort -u | tr '\n' ' ')

@@ -2,6 +2,8 @@
 prove
 bmc
 cover
+bmc_seg
+cover_seg
 
 [options]
 prove: mode prove
@@ -10,16 +12,25 @@ bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 40
+bmc_seg: mode bmc
+bmc_seg: depth 20
+cover_seg: mode cover
+cover_seg: depth 40
 
 [engines]
 prove: smtbmc yices
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+bmc_seg: smtbmc bitwuzla
+cover_seg: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv stage_inv.sv --top stage_harness
 bmc: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv --top stage_harness
 cover: read_slang -D FORMAL smb_h2d_stream.v stage_harness.sv --top stage_harness
+bmc_seg: read_slang -D FORMAL -G SEG_W=3 smb_h2d_stream.v stage_harness.sv --top stage_harness
+cover_seg: read_slang -D FORMAL -G SEG_W=3 smb_h2d_stream.v stage_harness.sv --top stage_harness
+cover_seg: chformal -remove c:c_rollback c:c_drop c:c_full c:c_refetch_commit
 prep -top stage_harness
 flatten
 memory_map

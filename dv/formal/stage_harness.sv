@@ -2,21 +2,29 @@
 
 `include "smb_defs.vh"
 
-module stage_harness (
+module stage_harness #(
+    parameter SEG_W = 6
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        clear_req,
     input logic        stop,
     input logic        start_valid,
+    input logic [ 5:0] start_lane,
+    input logic [17:0] start_bytes,
+    input logic        start_host,
+    input logic        start_lba4k,
     input logic        open_failed,
     input logic        pg_req,
     input logic [11:0] pg_addr_low,
     input logic [12:0] pg_length,
     input logic        pg_last,
     input logic        pg_err,
+    input logic        pg_meta,
     input logic        issue,
     input logic        beat_req,
     input logic        beat_error,
+    input logic        check_fail,
     input logic        tuple_room,
     input logic [ 6:0] drain_step
 );
@@ -24,19 +32,20 @@ module stage_harness (
   logic                  start_ready;
   logic                  fail_valid;
   logic                  close_valid;
-  logic [           6:0] close_end;
+  logic [       SEG_W:0] close_end;
   logic                  pg_room;
   logic                  cand_valid;
   logic [`SMB_LEN_W-1:0] cand_len;
   logic                  beat_accept;
+  logic                  meta_accept;
   logic                  beat_write;
-  logic [           5:0] beat_entry;
+  logic [     SEG_W-1:0] beat_entry;
   logic [           5:0] beat_fill;
   logic                  beat_commit;
   logic                  beat_rollback;
   logic                  discard;
-  logic [           6:0] wr_ptr;
-  logic [           6:0] bnd_ptr;
+  logic [       SEG_W:0] wr_ptr;
+  logic [       SEG_W:0] bnd_ptr;
   logic                  busy;
 
   // Read model state
@@ -46,14 +55,26 @@ module stage_harness (
   logic [          23:0] rq_len;
   logic [           7:0] rq_stale;
   logic [           2:0] rq_beat;
-  logic [           6:0] rd_ptr;
+  logic [       SEG_W:0] rd_ptr;
 
-  // Legal page requests never cross a host page
-  wire  [          12:0] page_rest = 13'd4096 - {1'b0, pg_addr_low};
-  wire  [          12:0] pg_len = (pg_length > page_rest) ? page_rest : pg_length;
+  // Legal page requests never cross a host page, and the data pages of a command add
+  // up to its byte count, the last page ending it
   logic                  walk_done;
+  logic [          17:0] bytes_left;
+  logic                  host_cmd;
+  wire  [          12:0] page_rest = 13'd4096 - {1'b0, pg_addr_low};
+  wire  [          12:0] pg_span = (pg_length > page_rest) ? page_rest : pg_length;
+  wire                   pg_data_page = !(pg_meta && host_cmd);
+  wire                   pg_end_ok = pg_data_page && (bytes_left <= {5'd0, page_rest});
+  wire                   pg_last_now = pg_last && pg_end_ok;
+  wire  [          17:0] pg_room_left = bytes_left - 18'd1;
+  wire  [          12:0] pg_len = !pg_data_page ? pg_span : pg_last_now ? bytes_left[12:0] :
+      ({5'd0, pg_span} > pg_room_left) ? pg_room_left[12:0] : pg_span;
   wire                   pg_valid = pg_req && pg_room && !walk_done;
-  wire  [ `SMB_PG_W-1:0] pg_data = {`SMB_ST_DATA_XFER_ERROR, pg_err, pg_last, 18'd0, pg_len, 52'd0, pg_addr_low};
+  wire  [ `SMB_PG_W-1:0] pg_data = {
+    pg_meta, 1'b0, `SMB_ST_DATA_XFER_ERROR, pg_err, pg_last_now, 18'd0, pg_len, 52'd0, pg_addr_low
+  };
+  wire  [          17:0] start_count = (start_bytes == 18'd0) ? 18'd1 : start_bytes;
 
   // Host returns the beats of each read in order on the stream ID
   wire                   rq_empty = (rq_count == 4'd0);
@@ -64,13 +85,19 @@ module stage_harness (
   wire                   issuing = issue && cand_valid;
   wire                   clear = clear_req && stop && rq_empty && !busy;
 
-  smb_h2d_stream u_stream (
+  smb_h2d_stream #(
+      .SEG_W(SEG_W)
+  ) u_stream (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (clear),
       .stop         (stop),
       .start_valid  (start_valid),
       .start_ready  (start_ready),
+      .start_lane   (start_lane),
+      .start_bytes  (start_count),
+      .start_host   (start_host),
+      .start_lba4k  (start_lba4k),
       .open_failed  (open_failed),
       .fail_valid   (fail_valid),
       .fail_status  (),
@@ -92,10 +119,15 @@ module stage_harness (
       .beat_lo      (),
       .beat_fill    (beat_fill),
       .beat_complete(),
+      .beat_meta    (),
+      .meta_accept  (meta_accept),
+      .meta_load    (),
       .beat_commit  (beat_commit),
       .beat_rollback(beat_rollback),
       .discard      (discard),
       .tuple_room   (tuple_room),
+      .check_fail   (check_fail),
+      .check_status (`SMB_ST_DATA_XFER_ERROR),
       .ev_valid     (),
       .ev_code      (),
       .ev_info      (),
@@ -141,54 +173,70 @@ module stage_harness (
   // One walk per command, ending at its last or failed page
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      walk_done <= 1'b1;
+      walk_done  <= 1'b1;
+      bytes_left <= 18'd0;
+      host_cmd   <= 1'b0;
     end else if (start_valid && start_ready) begin
-      walk_done <= 1'b0;
-    end else if (pg_valid && (pg_last || pg_err)) begin
-      walk_done <= 1'b1;
+      walk_done  <= 1'b0;
+      bytes_left <= start_count;
+      host_cmd   <= start_host;
+    end else if (pg_valid) begin
+      if (pg_last_now || pg_err) begin
+        walk_done <= 1'b1;
+      end
+      if (pg_data_page && !pg_err) begin
+        bytes_left <= bytes_left - {5'd0, pg_len};
+      end
     end
   end
 
   // Drain any amount up to the committed boundary
-  wire [6:0] fill_dist = wr_ptr - rd_ptr;
-  wire [6:0] ready_dist = bnd_ptr - rd_ptr;
+  localparam [SEG_W:0] SEG_SIZE = 1 << SEG_W;
+  wire [SEG_W:0] fill_dist = wr_ptr - rd_ptr;
+  wire [SEG_W:0] ready_dist = bnd_ptr - rd_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      rd_ptr <= 7'd0;
-    end else if (drain_step <= ready_dist) begin
-      rd_ptr <= rd_ptr + drain_step;
+      rd_ptr <= '0;
+    end else if (drain_step <= 7'(ready_dist)) begin
+      rd_ptr <= rd_ptr + (SEG_W + 1)'(drain_step);
     end
   end
 
   // Remember the write position of the last commit or start
-  wire        start_take = start_valid && start_ready;
-  logic       mark_load;
-  logic [12:0] mark_reg;
-  logic [12:0] mark_past;
-  logic [ 6:0] bnd_past;
+  // A page commits two cycles after its last beat, so its position is the one the
+  // stream held in the cycle before the commit.
+  wire         start_take = start_valid && start_ready;
+  wire  [SEG_W+6:0] pos_now = {wr_ptr, u_stream.fill_reg};
+  logic [SEG_W+6:0] pos_past;
+  logic [SEG_W+6:0] mark_reg;
+  logic [  SEG_W:0] bnd_past;
   logic        rollback_past;
   logic        commit_past;
   logic        hold_past;
-  wire  [12:0] mark_now = mark_load ? {wr_ptr, beat_fill} : mark_reg;
+  logic        taken_1;
+  logic        taken_2;
+  wire  [SEG_W+6:0] mark_now = beat_commit ? pos_past : start_take ? {wr_ptr, start_lane} : mark_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      mark_load     <= 1'b0;
-      mark_reg      <= 13'd0;
-      mark_past     <= 13'd0;
-      bnd_past      <= 7'd0;
+      pos_past      <= '0;
+      mark_reg      <= '0;
+      bnd_past      <= '0;
       rollback_past <= 1'b0;
       commit_past   <= 1'b0;
       hold_past     <= 1'b0;
+      taken_1       <= 1'b0;
+      taken_2       <= 1'b0;
     end else begin
-      mark_load     <= beat_commit || start_take;
+      pos_past      <= pos_now;
       mark_reg      <= mark_now;
-      mark_past     <= mark_now;
       bnd_past      <= bnd_ptr;
       rollback_past <= beat_rollback || discard;
       commit_past   <= beat_commit;
       hold_past     <= 1'b1;
+      taken_1       <= beat_accept && !discard;
+      taken_2       <= taken_1 && !discard;
     end
   end
 
@@ -212,50 +260,56 @@ module stage_harness (
       p_order : assert (ready_dist <= fill_dist);
 
       // Occupancy never exceeds the segment
-      p_occupancy : assert (fill_dist <= 7'd64);
+      p_occupancy : assert (fill_dist <= SEG_SIZE);
 
       // A staging write never lands on an undrained entry
-      p_write_room : assert (!beat_write || (fill_dist < 7'd64));
+      p_write_room : assert (!beat_write || (fill_dist < SEG_SIZE));
 
       // Written entry is the write pointer
-      p_write_entry : assert (!beat_write || (beat_entry == wr_ptr[5:0]));
+      p_write_entry : assert (!beat_write || (beat_entry == wr_ptr[SEG_W-1:0]));
 
       // Rollback and stop reload the write position from the last commit
       p_reload_bnd : assert (!(hold_past && rollback_past) || (wr_ptr == bnd_ptr));
-      p_reload_fill : assert (!(hold_past && rollback_past && !commit_past) ||
-                              ({wr_ptr, beat_fill} == mark_past));
+      p_reload_fill : assert (!(hold_past && rollback_past) || (pos_now == mark_reg));
 
       // Boundary moves only at a commit, and then to the write pointer
       p_bnd_commit : assert (!hold_past || commit_past || (bnd_ptr == bnd_past));
-      p_commit_end : assert (!(hold_past && commit_past) || (bnd_ptr == wr_ptr));
+      p_commit_end : assert (!(hold_past && commit_past) || (bnd_ptr == mark_reg[SEG_W+6:6]));
 
       // A command starts with nothing uncommitted
       p_start_clean : assert (!start_take || (wr_ptr == bnd_ptr));
 
       // Beats of discarded reads are dropped, every other beat is taken
-      p_drop_stale : assert (!(beat_valid && head_stale) || !(beat_accept || beat_rollback));
-      p_take_fresh : assert (!(beat_valid && !head_stale) || beat_accept || beat_rollback);
+      p_drop_stale : assert (!(beat_valid && head_stale) || !(beat_accept || meta_accept || beat_rollback));
+      p_take_fresh : assert (!(beat_valid && !head_stale) || beat_accept || meta_accept || beat_rollback || discard);
 
       // At most eight reads in flight
       p_reads_max : assert (!issuing || (rq_count < 4'd8));
 
-      // A commit needs a clean beat
-      p_commit_clean : assert (!beat_commit || beat_accept);
+      // A commit needs a clean beat two cycles earlier, with no discard since
+      p_commit_clean : assert (!beat_commit || taken_2);
     end
   end
 
   // Reachability of the interesting cases
   logic rolled_reg = 1'b0;
+  logic wrapped_reg = 1'b0;
 
   always_ff @(posedge clk) begin
     if (beat_rollback) begin
       rolled_reg <= 1'b1;
     end
+    if (!rst_n) begin
+      wrapped_reg <= 1'b0;
+    end else if (init_done && beat_write && (beat_entry == '0) && wr_ptr[SEG_W]) begin
+      wrapped_reg <= 1'b1;
+    end
     if (init_done && rst_n) begin
       c_rollback : cover (beat_rollback);
       c_drop : cover (beat_valid && head_stale);
-      c_full : cover (fill_dist == 7'd64);
+      c_full : cover (fill_dist == SEG_SIZE);
       c_refetch_commit : cover (rolled_reg && beat_commit);
+      c_wrap_rollback : cover (wrapped_reg && beat_rollback && (u_stream.out_beats_next != 7'd0));
     end
   end
 `endif

@@ -51,6 +51,15 @@ module stage_inv (
   wire  [ 2:0] page_tail = stage_harness.u_stream.page_tail_reg;
   wire  [ 3:0] page_last = stage_harness.u_stream.page_last_reg;
   wire         seen_last = stage_harness.u_stream.seen_last_reg;
+  wire         check1_valid = stage_harness.u_stream.check1_valid_reg;
+  wire  [12:0] check1_pos = {stage_harness.u_stream.check1_ptr_reg, stage_harness.u_stream.check1_fill_reg};
+  wire         check2_valid = stage_harness.u_stream.check2_valid_reg;
+  wire         check1_end = check1_valid && stage_harness.u_stream.check1_end_reg;
+  wire         check2_end = check2_valid && stage_harness.u_stream.check2_end_reg;
+  wire  [ 2:0] pending_ends = {2'd0, check1_end} + {2'd0, check2_end};
+  logic        ahead_1;
+  logic        ahead_2;
+  wire  [12:0] check2_pos = {stage_harness.u_stream.check2_ptr_reg, stage_harness.u_stream.check2_fill_reg};
 
   // Read model of the harness
   wire  [ 3:0] rq_count = stage_harness.rq_count;
@@ -60,7 +69,10 @@ module stage_inv (
   wire  [ 7:0] rq_stale = stage_harness.rq_stale;
   wire  [ 2:0] rq_beat = stage_harness.rq_beat;
   wire  [ 6:0] rd_ptr = stage_harness.rd_ptr;
-  wire  [12:0] mark_now = stage_harness.mark_now;
+  wire  [12:0] mark = stage_harness.mark_reg;
+  wire  [12:0] pos_past = stage_harness.pos_past;
+  wire         taken_1 = stage_harness.taken_1;
+  wire         taken_2 = stage_harness.taken_2;
   wire         walk_done = stage_harness.walk_done;
 
   // Count the live reads, the stale reads ahead of them and their bytes and beats
@@ -101,7 +113,7 @@ module stage_inv (
       end
     end
 
-    page_step = 3'd0;
+    page_step = pending_ends;
     page_order = 1'b1;
     last_only_end = 1'b1;
     page_lengths = 1'b1;
@@ -133,11 +145,14 @@ module stage_inv (
         fresh_match = fresh_match &&
             (rq_len[3*slot+:3] == stage_harness.u_stream.queue_beats_reg[entry]);
         lanes_ok = lanes_ok && (span >= {3'd0, stage_harness.u_stream.queue_first_reg[entry]});
-        live_bytes = live_bytes + {4'd0, span} -
-            {7'd0, stage_harness.u_stream.queue_first_reg[entry]} + 13'd1;
+        if (!stage_harness.u_stream.queue_meta_reg[entry]) begin
+          live_bytes = live_bytes + {4'd0, span} -
+              {7'd0, stage_harness.u_stream.queue_first_reg[entry]} + 13'd1;
+        end
       end
     end
-    if ((queue_count != 4'd0) && (beat_idx != 3'd0)) begin
+    if ((queue_count != 4'd0) && (beat_idx != 3'd0) &&
+        !stage_harness.u_stream.queue_meta_reg[queue_head[2:0]]) begin
       live_bytes = live_bytes - {4'd0, beat_idx, 6'd0} +
           {7'd0, stage_harness.u_stream.queue_first_reg[queue_head[2:0]]};
     end
@@ -150,6 +165,23 @@ module stage_inv (
   wire [12:0] bnd_dist = bnd_pos - rd_pos;
   wire [12:0] wr_dist = wr_pos - rd_pos;
   wire [12:0] issue_dist = issue_pos - rd_pos;
+
+  // The closing beat of a command that ends inside an entry writes that entry and steps
+  // the write pointer past it, one entry ahead of the byte position.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stage_harness.clear) begin
+      ahead_1 <= 1'b0;
+      ahead_2 <= 1'b0;
+    end else begin
+      ahead_1 <= stage_harness.beat_accept && stage_harness.u_stream.tail_write &&
+          !stage_harness.u_stream.sum[6];
+      ahead_2 <= ahead_1;
+    end
+  end
+
+  wire        tail_ahead = (check1_valid && ahead_1) || (check2_valid && ahead_2);
+  wire [12:0] wr_byte_pos = wr_pos - (tail_ahead ? 13'd64 : 13'd0);
+  wire [12:0] wr_byte_dist = wr_byte_pos - rd_pos;
   wire active = (state == ST_ACTIVE);
 
   // State encoding and read counts
@@ -184,25 +216,29 @@ module stage_inv (
   `STAGE_INV(i_page_order, !active || page_order)
   `STAGE_INV(i_page_issue, !active || (page_step == page_issued))
   `STAGE_INV(i_page_open, !active || (queue_count == 4'd0) || issue_loaded ||
-             stage_harness.u_stream.queue_page_end_reg[queue_tail[2:0]-3'd1])
+             stage_harness.u_stream.queue_meta_end_reg[queue_tail[2:0]-3'd1])
   `STAGE_INV(i_page_last, !active || last_only_end)
   `STAGE_INV(i_page_stale, !active || (stale_count == 4'd0) || (page_count != 3'd0))
   `STAGE_INV(i_page_walk, (state == ST_IDLE) || (seen_last == walk_done))
   `STAGE_INV(i_page_final, !active || (page_count == 3'd0) || !page_last[2'(page_tail-3'd1)] || walk_done)
 
   // Issue position is the write position plus the bytes still to land
-  `STAGE_INV(i_issue_pos, !active || (issue_pos == wr_pos + live_bytes))
+  `STAGE_INV(i_issue_pos, !active || (issue_pos == wr_byte_pos + live_bytes))
 
   // Read, boundary, write and issue positions stay in order within one segment
   `STAGE_INV(i_bnd_order, bnd_dist <= wr_dist)
-  `STAGE_INV(i_wr_order, !active || (wr_dist <= issue_dist))
+  `STAGE_INV(i_wr_order, !active || (wr_byte_dist <= issue_dist))
   `STAGE_INV(i_issue_room, !active || (issue_dist <= 13'd4159))
   `STAGE_INV(i_wr_room, wr_dist <= 13'd4159)
   `STAGE_INV(i_rest_clean, active || (wr_pos == bnd_pos))
   `STAGE_INV(i_pages_done, !active || (page_count != 3'd0) || (wr_pos == bnd_pos))
 
+  // Beats waiting for their check hold the position they left
+  `STAGE_INV(i_check1, (check1_valid == taken_1) && (!check1_valid || (check1_pos == wr_pos)))
+  `STAGE_INV(i_check2, (check2_valid == taken_2) && (!check2_valid || (check2_pos == pos_past)))
+
   // Last commit or start mark is the boundary
-  `STAGE_INV(i_mark, mark_now == bnd_pos)
+  `STAGE_INV(i_mark, mark == bnd_pos)
 
 endmodule
 

@@ -10,9 +10,9 @@ module stage_sva (
     input logic [ 5:0] beat_entry,
     input logic [ 6:0] wr_ptr,
     input logic [ 6:0] bnd_ptr,
-    input logic [ 5:0] beat_fill,
     input logic        beat_valid,
     input logic        beat_accept,
+    input logic        meta_accept,
     input logic        beat_rollback,
     input logic        beat_commit,
     input logic        discard,
@@ -20,7 +20,10 @@ module stage_sva (
     input logic        issuing,
     input logic [ 3:0] rq_count,
     input logic        start_take,
-    input logic [12:0] mark_now
+    input logic [12:0] pos_now,
+    input logic [12:0] pos_past,
+    input logic [12:0] mark_now,
+    input logic        taken_2
 );
 
   default clocking cb @(posedge clk);
@@ -42,24 +45,24 @@ module stage_sva (
   p_reload_bnd :
   assert property ((beat_rollback || discard) && !clear |=> wr_ptr == bnd_ptr);
   p_reload_fill :
-  assert property ((beat_rollback || discard) && !beat_commit && !clear |=>
-                   {wr_ptr, beat_fill} == $past(mark_now));
+  assert property ((beat_rollback || discard) && !clear |=> pos_now == $past(mark_now));
 
   // Boundary movement
   p_bnd_commit :
   assert property (!beat_commit && !clear |=> $stable(bnd_ptr));
   p_commit_end :
-  assert property (beat_commit && !clear |=> bnd_ptr == wr_ptr);
+  assert property (beat_commit && !clear |=> bnd_ptr == $past(pos_past[12:6]));
   p_commit_clean :
-  assert property (beat_commit |-> beat_accept);
+  assert property (beat_commit |-> taken_2);
   p_start_clean :
   assert property (start_take |-> wr_ptr == bnd_ptr);
 
   // Dropped and taken beats
   p_drop_stale :
-  assert property (beat_valid && head_stale |-> !(beat_accept || beat_rollback));
+  assert property (beat_valid && head_stale |-> !(beat_accept || meta_accept || beat_rollback));
   p_take_fresh :
-  assert property (beat_valid && !head_stale |-> beat_accept || beat_rollback);
+  assert property (beat_valid && !head_stale |-> beat_accept || meta_accept || beat_rollback ||
+                   discard);
   p_reads_max :
   assert property (issuing |-> rq_count < 4'd8);
 

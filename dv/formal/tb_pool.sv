@@ -14,6 +14,8 @@ module tb_pool;
   logic [ `SMB_QID_W-1:0] drop_qid;
   logic                   alloc_req;
   logic [ `SMB_QID_W-1:0] alloc_qid;
+  logic                   detach_req;
+  logic [ `SMB_TAG_W-1:0] detach_tag;
   logic                   free_req;
   logic [ `SMB_TAG_W-1:0] free_tag;
 
@@ -21,6 +23,7 @@ module tb_pool;
   int allocs = 0;
   int frees = 0;
   int reused = 0;
+  int detaches = 0;
   int peak = 0;
   int live[$];
 
@@ -40,6 +43,8 @@ module tb_pool;
     drop_qid  = `SMB_QID_W'($urandom_range(3));
     alloc_req = ($urandom_range(9) < 6);
     alloc_qid = `SMB_QID_W'($urandom_range(3));
+    detach_req = (live.size() != 0) && ($urandom_range(9) == 0);
+    detach_tag = (live.size() != 0) ? `SMB_TAG_W'(live[$urandom_range(live.size() - 1)]) : '0;
     free_req  = (live.size() != 0) && ($urandom_range(99) < ((phase % 2 == 0) ? 20 : 70));
     free_tag  = '0;
     if (free_req) begin
@@ -62,8 +67,9 @@ module tb_pool;
                  i + 1, allocs, frees, reused, peak);
       end
     end
-    if (reused == 0 || peak < `SMB_NTAG) begin
-      $error("pool: stimulus missed a case (reused %0d, peak %0d)", reused, peak);
+    if (reused == 0 || peak < `SMB_NTAG || detaches == 0) begin
+      $error("pool: stimulus missed a case (reused %0d, peak %0d, detaches %0d)", reused, peak,
+             detaches);
     end
     $display("1 passed, 0 failed");
     $finish;
@@ -82,6 +88,7 @@ module tb_pool;
         end
       end
       frees += int'(u_harness.tag_free_valid);
+      detaches += int'(u_harness.detach_valid);
       if (live.size() > peak) begin
         peak = live.size();
       end

@@ -7,15 +7,21 @@ module tb_stage;
   logic        clear_req;
   logic        stop;
   logic        start_valid;
+  logic [ 5:0] start_lane;
+  logic [17:0] start_bytes;
+  logic        start_host;
+  logic        start_lba4k;
   logic        open_failed;
   logic        pg_req;
   logic [11:0] pg_addr_low;
   logic [12:0] pg_length;
   logic        pg_last;
   logic        pg_err;
+  logic        pg_meta;
   logic        issue;
   logic        beat_req;
   logic        beat_error;
+  logic        check_fail;
   logic        tuple_room;
   logic [ 6:0] drain_step;
 
@@ -25,6 +31,8 @@ module tb_stage;
   int drops = 0;
   int writes = 0;
   int full = 0;
+  int metas = 0;
+  int checks = 0;
 
   stage_harness u_harness (.*);
 
@@ -35,15 +43,21 @@ module tb_stage;
     rst_n       = !reset;
     clear_req   = ($urandom_range(99) < 2);
     start_valid = ($urandom_range(9) < 3);
+    start_lane  = ($urandom_range(3) == 0) ? 6'($urandom) : 6'd0;
+    start_bytes = 18'($urandom_range(65536, 1));
+    start_host  = ($urandom_range(3) == 0);
+    start_lba4k = ($urandom_range(1) == 0);
     open_failed = ($urandom_range(999) < 2);
     pg_req      = ($urandom_range(9) < 4);
     pg_addr_low = ($urandom_range(3) == 0) ? 12'($urandom) : 12'd0;
     pg_length   = ($urandom_range(3) == 0) ? 13'($urandom_range(4096)) : 13'd4096;
     pg_last     = ($urandom_range(9) < 2);
     pg_err      = ($urandom_range(199) == 0);
+    pg_meta     = ($urandom_range(9) == 0);
     issue       = ($urandom_range(9) < 7);
     beat_req    = ($urandom_range(9) < 6);
     beat_error  = ($urandom_range(99) < 3);
+    check_fail  = ($urandom_range(99) == 0);
     tuple_room  = ($urandom_range(9) != 0);
     drain_step  = 7'($urandom_range(3));
   endtask
@@ -66,9 +80,9 @@ module tb_stage;
                  i + 1, commits, rollbacks, drops, writes);
       end
     end
-    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0) begin
-      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d)",
-             commits, rollbacks, drops, full);
+    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0 || metas == 0 || checks == 0) begin
+      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d, metadata %0d, check failures %0d)",
+             commits, rollbacks, drops, full, metas, checks);
     end
     $display("stage: %0d cycles with the segment full", full);
     $display("1 passed, 0 failed");
@@ -83,6 +97,8 @@ module tb_stage;
       drops     += int'(u_harness.beat_valid && u_harness.head_stale);
       writes    += int'(u_harness.beat_write);
       full      += int'(u_harness.fill_dist == 7'd64);
+      metas     += int'(u_harness.meta_accept);
+      checks    += int'(u_harness.u_stream.check_hit);
     end
   end
 
