@@ -14,6 +14,7 @@ equivalent=dv/mutants/equivalent.tsv
 out=build/mutants
 export SIM_WRAPPER=${SIM_WRAPPER:-tools/sim.sh}
 mkdir -p "$out"
+rm -f "$out/equiv.log"
 
 if [ $# -gt 0 ]; then
   units=" $* "
@@ -93,6 +94,18 @@ done | xargs -d '\n' -P "${JOBS:-$(nproc)}" -I{} bash -c 'IFS=$'"'"'\t'"'"' read
 killed=0
 survived=0
 unbuilt=0
+# Repeat the equivalence proof of every survivor listed as equivalent
+listed=()
+for id in "${rows[@]}"; do
+  if ! grep -q killed "$out/$id/result" 2>/dev/null && grep -qP "^$id\t" "$equivalent" 2>/dev/null; then
+    listed+=("$id")
+  fi
+done
+if [ ${#listed[@]} -gt 0 ]; then
+  echo "Proving ${#listed[@]} listed mutants equivalent: ${listed[*]}"
+  EQUIV_OUT=$out/equiv dv/mutants/equiv/run.sh "${listed[@]}" | tee "$out/equiv.log"
+fi
+
 known=0
 same=0
 waived_count=0
@@ -103,9 +116,12 @@ for id in "${rows[@]}"; do
     *killed*) killed=$((killed + 1)) ;;
     *"does not build"* | *"line gone"*) unbuilt=$((unbuilt + 1)) ;;
     *)
-      if grep -qP "^$id\t" "$equivalent" 2>/dev/null; then
+      if grep -qP "^$id\t" "$equivalent" 2>/dev/null && grep -qx "$id: equivalent" "$out/equiv.log"; then
         echo "  equivalent: $(grep -P "^$id\t" "$equivalent" | cut -f2)"
         same=$((same + 1))
+      elif grep -qP "^$id\t" "$equivalent" 2>/dev/null; then
+        echo "  equivalence not proved, see $out/equiv/$id/proof.log"
+        survived=$((survived + 1))
       elif grep -qP "^$id\t" "$waived" 2>/dev/null; then
         echo "  waived: $(grep -P "^$id\t" "$waived" | cut -f2)"
         waived_count=$((waived_count + 1))
