@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Prove mutants equivalent to the design
 #   run.sh [ID...]    default: every mutant in equivalent.tsv
+#   EQUIV_TIMEOUT=SECONDS run.sh    limit of each proof (600 by default); a time-out is not a proof
 # Each mutant is applied to a copy of rtl/ exactly as the mutant runner does and compared
 # with the design by ID.eqy (eqy), ID.ys (yosys equivalence passes on the one module) or
 # ID.sby (a miter proved at the reduced sizes of the formal runs, from a common zero start).
@@ -9,6 +10,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
 out=${EQUIV_OUT:-build/equiv}
+limit=${EQUIV_TIMEOUT:-600}
 
 if [ $# -gt 0 ]; then
   ids=("$@")
@@ -47,15 +49,15 @@ PY
   cp dv/mutants/equiv/*.v "$work/" 2>/dev/null
   if [ -f "dv/mutants/equiv/$id.eqy" ]; then
     cp "dv/mutants/equiv/$id.eqy" "$work/"
-    (cd "$work" && eqy -f "$id.eqy" >proof.log 2>&1)
+    (cd "$work" && timeout "$limit" eqy -f "$id.eqy" >proof.log 2>&1)
   elif [ -f "dv/mutants/equiv/$id.ys" ]; then
     cp "dv/mutants/equiv/$id.ys" "$work/"
-    (cd "$work" && yosys -q -l proof.log "$id.ys" >/dev/null 2>&1)
+    (cd "$work" && timeout "$limit" yosys -q -l proof.log "$id.ys" >/dev/null 2>&1)
   else
     dv/formal/small_defs.sh "$work/gold/rtl/smb_defs.vh" "$work/gold/small/smb_defs.vh" >/dev/null
     dv/formal/small_defs.sh "$work/gate/rtl/smb_defs.vh" "$work/gate/small/smb_defs.vh" >/dev/null
     cp "dv/mutants/equiv/$id.sby" "$work/"
-    (cd "$work" && sby -f "$id.sby" >proof.log 2>&1)
+    (cd "$work" && timeout "$limit" sby -f "$id.sby" >proof.log 2>&1)
   fi
   if [ $? -eq 0 ]; then
     echo "$id: equivalent"
