@@ -6,6 +6,9 @@ SMALL_DEFS    := $(OUT)/small/smb_defs.vh
 PROOF_TIMEOUT ?= 600
 SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
+# Run every proof and bench even when one fails, so that each result is reported
+MAKEFLAGS     += --keep-going
+
 # Longest first, so that make -j2 finishes soonest
 PROOFS := bmc-pool bmc-drain bmc-stage-seg bmc-stage prove-stage prove-drain prove-pool
 
