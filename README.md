@@ -147,27 +147,40 @@ against a goal of 90%. Two units are below 90% of branches on their own: `smb_er
 timeout registers, FIXED bursts). Of the 17 cover points of the checkers, two are
 never hit: a retried SQE read and a stalled SQE release in `smb_fetch`.
 
-`make formal` runs SymbiYosys on three harnesses: the staging stream at full size, the
-drain with 16-bit data, and the tag pool with 8 tags and 3 queues
-(`dv/formal/README.rst`). Proved without a bound: the tag counts and the per-queue
-in-flight counts match a model, the drain takes only clean data and skips only failed
-commands, and in the staging stream the boundary moves only at a clean page end and
-then to the write pointer, the written entry is the write pointer, and at most eight
-reads are in flight (k-induction of length 3). Proved only to a bound: that a tag is
-never handed out while in use (20 cycles), the drain order (12 cycles), and the
-staging pointer order, occupancy, reload, clean start and drop properties (16 cycles,
-far short of a full turn of the 64-entry segment, which needs at least 64 written
-beats). Every property is also a
-concurrent assertion in a random simulation bench, and so are the staging invariants
-that an unbounded proof of the rest would need. Each proof runs under a 600-second
-limit, and a time-out or an undecided result fails the target. On a machine shared with
-other jobs, the whole target took 8 minutes, and the bounded pool proof alone took
-nearly all of that (474 seconds).
+`make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
+with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
+3 queues, its detach port included (`dv/formal/README.rst`). Proved without a bound:
+the tag counts and the per-queue in-flight counts match a model, the drain takes only
+clean data and skips only failed commands, and in the staging stream the boundary
+moves only at a commit, two cycles after a clean page end, and then to the position
+the stream held after that page, the written entry is the write pointer, and at most
+eight reads are in flight (k-induction of length 3). Proved only to a bound: the
+drain order (12 cycles), and the
+staging pointer order, occupancy, reload, clean start and drop properties (16 cycles
+at full size, and 20 cycles with an 8-entry segment, which covers a full turn of the
+segment with a rollback and a drop count in flight). The 8-entry proof fails on
+`p_write_room` at step 14, and the bounded proof that a tag is never handed out while
+in use (20 cycles) does not finish (see Known issues). Every property is also a concurrent assertion in a
+random simulation bench, and so are the staging invariants that an unbounded proof of
+the rest would need. Each proof runs under a 600-second limit, and a time-out or an
+undecided result fails the target. On a machine shared with other jobs the whole target
+took 704 seconds and failed: the unbounded proofs (under 10 seconds each), the
+full-size staging proof (90 seconds), the drain proof (239 seconds) and the three
+benches pass, and the bounded pool proof timed out at 600 seconds in its last step.
 
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
-across the twelve units, each to a copy of the design, and runs the test named for
-it: 22 are killed, 6 are proved equivalent (`dv/mutants/equivalent.tsv`, with the
-proofs in `dv/mutants/equiv/`), and 2 are waived (`dv/mutants/waivers.tsv`). The
+across the twelve units, each to a copy of the design, runs the test named for it, and
+repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
+(proofs in `dv/mutants/equiv/`). After the SGL, metadata and recovery changes, 23
+rows were moved to the new line of the same text (six of them by following the line
+through the change, because the text now sits on more than one line). M01, M06 and
+M09 left the table because their text is gone, and three control rows, M31 to M33,
+were drawn in their place. All 30 rows build. A full run of `make mutants`, before it repeated the equivalence proofs, killed 22,
+including the three new rows, and left M04, M10, M18, M20, M22 and M23 alive, which are
+the rows listed as equivalent, and the two waived rows. A second run of those six
+(`MUTANT_IDS="M04 M10 M18 M20 M22 M23" make mutants`) proved M04, M10, M18, M20 and
+M22 equivalent again, but the miter proof of M23 did not finish within its 600-second
+limit, so M23 counts as a survivor and the target fails. The
 waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see
 before they are overwritten: the medium-class bit of an SQ is read only once the SQ is
 created, and the admin CQ size only once the admin queue is loaded.
@@ -194,10 +207,25 @@ created, and the admin CQ size only once the admin queue is loaded.
 - Not yet covered by a test: an Abort racing the fetch of its own command, strided
   CIDs that fill one set of the CID table, and CC.EN cleared at every phase of a long
   host write burst.
+- Mutant M23 (`ab_live_reg` set at the start of an Abort lookup in `smb_ctag_cid`)
+  survives `make mutants`: it cannot be seen at the outputs, but its miter proof at
+  reduced size no longer finishes within 600 seconds on the merged design.
 - Mutants M26 and M28 are waived with their reasons. Neither has a test that catches
   it or a finished equivalence proof.
+- `make formal` fails. With an 8-entry segment, `bmc-stage-seg` finds a staging
+  write to an entry the drain has not read (`p_write_room`). A read may end in the
+  entry one past the drain's room, because its last partial beat normally waits in the
+  carry register, but when that beat closes the command it is written at once. The
+  cause does not depend on the segment depth, so at full size the closing bytes of a
+  Write larger than the free room can overwrite undrained staging data while the back
+  end holds the drain.
+- The bounded proof of the tag pool (`bmc-pool`, 20 cycles) does not finish within
+  its 600-second limit since the detach port was added, so `make formal` fails on it
+  as well. That a tag is never handed out while in use is therefore not proved for the
+  merged pool, though its simulation bench passes.
 - The staging pointer order, occupancy, reload and drop properties are proved only to
-  16 cycles, short of a full turn of the staging segment (see Verification).
+  16 cycles at full size, short of a full turn of the 64-entry segment, and with an
+  8-entry segment only to 13 cycles, where the write-room failure stops the proof.
 - `smb_qctx` (95,000 cells) and `smb_ctag` (154,000 cells) are larger than one
   layout run takes, so `make pnr` will need them at reduced sizes. Place and route,
   equivalence checking and a netlist simulation from unknown state have not been run.
