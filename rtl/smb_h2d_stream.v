@@ -181,7 +181,16 @@ module smb_h2d_stream #(
   // stays in the carry register and is written only with the next read's bytes.
   wire [POS_W-1:0] room_end = {rd_ptr ^ SEG_TOP, 6'd0};
   wire [POS_W-1:0] room_floor = room_end + {{SEG_W{1'b0}}, 7'd63} - issue_pos_reg;
-  wire fits = issue_meta_reg || (len_full <= room_floor);
+
+  // A read that closes the command inside an entry writes that entry at once, so the
+  // whole entry must lie inside the room
+  wire [POS_W-1:0] end_dist = end_pos_reg - issue_pos_reg;
+  wire closes_in_entry = !issue_meta_reg && (end_pos_reg[5:0] != 6'd0) &&
+      (len_full[POS_W-1:0] == end_dist);
+  wire [13:0] close_need = {1'b0, len_full} + 14'd63;
+  wire [13:0] room_floor_wide = {{(14 - POS_W) {1'b0}}, room_floor};
+  wire fits = issue_meta_reg ||
+      (closes_in_entry ? (close_need <= room_floor_wide) : (len_full <= room_floor));
   wire [9:0] span = {4'd0, issue_addr_reg[5:0]} + len_full[9:0] - 10'd1;
   wire [5:0] request_last_lane = span[5:0];
   wire [2:0] request_beats = span[8:6];
