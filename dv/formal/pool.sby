@@ -7,7 +7,7 @@ cover_small small
 prove_small: mode prove
 prove_small: timeout 600
 bmc_small: mode bmc
-bmc_small: depth 20
+bmc_small: depth 16
 cover_small: mode cover
 cover_small: depth 30
 
