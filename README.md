@@ -171,12 +171,12 @@ deletion and re-creation with a fetch read outstanding, each reset alone in mid-
 with an access on every port in the first cycle after it, and CC.EN cleared at every
 phase of a host write burst.
 
-Coverage from `make coverage` (54 runs in Verilator, one exclusion with its reason in
-`dv/verilator/exclusions.list`): 97.6% of lines and 94.7% of branches over the RTL,
-against a goal of 90%. Two units are below 90% of branches on their own: `smb_err`
-(81.4%, the command timeout and parity paths) and `smb_regs` (85.3%, Abort and
-timeout registers, FIXED bursts). Of the 17 cover points of the checkers, two are
-never hit: a retried SQE read and a stalled SQE release in `smb_fetch`.
+Coverage from `make coverage` (the 86 runs in Verilator, one exclusion with its reason
+in `dv/verilator/exclusions.list`): 99.2% of lines and 96.9% of branches over the RTL,
+against a goal of 90%, and every unit meets the goal on its own. The lowest are
+`smb_regs` (90.4% of branches, FIXED bursts and rare register paths) and `smb_err`
+(93.4%, the parity paths). Of the 21 cover points of the checkers, 20 are hit, among
+them a retried SQE read and a stalled SQE release in `smb_fetch`.
 
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
@@ -241,9 +241,8 @@ Work on the block may land with known issues. These are the ones open now:
   merged pool, though its simulation bench passes.
 - The staging pointer order, occupancy, reload and drop properties are proved only to
   a bound, short of a full turn of the staging segment (see Verification).
-- Two cover points of the checkers are never hit: a Read stop that withdraws a host
-  write address not yet taken (`smb_d2h`), and completion events of several sources
-  for one tag in the same cycle (`smb_ctag`).
+- One cover point of the checkers is never hit: a Read stop that withdraws a host
+  write address that the host port has not yet taken (`smb_d2h`).
 - The changes of this release that touch the architecture have not had a design
   review of their own: the page commit that waits two cycles for its tuple checks,
   the tag unit's reaction to a quiesce one cycle late (so an intake can be taken in
