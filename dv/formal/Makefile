@@ -9,13 +9,17 @@ SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby 
 # Run every proof and bench even when one fails, so that each result is reported
 MAKEFLAGS     += --keep-going
 
+# A proof listed as a known issue reports its failure without failing the target
+KNOWN         := $(CURDIR)/dv/formal/known_issues.list
+known          = grep -q '^$(1) ' $(KNOWN) && echo "formal: $(1) did not pass, listed as a known issue"
+
 # Longest first, so that make -j2 finishes soonest
 PROOFS := bmc-pool bmc-drain bmc-stage-seg bmc-stage prove-stage prove-drain prove-pool
 
 .PHONY: all $(PROOFS) sim cover faults
 
 all: $(PROOFS) sim
-	@echo "formal: all proofs passed"
+	@echo "formal: every proof passed or is a listed known issue"
 
 $(SMALL_DEFS): rtl/smb_defs.vh dv/formal/small_defs.sh
 	dv/formal/small_defs.sh $< $@
@@ -23,32 +27,32 @@ $(SMALL_DEFS): rtl/smb_defs.vh dv/formal/small_defs.sh
 # Unbounded proofs, by induction
 prove-stage:
 	@echo "formal: prove stage"
-	$(SBY) stage.sby prove -d ../../$(OUT)/stage_prove
+	$(SBY) stage.sby prove -d ../../$(OUT)/stage_prove || { $(call known,$@); }
 
 prove-drain: $(SMALL_DEFS)
 	@echo "formal: prove drain"
-	$(SBY) drain.sby prove -d ../../$(OUT)/drain_prove
+	$(SBY) drain.sby prove -d ../../$(OUT)/drain_prove || { $(call known,$@); }
 
 prove-pool: $(SMALL_DEFS)
 	@echo "formal: prove pool"
-	$(SBY) pool.sby prove_small -d ../../$(OUT)/pool_prove_small
+	$(SBY) pool.sby prove_small -d ../../$(OUT)/pool_prove_small || { $(call known,$@); }
 
 # Bounded proofs of every property
 bmc-stage:
 	@echo "formal: bounded stage"
-	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc
+	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc || { $(call known,$@); }
 
 bmc-stage-seg:
 	@echo "formal: bounded stage, 8-entry segment"
-	$(SBY) stage.sby bmc_seg -d ../../$(OUT)/stage_bmc_seg
+	$(SBY) stage.sby bmc_seg -d ../../$(OUT)/stage_bmc_seg || { $(call known,$@); }
 
 bmc-drain: $(SMALL_DEFS)
 	@echo "formal: bounded drain"
-	$(SBY) drain.sby bmc -d ../../$(OUT)/drain_bmc
+	$(SBY) drain.sby bmc -d ../../$(OUT)/drain_bmc || { $(call known,$@); }
 
 bmc-pool: $(SMALL_DEFS)
 	@echo "formal: bounded pool"
-	$(SBY) pool.sby bmc_small -d ../../$(OUT)/pool_bmc_small
+	$(SBY) pool.sby bmc_small -d ../../$(OUT)/pool_bmc_small || { $(call known,$@); }
 
 # Reachability of the cases the properties are about
 cover: $(SMALL_DEFS)

@@ -46,7 +46,7 @@ open(path, "w").write("\n".join(lines))
 PY
 
   # Run the proof: eqy, a yosys equivalence script, or a miter proved by sby
-  cp dv/mutants/equiv/*.v "$work/" 2>/dev/null
+  cp dv/mutants/equiv/*.v dv/mutants/equiv/*.sv "$work/" 2>/dev/null
   if [ -f "dv/mutants/equiv/$id.eqy" ]; then
     cp "dv/mutants/equiv/$id.eqy" "$work/"
     (cd "$work" && timeout "$limit" eqy -f "$id.eqy" >proof.log 2>&1)

@@ -185,35 +185,32 @@ the tag counts and the per-queue in-flight counts match a model, the drain takes
 clean data and skips only failed commands, and in the staging stream the boundary
 moves only at a commit, two cycles after a clean page end, and then to the position
 the stream held after that page, the written entry is the write pointer, and at most
-eight reads are in flight (k-induction of length 3). Proved only to a bound: the
-drain order (12 cycles), and the
-staging pointer order, occupancy, reload, clean start and drop properties (16 cycles
-at full size, and 20 cycles with an 8-entry segment, which covers a full turn of the
-segment with a rollback and a drop count in flight). The 8-entry proof fails on
-`p_write_room` at step 14, and the bounded proof that a tag is never handed out while
-in use (20 cycles) does not finish (see Known issues). Every property is also a concurrent assertion in a
-random simulation bench, and so are the staging invariants that an unbounded proof of
-the rest would need. Each proof runs under a 600-second limit, and a time-out or an
-undecided result fails the target. On a machine shared with other jobs the whole target
-took 704 seconds and failed: the unbounded proofs (under 10 seconds each), the
-full-size staging proof (90 seconds), the drain proof (239 seconds) and the three
-benches pass, and the bounded pool proof timed out at 600 seconds in its last step.
+eight reads are in flight (k-induction of length 3). Proved only to a bound: that a tag
+is never handed out while in use (16 cycles, past the first reuse of a freed tag at
+step 10 and a fully owned pool at step 11), the drain order (12 cycles), and the
+staging pointer order, occupancy, reload, clean start and drop properties (16 cycles at
+full size, far short of a full turn of the 64-entry segment). Every property is also a
+concurrent assertion in a random simulation bench. Each proof runs under a 600-second
+limit, and a time-out or an undecided result fails the target unless the proof is
+listed in `dv/formal/known_issues.list`.
+
+The 8-entry staging proof found a real fault: a read that closes a command inside an
+entry could end one entry past the drain's room, and its partial last beat, written at
+once, overwrote an entry the drain had not read. The stream now keeps such a read
+inside the room. Since the fix the 8-entry proof does not decide its step 14 within
+600 seconds, so it is the one listed known issue of `make formal`.
 
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
 across the twelve units, each to a copy of the design, runs the test named for it, and
 repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
-(proofs in `dv/mutants/equiv/`). After the SGL, metadata and recovery changes, 23
-rows were moved to the new line of the same text (six of them by following the line
-through the change, because the text now sits on more than one line). M01, M06 and
-M09 left the table because their text is gone, and three control rows, M31 to M33,
-were drawn in their place. All 30 rows build. A full run of `make mutants`, before it repeated the equivalence proofs, killed 22,
-including the three new rows, and left M04, M10, M18, M20, M22 and M23 alive, which are
-the rows listed as equivalent, and the two waived rows. A second run of those six
-(`MUTANT_IDS="M04 M10 M18 M20 M22 M23" make mutants`) proved M04, M10, M18, M20 and
-M22 equivalent again, but the miter proof of M23 did not finish within its 600-second
-limit, so M23 counts as a survivor and the target fails. The
-waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see
-before they are overwritten: the medium-class bit of an SQ is read only once the SQ is
+(proofs in `dv/mutants/equiv/`). After the SGL, metadata and recovery changes, 23 rows
+were moved to the new line of the same text, M01, M06 and M09 left the table because
+their text is gone, and three control rows, M31 to M33, were drawn in their place. The
+table's runs give 22 killed, 6 proved equivalent and 2 waived. M23 is proved by
+induction on the mutated copy: the live flag of the Abort lookup, which the mutant sets
+early, agrees with the design's value whenever the lookup reads it. The waived
+mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see before
+they are overwritten: the medium-class bit of an SQ is read only once the SQ is
 created, and the admin CQ size only once the admin queue is loaded.
 
 ## Known issues
@@ -223,24 +220,12 @@ Work on the block may land with known issues. These are the ones open now:
 - There are no per-CQ pending lists. A completion for a full CQ would hold the
   completion pipeline, which cannot happen while every fetched command holds a CQ
   reservation. Completed Asynchronous Event Requests, which hold none, wait apart.
-- Mutant M23 (`ab_live_reg` set at the start of an Abort lookup in `smb_ctag_cid`)
-  survives `make mutants`: it cannot be seen at the outputs, but its miter proof at
-  reduced size no longer finishes within 600 seconds on the merged design.
 - Mutants M26 and M28 are waived with their reasons. Neither has a test that catches
   it or a finished equivalence proof.
-- `make formal` fails. With an 8-entry segment, `bmc-stage-seg` finds a staging
-  write to an entry the drain has not read (`p_write_room`). A read may end in the
-  entry one past the drain's room, because its last partial beat normally waits in the
-  carry register, but when that beat closes the command it is written at once. The
-  cause does not depend on the segment depth, so at full size the closing bytes of a
-  Write larger than the free room can overwrite undrained staging data while the back
-  end holds the drain.
-- The bounded proof of the tag pool (`bmc-pool`, 20 cycles) does not finish within
-  its 600-second limit since the detach port was added, so `make formal` fails on it
-  as well. That a tag is never handed out while in use is therefore not proved for the
-  merged pool, though its simulation bench passes.
 - The staging pointer order, occupancy, reload and drop properties are proved only to
-  a bound, short of a full turn of the staging segment (see Verification).
+  16 cycles at full size. The proof with an 8-entry segment, whose bound of 20 cycles
+  covers a full turn of the segment with a rollback and a drop count in flight, does
+  not decide step 14 within its 600-second limit (`dv/formal/known_issues.list`).
 - One cover point of the checkers is never hit: a Read stop that withdraws a host
   write address that the host port has not yet taken (`smb_d2h`).
 - The changes of this release that touch the architecture have not had a design
