@@ -63,7 +63,8 @@ Ports
      - Level interrupt to firmware
    * - ``cfg_bus_master_en``
      - in
-     - Bus master enable of the PCIe function. While low, no request starts on ``m_axi``.
+     - Bus master enable of the PCIe function. It is sampled once, so a request can
+       still start in the cycle it falls, and none starts after that while it is low.
    * - ``cfg_msix_enable``, ``cfg_msix_func_mask``
      - in
      - MSI-X Enable and Function Mask of the MSI-X capability
@@ -790,7 +791,7 @@ Each read is charged its beats. A normal read waits until the bucket holds its
 beats, and normal reads take turns in round robin with no bypass by a shorter read.
 A read longer than PACE_DEPTH is issued when the bucket is full. An urgent-class
 fetch read is issued at once, even if that drives the bucket negative. No read or
-write address is issued while ``cfg_bus_master_en`` is low.
+write address is issued while ``cfg_bus_master_en`` is low, except in the cycle it falls.
 
 SQE reads that return SLVERR, DECERR or poison are retried once. A second failure
 drops the SQEs of that read, which then yield no CQE, and sets CSTS.CFS.

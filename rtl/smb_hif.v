@@ -268,6 +268,18 @@ module smb_hif (
       .count    (ar_fifo_count)
   );
 
+  // Sample bus mastering before it gates the host valids
+  // The valids leave the block from registers only, so an address can still start in the
+  // cycle that bus mastering falls, and none starts after it.
+  reg bme_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bme_reg <= 1'b0;
+    end else begin
+      bme_reg <= cfg_bus_master_en;
+    end
+  end
+
   // Keep the host valids low through reset, and hold an address once shown even if bus mastering drops
   reg ar_shown_reg;
   always @(posedge clk) begin
@@ -278,7 +290,7 @@ module smb_hif (
     end
   end
 
-  assign m_axi_arvalid = rst_n && ar_fifo_out_valid && (cfg_bus_master_en || ar_shown_reg);
+  assign m_axi_arvalid = rst_n && ar_fifo_out_valid && (bme_reg || ar_shown_reg);
   assign ar_out_ready = m_axi_arvalid && m_axi_arready;
   assign {m_axi_arid, m_axi_araddr, m_axi_arlen} = ar_fifo_out_data;
   assign m_axi_arsize = AXI_SIZE_64;
@@ -387,7 +399,7 @@ module smb_hif (
     end
   end
 
-  assign m_axi_awvalid = rst_n && aw_fifo_out_valid && (cfg_bus_master_en || aw_shown_reg);
+  assign m_axi_awvalid = rst_n && aw_fifo_out_valid && (bme_reg || aw_shown_reg);
   assign aw_out_ready = m_axi_awvalid && m_axi_awready;
   assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_fifo_out_data;
   assign m_axi_awsize = AXI_SIZE_64;

@@ -135,16 +135,16 @@ module smb_hif_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01));
 
-  // No address starts without bus mastering
+  // No address starts after the cycle in which bus mastering falls
   a_bme_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !cfg_bus_master_en |-> $past(
+    m_axi_arvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
       m_axi_arvalid && !m_axi_arready
   ));
 
   a_bme_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !cfg_bus_master_en |-> $past(
+    m_axi_awvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
       m_axi_awvalid && !m_axi_awready
   ));
 

@@ -131,27 +131,30 @@ port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 689,354 | 136,293 | 235 | +3.0 |
+| `smb_top` | 689,174 | 136,294 | 235 | +64.2 |
 | `smb_regs` | 13,071 | 3,067 | 14 | +26.6 |
 | `smb_qctx` | 97,333 | 20,836 | 4 | +13.2 |
 | `smb_arb` | 10,953 | 1,048 | 0 | +70.6 |
 | `smb_fetch` | 5,689 | 1,030 | 8 | +0.1 |
 | `smb_ctag` | 190,451 | 27,706 | 107 | +17.7 |
 | `smb_dptr` | 96,113 | 23,410 | 24 | +43.5 |
-| `smb_h2d` | 130,279 | 31,747 | 34 | +1.6 |
+| `smb_h2d` | 131,549 | 31,747 | 34 | +5.5 |
 | `smb_d2h` | 43,989 | 9,776 | 40 | +15.6 |
 | `smb_pi` | 3,749 | 605 | 0 | +68.7 |
 | `smb_cq` | 27,783 | 5,953 | 0 | +30.3 |
 | `smb_be` | 1,542 | 431 | 0 | +76.1 |
 | `smb_err` | 52,597 | 8,058 | 4 | +20.0 |
-| `smb_hif` | 8,102 | 2,083 | 0 | +29.9 |
+| `smb_hif` | 8,110 | 2,084 | 0 | +3.3 |
 
-Every design keeps the full 250 ps. The thinnest are `smb_fetch`, whose worst path
-runs from the quiesce stop input through one gate to the read address valid, the
-staging drain of `smb_h2d`, from a drain pointer to the DRAM write address, and the
-whole design, from bus master enable to the host read address valid. Area grew with
-SGL walking, host metadata and the retiming: `smb_dptr` holds per-walker SGL state
-and a second line memory. `build/synth/report.txt` lists the worst paths of every
+Every design keeps the full 250 ps. The thinnest are `smb_fetch` and `smb_hif`, whose
+worst paths run from the quiesce stop input through one gate to a read address valid
+and a write grant, and the staging drain of `smb_h2d`, from a drain pointer to the
+DRAM write address. The worst path of the whole design runs from the quiesce stop
+register of `smb_err` to the completion pick of `smb_ctag`. The rows of `smb_top`,
+`smb_h2d` and `smb_hif` come from runs of those designs after the last changes to
+`smb_h2d_stream` and `smb_hif`, the others from the full `make synth` run before them.
+Area grew with SGL walking, host metadata and the retiming: `smb_dptr` holds
+per-walker SGL state and a second line memory. `build/synth/report.txt` lists the worst paths of every
 design. Place and route (`make pnr`) is not set up yet.
 
 ## Verification
