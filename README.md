@@ -96,8 +96,11 @@ make model     # protocol models (not part of CI)
 ```
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal` and `make mutants`. The regression prints `N passed, N failed` and
-fails on any failing test that is not listed in `dv/known_issues.list`.
+`make test`, `make coverage`, `make formal` and `make mutants`, in about 40 minutes on
+8 cores. The regression prints `N passed, N failed` and fails on any failing test that
+is not listed in `dv/known_issues.list`, which is empty. `make formal` likewise fails
+on any proof that does not pass and is not listed in `dv/formal/known_issues.list`.
+`make synth` and `make model` run outside CI.
 
 ## Measured results
 
