@@ -15,6 +15,7 @@ SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d s
 
 LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
+RTL_SOURCES    := $(wildcard rtl/*.v)
 
 .PHONY: all lint elab test coverage formal mutants model synth clean
 
@@ -26,6 +27,10 @@ lint:
 	$(LINT_VERILATOR)
 	@echo "lint: slang"
 	$(LINT_SLANG)
+	@echo "lint: formatting of $(words $(RTL_SOURCES)) RTL files"
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; exit $$status
 
 # Refuse latches, loops, undriven and multiply driven nets
 elab:

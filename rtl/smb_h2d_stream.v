@@ -36,22 +36,22 @@ module smb_h2d_stream #(
     input  wire                    issue,
 
     // Returning beat
-    input  wire       beat_valid,
-    input  wire       beat_error,
-    input  wire       beat_last,
-    output wire       beat_accept,
-    output wire       beat_write,
+    input  wire             beat_valid,
+    input  wire             beat_error,
+    input  wire             beat_last,
+    output wire             beat_accept,
+    output wire             beat_write,
     output wire [SEG_W-1:0] beat_entry,
-    output wire [5:0] beat_lo,
-    output wire [5:0] beat_fill,
-    output wire       beat_complete,
-    output wire       beat_meta,
-    output wire       meta_accept,
-    output wire       meta_load,
-    output wire       beat_commit,
-    output wire       beat_rollback,
-    output wire       discard,
-    input  wire       tuple_room,
+    output wire [      5:0] beat_lo,
+    output wire [      5:0] beat_fill,
+    output wire             beat_complete,
+    output wire             beat_meta,
+    output wire             meta_accept,
+    output wire             meta_load,
+    output wire             beat_commit,
+    output wire             beat_rollback,
+    output wire             discard,
+    input  wire             tuple_room,
 
     // Tuple check of the beat taken two cycles earlier
     input wire                     check_fail,
@@ -66,7 +66,7 @@ module smb_h2d_stream #(
     input  wire [SEG_W:0] rd_ptr,
     output wire [SEG_W:0] wr_ptr,
     output wire [SEG_W:0] bnd_ptr,
-    output wire       busy
+    output wire           busy
 );
 
   localparam ST_IDLE = 2'd0;
