@@ -73,6 +73,7 @@
 `define SMB_CTX_W           2
 `define SMB_CTX_URGENT      2'd3
 `define SMB_MBX_DEPTH       16
+`define SMB_MBX_CNT_W       5
 
 // m_axi ID map
 `define SMB_ID_FETCH0       5'd0

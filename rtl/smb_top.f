@@ -6,6 +6,10 @@ rtl/smb_regs.v
 rtl/smb_regs_bar.v
 rtl/smb_regs_msix.v
 rtl/smb_regs_apb.v
+rtl/smb_regs_mbx.v
+rtl/smb_regs_qop.v
+rtl/smb_regs_cfg.v
+rtl/smb_regs_req.v
 rtl/smb_qctx.v
 rtl/smb_qctx_qop.v
 rtl/smb_qctx_pick.v

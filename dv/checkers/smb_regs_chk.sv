@@ -328,7 +328,7 @@ bind smb_regs smb_regs_chk u_chk (
     .qop_cqid      (qop_cqid),
     .qop_done_valid(qop_done_valid),
     .mbx_valid     (mbx_valid),
-    .mbx_fill      (u_apb.mbx_count_reg + u_apb.mbx_push_reg),
+    .mbx_fill      (u_apb.u_mbx.mbx_count_reg + u_apb.u_mbx.mbx_push_reg),
     .fwm_valid     (fwm_valid),
     .fwm_ready     (fwm_ready),
     .fwm_tag       (fwm_tag),
@@ -336,7 +336,7 @@ bind smb_regs smb_regs_chk u_chk (
     .fwm_offset    (fwm_offset),
     .fwm_len       (fwm_len),
     .mvd_valid     (mvd_valid),
-    .mvd_room      (u_apb.mvd_room),
+    .mvd_room      (u_apb.u_req.mvd_room),
     .fwc_valid     (fwc_valid),
     .fwc_ready     (fwc_ready),
     .fwc_tag       (fwc_tag),
@@ -351,10 +351,10 @@ bind smb_regs smb_regs_chk u_chk (
     .mbx_pop_valid (mbx_pop_valid),
     .qsc_start     (u_apb.qsc_start),
     .quiescing     (u_apb.quiescing),
-    .qop_valid_held(u_apb.qop_valid_reg),
-    .qop_busy      (u_apb.qop_busy),
+    .qop_valid_held(u_apb.u_qop.qop_valid_reg),
+    .qop_busy      (u_apb.u_qop.qop_busy),
     .qop_cancel    (u_apb.qop_cancel),
-    .qop_status    (u_apb.qop_status_reg),
+    .qop_status    (u_apb.u_qop.qop_status_reg),
     .qop_done_bit  (u_apb.irq_qop_reg),
-    .move_open     (u_apb.move_open_reg)
+    .move_open     (u_apb.u_req.move_open_reg)
 );
