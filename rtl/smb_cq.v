@@ -78,22 +78,14 @@ module smb_cq #(
 );
 
   localparam NCQ = `SMB_NQ;
-  localparam TICK_W = 16;
   localparam WF_W = `SMB_CQE_W + `SMB_STRB_W;
   localparam BF_W = 1 + `SMB_QID_W + `SMB_TAG_W;
   localparam BF_DEPTH = 16;
   localparam BF_PTR_W = 4;
 
-  localparam [1:0] SEND_IDLE = 2'd0;
-  localparam [1:0] SEND_READ = 2'd1;
-  localparam [1:0] SEND_WAIT = 2'd2;
-  localparam [1:0] SEND_GAP = 2'd3;
 
   integer                     tq;
   integer                     rq;
-  integer                     dq;
-  integer                     aq;
-  integer                     bq;
 
   // Intake and context stage
   reg                         s1_valid_reg;
@@ -113,7 +105,7 @@ module smb_cq #(
   reg     [   `SMB_CQE_W-1:0] cqe;
 
   // Tail and phase per CQ
-  reg     [  `SMB_QPTR_W-1:0] tail_reg           [      0:NCQ-1];
+  reg     [  `SMB_QPTR_W-1:0] tail_reg           [0:NCQ-1];
   reg     [          NCQ-1:0] phase_reg;
 
   // Write stage
@@ -146,6 +138,14 @@ module smb_cq #(
   wire    [         BF_W-1:0] bf_out_data;
   wire    [       BF_PTR_W:0] bf_count;
 
+  // Message writes
+  wire                        msg_wait;
+  wire                        post_room;
+  wire    [   `SMB_VEC_W-1:0] msg_vec;
+  wire    [             63:0] msg_addr;
+  wire    [             31:0] msg_data;
+  wire                        send_idle;
+
   // Retirement
   reg                         tag_free_valid_reg;
   reg     [   `SMB_TAG_W-1:0] tag_free_tag_reg;
@@ -153,53 +153,6 @@ module smb_cq #(
   reg     [   `SMB_QID_W-1:0] cq_post_qid_reg;
   reg                         ev_valid_reg;
   reg     [    `SMB_EV_W-1:0] ev_data_reg;
-
-  // Interrupts
-  reg     [    `SMB_NVEC-1:0] irq_pending_reg;
-  reg     [    `SMB_NVEC-1:0] irq_pending_next;
-  reg     [    `SMB_NVEC-1:0] irq_due;
-  wire                        sendable;
-  wire    [    `SMB_NVEC-1:0] blocked;
-  reg     [    `SMB_NVEC-1:0] eligible_reg;
-  reg                         blocked_any;
-  reg     [   `SMB_VEC_W-1:0] blocked_vec;
-  reg                         pba_set_valid_reg;
-  reg     [   `SMB_VEC_W-1:0] pba_set_vec_reg;
-  reg                         pba_clr_valid_reg;
-  reg     [   `SMB_VEC_W-1:0] pba_clr_vec_reg;
-  reg     [              1:0] send_state_reg;
-  wire                        send_pick;
-  wire                        send_grant_valid;
-  wire    [    `SMB_NVEC-1:0] send_grant;
-  wire    [   `SMB_VEC_W-1:0] send_vec;
-  reg     [   `SMB_VEC_W-1:0] msg_vec_reg;
-  reg     [             63:0] msg_addr_reg;
-  reg     [             31:0] msg_data_reg;
-  reg                         bitmap_turn_reg;
-  reg     [    `SMB_NVEC-1:0] send_mask_reg;
-  reg                         send_ok_reg;
-  reg                         send_stop_reg;
-  wire                        mq_in_valid;
-  wire                        mq_in_ready;
-  wire                        mq_out_valid;
-  wire                        mq_out_ready;
-  wire    [   `SMB_VEC_W-1:0] mq_out_data;
-  wire    [              3:0] mq_count;
-  wire                        head_send;
-  wire                        head_park;
-  wire                        take_bitmap;
-  wire                        send_start;
-  wire    [   `SMB_VEC_W-1:0] start_vec;
-
-  // Coalescing
-  reg     [       TICK_W-1:0] tick_count_reg;
-  wire                        tick;
-  reg     [              7:0] coal_count_reg     [0:`SMB_NVEC-1];
-  reg     [              7:0] coal_age_reg       [0:`SMB_NVEC-1];
-  reg     [    `SMB_NVEC-1:0] coal_armed_reg;
-  wire                        cqe_irq;
-  wire                        cqe_coalesced;
-  wire    [              8:0] cqe_count_next;
 
   // Accept one completion while the context stage is empty
   assign cpl_fire  = cpl_valid && cpl_ready;
@@ -314,13 +267,13 @@ module smb_cq #(
   // Choose the next AW
   // A request that was offered and not taken keeps its place, so the address never changes
   // under a raised valid. Only a rising qsc_stop withdraws it.
-  assign sel_msg = aw_pending_reg ? aw_sel_msg_reg : (send_state_reg == SEND_WAIT);
+  assign sel_msg = aw_pending_reg ? aw_sel_msg_reg : msg_wait;
   assign aw_valid = rst_n && !qsc_stop && wf_in_ready && bf_in_ready
-      && (sel_msg || (s2_valid_reg && !s2_drop_reg && mq_in_ready));
+      && (sel_msg || (s2_valid_reg && !s2_drop_reg && post_room));
   assign aw_fire = aw_valid && aw_ready;
   assign msg_fire = aw_fire && sel_msg;
   assign aw_id = `SMB_ID_CQ;
-  assign aw_addr = sel_msg ? {msg_addr_reg[63:6], 6'b000000} : s2_addr_reg;
+  assign aw_addr = sel_msg ? {msg_addr[63:6], 6'b000000} : s2_addr_reg;
   assign aw_len = {`SMB_LEN_W{1'b0}};
 
   always @(posedge clk) begin
@@ -334,7 +287,7 @@ module smb_cq #(
   end
 
   // Queue the W beat of every accepted AW
-  assign wf_in_data = sel_msg ? {{4{msg_data_reg}}, {{(`SMB_STRB_W - 4) {1'b0}}, 4'hF} << {msg_addr_reg[5:2], 2'b00}}
+  assign wf_in_data = sel_msg ? {{4{msg_data}}, {{(`SMB_STRB_W - 4) {1'b0}}, 4'hF} << {msg_addr[5:2], 2'b00}}
       : {s2_cqe_reg, {{(`SMB_STRB_W - 16) {1'b0}}, 16'hFFFF} << {s2_lane_reg, 4'b0000}};
 
   smb_fifo #(
@@ -360,7 +313,7 @@ module smb_cq #(
   assign w_last = 1'b1;
 
   // Match B responses in issue order
-  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec_reg, {`SMB_TAG_W{1'b0}}}
+  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec, {`SMB_TAG_W{1'b0}}}
       : {1'b0, s2_cqid_reg, s2_tag_reg};
 
   smb_fifo #(
@@ -421,252 +374,47 @@ module smb_cq #(
   assign cq_post_valid  = cq_post_valid_reg;
   assign cq_post_qid    = cq_post_qid_reg;
 
-  // Count coalescing ticks
-  assign tick = (tick_count_reg == COAL_TICK[TICK_W-1:0] - 1'b1);
-
-  always @(posedge clk) begin
-    if (!rst_n || tick) begin
-      tick_count_reg <= {TICK_W{1'b0}};
-    end else begin
-      tick_count_reg <= tick_count_reg + 1'b1;
-    end
-  end
-
-  // Decide on an interrupt for each posted entry
-  // The admin vector and vectors with coalescing disabled signal every entry. An aggregation
-  // time of zero means no delay, so it also signals every entry.
-  assign cqe_coalesced = (s2_vector_reg != {`SMB_VEC_W{1'b0}}) && !coal_disable[s2_vector_reg]
-      && (coal_time != 8'd0);
-  assign cqe_count_next = {1'b0, coal_count_reg[s2_vector_reg]} + 9'd1;
-  assign cqe_irq = !cqe_coalesced || (cqe_count_next > {1'b0, coal_threshold});
-
-  always @(*) begin
-    irq_due = {`SMB_NVEC{1'b0}};
-    for (dq = 0; dq < `SMB_NVEC; dq = dq + 1) begin
-      if (tick && coal_armed_reg[dq] && (coal_age_reg[dq] + 8'd1 >= coal_time)) begin
-        irq_due[dq] = 1'b1;
-      end
-    end
-    if (s2_fire && s2_ien_reg && cqe_coalesced && cqe_irq) begin
-      irq_due[s2_vector_reg] = 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      coal_armed_reg <= {`SMB_NVEC{1'b0}};
-      for (aq = 0; aq < `SMB_NVEC; aq = aq + 1) begin
-        coal_count_reg[aq] <= 8'd0;
-        coal_age_reg[aq]   <= 8'd0;
-      end
-    end else begin
-      for (aq = 0; aq < `SMB_NVEC; aq = aq + 1) begin
-        if (irq_due[aq] || (msg_fire && (msg_vec_reg == aq[`SMB_VEC_W-1:0]))) begin
-          coal_armed_reg[aq] <= 1'b0;
-          coal_count_reg[aq] <= 8'd0;
-          coal_age_reg[aq]   <= 8'd0;
-        end else if (tick && coal_armed_reg[aq]) begin
-          coal_age_reg[aq] <= coal_age_reg[aq] + 8'd1;
-        end
-      end
-      if (s2_fire && s2_ien_reg && !cqe_irq) begin
-        coal_armed_reg[s2_vector_reg] <= 1'b1;
-        coal_count_reg[s2_vector_reg] <= cqe_count_next[7:0];
-      end
-    end
-  end
-
-  // Queue one message per entry on vectors that do not coalesce
-  assign mq_in_valid = s2_fire && s2_ien_reg && !cqe_coalesced;
-
-  smb_fifo #(
-      .WIDTH(`SMB_VEC_W),
-      .DEPTH(8),
-      .PTR_W(3)
-  ) u_msgq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (mq_in_valid),
-      .in_ready (mq_in_ready),
-      .in_data  (s2_vector_reg),
-      .out_valid(mq_out_valid),
-      .out_ready(mq_out_ready),
-      .out_data (mq_out_data),
-      .count    (mq_count)
+  // Messages and coalescing
+  smb_cq_irq #(
+      .COAL_TICK(COAL_TICK)
+  ) u_irq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .qsc_stop          (qsc_stop),
+      .qsc_clear         (qsc_clear),
+      .cfg_msix_enable   (cfg_msix_enable),
+      .cfg_msix_func_mask(cfg_msix_func_mask),
+      .coal_threshold    (coal_threshold),
+      .coal_time         (coal_time),
+      .coal_disable      (coal_disable),
+      .post_fire         (s2_fire),
+      .post_ien          (s2_ien_reg),
+      .post_vector       (s2_vector_reg),
+      .post_room         (post_room),
+      .msg_wait          (msg_wait),
+      .msg_fire          (msg_fire),
+      .msg_vec           (msg_vec),
+      .msg_addr          (msg_addr),
+      .msg_data          (msg_data),
+      .send_idle         (send_idle),
+      .msix_rd_en        (msix_rd_en),
+      .msix_rd_vec       (msix_rd_vec),
+      .msix_rd_addr      (msix_rd_addr),
+      .msix_rd_data      (msix_rd_data),
+      .msix_mask         (msix_mask),
+      .msix_pba          (msix_pba),
+      .pba_set_valid     (pba_set_valid),
+      .pba_set_vec       (pba_set_vec),
+      .pba_clr_valid     (pba_clr_valid),
+      .pba_clr_vec       (pba_clr_vec)
   );
-
-  // Park blocked interrupts in the PBA
-  assign sendable = cfg_msix_enable && !cfg_msix_func_mask;
-  assign blocked  = irq_pending_reg & (msix_mask | {`SMB_NVEC{!sendable}});
-
-  always @(*) begin
-    blocked_any = 1'b0;
-    blocked_vec = {`SMB_VEC_W{1'b0}};
-    for (bq = `SMB_NVEC - 1; bq >= 0; bq = bq - 1) begin
-      if (blocked[bq]) begin
-        blocked_any = 1'b1;
-        blocked_vec = bq[`SMB_VEC_W-1:0];
-      end
-    end
-  end
-
-  // Pick pending, coalesced and unmasked vectors
-  // A message covers every entry whose AW went before it, so the vector's pending bit and
-  // coalescing state are cleared again when the message AW is taken. The eligible set is
-  // registered for timing, and the gap state lets it catch up before the next pick.
-  always @(posedge clk) begin
-    if (!rst_n || qsc_stop) begin
-      eligible_reg <= {`SMB_NVEC{1'b0}};
-    end else begin
-      eligible_reg <= (irq_pending_reg | msix_pba) & ~msix_mask & {`SMB_NVEC{sendable}};
-    end
-  end
-
-  smb_rr_pick #(
-      .N    (`SMB_NVEC),
-      .IDX_W(`SMB_VEC_W)
-  ) u_vec_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (eligible_reg),
-      .advance    (send_pick),
-      .grant_valid(send_grant_valid),
-      .grant      (send_grant),
-      .grant_idx  (send_vec)
-  );
-
-  // Sample the mask, MSI-X state and quiesce for the send decision
-  // The message read starts from registers alone, so it sees these one cycle late. A
-  // read started in the first cycle of a quiesce is dropped in SEND_READ, and a vector
-  // that changed its mask in the last cycle is neither sent nor parked until they agree.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      send_mask_reg <= {`SMB_NVEC{1'b1}};
-      send_ok_reg   <= 1'b0;
-      send_stop_reg <= 1'b0;
-    end else begin
-      send_mask_reg <= msix_mask;
-      send_ok_reg   <= sendable;
-      send_stop_reg <= qsc_stop;
-    end
-  end
-
-  // Choose the next message
-  // Queued per-entry messages and the picked vectors take turns, so a steady stream of
-  // entries cannot hold back a PBA or coalescing message.
-  assign take_bitmap = (send_state_reg == SEND_IDLE) && !send_stop_reg && send_grant_valid
-      && (bitmap_turn_reg || !mq_out_valid);
-  assign head_send = (send_state_reg == SEND_IDLE) && !send_stop_reg && mq_out_valid
-      && !take_bitmap && send_ok_reg && !send_mask_reg[mq_out_data];
-  assign head_park = (send_state_reg == SEND_IDLE) && !qsc_stop && mq_out_valid && !take_bitmap
-      && !head_send && !blocked_any && (msix_mask[mq_out_data] || !sendable);
-  assign mq_out_ready = head_send || head_park;
-  assign send_pick = take_bitmap;
-  assign send_start = take_bitmap || head_send;
-  assign start_vec = take_bitmap ? send_vec : mq_out_data;
-
-  assign msix_rd_en = send_start;
-  assign msix_rd_vec = start_vec;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bitmap_turn_reg <= 1'b0;
-    end else if (take_bitmap) begin
-      bitmap_turn_reg <= 1'b0;
-    end else if (head_send) begin
-      bitmap_turn_reg <= 1'b1;
-    end
-  end
-
-  // Update pending interrupts
-  always @(*) begin
-    irq_pending_next = irq_pending_reg;
-    if (blocked_any) begin
-      irq_pending_next[blocked_vec] = 1'b0;
-    end
-    if (send_pick) begin
-      irq_pending_next = irq_pending_next & ~send_grant;
-    end
-    if (msg_fire) begin
-      irq_pending_next[msg_vec_reg] = 1'b0;
-    end
-    irq_pending_next = irq_pending_next | irq_due;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      irq_pending_reg <= {`SMB_NVEC{1'b0}};
-    end else begin
-      irq_pending_reg <= irq_pending_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pba_set_valid_reg <= 1'b0;
-      pba_clr_valid_reg <= 1'b0;
-    end else begin
-      pba_set_valid_reg <= blocked_any || head_park;
-      pba_clr_valid_reg <= send_start && !qsc_stop && msix_pba[start_vec];
-    end
-  end
-
-  always @(posedge clk) begin
-    pba_set_vec_reg <= blocked_any ? blocked_vec : mq_out_data;
-    pba_clr_vec_reg <= start_vec;
-  end
-
-  assign pba_set_valid = pba_set_valid_reg;
-  assign pba_set_vec   = pba_set_vec_reg;
-  assign pba_clr_valid = pba_clr_valid_reg;
-  assign pba_clr_vec   = pba_clr_vec_reg;
-
-  // Send the message
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      send_state_reg <= SEND_IDLE;
-    end else begin
-      case (send_state_reg)
-        SEND_IDLE: begin
-          if (send_start) begin
-            send_state_reg <= SEND_READ;
-          end
-        end
-        SEND_READ: begin
-          send_state_reg <= qsc_stop ? SEND_IDLE : SEND_WAIT;
-        end
-        SEND_WAIT: begin
-          if (qsc_stop) begin
-            send_state_reg <= SEND_IDLE;
-          end else if (msg_fire) begin
-            send_state_reg <= SEND_GAP;
-          end
-        end
-        SEND_GAP: begin
-          send_state_reg <= SEND_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (send_start) begin
-      msg_vec_reg <= start_vec;
-    end
-    if (send_state_reg == SEND_READ) begin
-      msg_addr_reg <= msix_rd_addr;
-      msg_data_reg <= msix_rd_data;
-    end
-  end
 
   // Ignore fill levels and zero address bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = &{wf_count, bf_count, mq_count, entry_addr[3:0], msg_addr_reg[1:0]};
+  wire unused_bits = &{wf_count, bf_count, entry_addr[3:0], msg_addr[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Report idle once nothing is held or outstanding
-  assign idle = !s1_valid_reg && !s2_valid_reg && (send_state_reg == SEND_IDLE) && !wf_out_valid
-      && !bf_out_valid;
+  assign idle = !s1_valid_reg && !s2_valid_reg && send_idle && !wf_out_valid && !bf_out_valid;
 
 endmodule

@@ -41,6 +41,7 @@ rtl/smb_d2h_resp.v
 rtl/smb_d2h_dram.v
 rtl/smb_d2h_event.v
 rtl/smb_cq.v
+rtl/smb_cq_irq.v
 rtl/smb_be.v
 rtl/smb_err.v
 rtl/smb_hif.v
