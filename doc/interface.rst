@@ -344,8 +344,9 @@ Registers reset to 0 unless the table says otherwise.
    * - 0x0010
      - QSC_DROP
      - Read-only record of the last quiesce: admin commands removed from the mailbox
-       [4:0], queue operation cancelled [8], move cancelled [9], Abort request
-       cancelled [10]. Written when a quiesce starts, kept until the next one.
+       or dropped on arrival while the quiesce runs [4:0], queue operation cancelled
+       [8], move cancelled [9], Abort request cancelled [10]. Written when a quiesce
+       starts, its count raised by each later arrival, kept until the next quiesce.
    * - 0x0100
      - MBX_STATUS
      - Number of admin commands waiting [4:0]
@@ -1223,7 +1224,8 @@ When CC.EN is written to 0, the block quiesces in this order:
    reservations are reset, and then CSTS.RDY falls.
 
 Firmware state tied to commands is dropped when the quiesce starts. The mailbox is
-emptied. A queue operation in progress ends with QOP_STATUS status 6 (Cancelled) and
+emptied, and an admin command that arrives while the quiesce runs is dropped and
+counted in QSC_DROP. A queue operation in progress ends with QOP_STATUS status 6 (Cancelled) and
 sets done. A move in progress ends with no MOVE_DONE result, and move results not yet
 read are discarded. An open Abort request ends with no answer. MOVE_CMD, ABORT_REQ and
 QOP_STATUS read not busy once the quiesce completes, and QSC_DROP records what was

@@ -29,7 +29,12 @@ smb_regs
 
 ``smb_regs`` holds the BAR0 registers, the doorbell decode, the MSI-X table and PBA,
 and the firmware APB port with the mailbox, the queue operation, move, completion and
-Abort request registers.
+Abort request registers. The APB port (``smb_regs_apb``) decodes each transfer,
+registers its read data and keeps the interrupt causes and the quiesce record. Its
+register groups each sit in a module of their own with their read-back:
+``smb_regs_mbx`` (mailbox), ``smb_regs_qop`` (queue operations), ``smb_regs_cfg``
+(namespace table and settings) and ``smb_regs_req`` (moves, completions and Abort
+requests).
 
 .. list-table:: Memories of ``smb_regs``
    :header-rows: 1
@@ -68,7 +73,10 @@ not yet taken by its unit is withdrawn. A queue operation already taken by
 accepted until it has come. A count of moves taken and not yet reported decides the
 move flag, and move results that arrive later are dropped. From that cycle until
 ``qsc_clear`` every firmware completion, move, queue operation and Abort request
-written is ignored.
+written is ignored. Because ``smb_ctag`` reacts to the quiesce one cycle late, an admin
+command can still reach the mailbox after the first cycle. The mailbox takes no entry
+from the first cycle until ``qsc_clear``, and every command that arrives in that time
+is added to the QSC_DROP count.
 
 .. list-table:: Quiesce handling in ``smb_regs``
    :header-rows: 1
@@ -76,8 +84,8 @@ written is ignored.
    * - State at the start
      - Action
      - QSC_DROP
-   * - Admin commands in the mailbox
-     - Mailbox emptied
+   * - Admin commands in the mailbox, or arriving while the quiesce runs
+     - Mailbox emptied, arrivals dropped
      - Count in [4:0]
    * - Queue operation waiting or running
      - Status 6, done set, busy cleared
@@ -694,8 +702,11 @@ fullness check sees a head at most one cycle old. The CQE is posted and its tag 
 once its write address has been issued. Write responses are matched in issue order
 through a 16-entry FIFO.
 
-Messages come from two sources that take turns, so that a steady stream of CQEs
-cannot hold back a PBA or coalescing message. One is a queue of per-CQE messages of
+Messages are built in ``smb_cq_irq``, which sees each posted CQE (its vector and
+interrupt enable) and hands the parent a message address and data to write when one
+is ready. The parent chooses between a CQE and a message for the one write address
+channel. Messages come from two sources that take turns, so that a steady stream of
+CQEs cannot hold back a PBA or coalescing message. One is a queue of per-CQE messages of
 vectors that do not coalesce. The other picks vectors that are pending, due and
 unmasked, from a registered eligible set. The coalescing tick is a parameter
 (``COAL_TICK``, default 40,000 cycles).

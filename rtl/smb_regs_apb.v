@@ -345,6 +345,9 @@ module smb_regs_apb (
       qsc_drop_reg[DROP_QOP_BIT] <= qop_cancel;
       qsc_drop_reg[DROP_MOVE_BIT] <= move_cancel;
       qsc_drop_reg[DROP_ABORT_BIT] <= abort_cancel;
+    end else if (quiescing_reg && mbx_valid) begin
+      qsc_drop_reg[DROP_MBX_LSB+:`SMB_MBX_CNT_W] <=
+          qsc_drop_reg[DROP_MBX_LSB+:`SMB_MBX_CNT_W] + 1'b1;
     end
   end
 

@@ -36,11 +36,13 @@ module smb_regs_mbx (
   wire                 mbx_live = (mbx_count_reg != {(MBX_PTR_W + 1) {1'b0}});
 
   // Queue admin commands for firmware. An entry is counted one cycle after its
-  // RAM write, so the head read has caught up.
+  // RAM write, so the head read has caught up. The tag unit sees the quiesce a cycle
+  // late, so an admin command can still arrive after it starts. Such a command is
+  // dropped and counted with those the quiesce removed.
   reg  [MBX_PTR_W-1:0] mbx_wr_ptr_reg;
   reg  [MBX_PTR_W-1:0] mbx_rd_ptr_reg;
   reg                  mbx_push_reg;
-  wire                 mbx_push = rst_n && mbx_valid;
+  wire                 mbx_push = rst_n && mbx_valid && !quiescing;
   wire                 mbx_pop = pop_write && mbx_live && !quiescing;
   wire [MBX_PTR_W-1:0] mbx_rd_ptr_next = mbx_rd_ptr_reg + {{(MBX_PTR_W - 1) {1'b0}}, mbx_pop};
   wire [    MBX_W-1:0] mbx_head;
@@ -99,12 +101,13 @@ module smb_regs_mbx (
     end
   end
 
-  assign live          = mbx_live;
-  assign count         = mbx_count_reg;
-  assign drop_count    = mbx_count_reg + {{MBX_PTR_W{1'b0}}, mbx_push_reg};
-  assign head_tag      = mbx_head_tag;
-  assign head_word     = mbx_live ? mbx_head[{1'b0, word_select, 5'd0}+:32] : 32'd0;
+  assign live = mbx_live;
+  assign count = mbx_count_reg;
+  assign drop_count    = mbx_count_reg + {{MBX_PTR_W{1'b0}}, mbx_push_reg} +
+      {{MBX_PTR_W{1'b0}}, mbx_valid};
+  assign head_tag = mbx_head_tag;
+  assign head_word = mbx_live ? mbx_head[{1'b0, word_select, 5'd0}+:32] : 32'd0;
   assign mbx_pop_valid = mbx_pop_valid_reg;
-  assign mbx_pop_tag   = mbx_pop_tag_reg;
+  assign mbx_pop_tag = mbx_pop_tag_reg;
 
 endmodule

@@ -261,6 +261,10 @@ module smb_regs_chk (
   a_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> $past(mbx_fill) != 0);
 
+  // No admin command enters the mailbox while a quiesce runs
+  a_mbx_closed_in_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiescing |=> mbx_fill == 0);
+
   // A quiesce drops the mailbox and every firmware request, and none starts while it runs
   a_quiesce_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
