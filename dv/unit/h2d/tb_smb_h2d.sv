@@ -97,6 +97,12 @@ module tb_smb_h2d;
     longint unsigned inj_start_hi;
     int want_status;
     bit check_fails;
+    bit hold;
+    int gap_page = -1;
+    int gap_cycles;
+    longint gap_due;
+    longint last_beat_cycle = -1;
+    int gap_seen = -1;
   endclass
 
   logic clk = 1'b0;
@@ -401,7 +407,7 @@ module tb_smb_h2d;
   endfunction
 
   // Host tuples of a command with host metadata, one of them faulty as asked
-  function automatic void make_host_tuples(Cmd c, int fault, bit once);
+  function automatic void make_host_tuples(Cmd c, int fault, bit once, int sec = -1);
     int sectors = c.bytes / (c.lba4k ? 4096 : 512);
     logic [15:0] g;
     logic [15:0] a;
@@ -422,7 +428,7 @@ module tb_smb_h2d;
     c.want_status = `SMB_ST_SUCCESS;
     c.check_fails = 0;
     if (fault == FAULT_NONE) return;
-    c.fault_sec = $urandom_range(0, sectors - 1);
+    c.fault_sec = (sec >= 0) ? sec : $urandom_range(0, sectors - 1);
     g = sector_crc(c, c.fault_sec);
     a = c.apptag;
     r = (c.pitype == 3) ? c.reftag : c.reftag + c.fault_sec;
@@ -679,7 +685,7 @@ module tb_smb_h2d;
       for (int i = 0; i < `SMB_NSTREAM; i++) begin
         int s = (start + i) % `SMB_NSTREAM;
         bit sent_now = pg_valid && (pg_stream == s);
-        if (walk_busy[s] && pg_room[s] && !sent_now) begin
+        if (walk_busy[s] && pg_room[s] && !sent_now && !walk_cmd[s].hold) begin
           Cmd c = walk_cmd[s];
           int p = walk_next[s];
           logic [`SMB_PG_W-1:0] d;
@@ -711,6 +717,24 @@ module tb_smb_h2d;
     end
   endtask
 
+  // Place the first beat of the page after a gap page a set number of cycles after the
+  // last beat of the gap page, and measure where the first poisoned beat lands
+  function automatic void note_gap_beat(Cmd c, longint unsigned base, bit bad, int id);
+    longint unsigned next_addr;
+    if (c.gap_page < 0) return;
+    if (base == ((c.pg_addr[c.gap_page] + c.pg_len[c.gap_page] - 1) & ~64'd63)) begin
+      c.last_beat_cycle = cycle;
+      c.gap_due = cycle + c.gap_cycles;
+      next_addr = c.pg_addr[c.gap_page+1];
+      for (int i = 0; i < host_q[id].size(); i++)
+      if ((host_q[id][i].addr >= next_addr) && (host_q[id][i].addr < next_addr + c.pg_len[c.gap_page+1]) &&
+          (host_q[id][i].due < c.gap_due))
+        host_q[id][i].due = c.gap_due;
+    end
+    if (bad && (c.gap_seen < 0) && (c.last_beat_cycle >= 0))
+      c.gap_seen = int'(cycle - c.last_beat_cycle);
+  endfunction
+
   // Host memory: reads in order per ID, any order across IDs
   task automatic host_step();
     if (ar_valid && ar_ready) begin
@@ -738,6 +762,11 @@ module tb_smb_h2d;
           rd.decerr   = c.inj_decerr;
           c.inj_left--;
         end
+        // Hold back the read of the page after a gap page until its gap has passed
+        if ((c.gap_page >= 0) && (c.gap_page + 1 < c.pg_addr.size()) &&
+            (ar_addr >= c.pg_addr[c.gap_page+1]) &&
+            (ar_addr < c.pg_addr[c.gap_page+1] + c.pg_len[c.gap_page+1]) && (c.gap_due > rd.due))
+          rd.due = c.gap_due;
       end else fail($sformatf("read of unknown host address %h", ar_addr));
       host_q[ar_id].push_back(rd);
     end
@@ -768,6 +797,7 @@ module tb_smb_h2d;
       r_id <= host_cur;
       r_data <= bad ? ~host_read_beat(base, rd.start) : host_read_beat(base, rd.start);
       r_last <= (host_beat == rd.beats - 1);
+      if (by_frame.exists(base >> 12)) note_gap_beat(by_frame[base>>12], base, bad, host_cur);
       r_poison <= bad && !rd.slverr;
       r_resp <= !(bad && rd.slverr) ? `SMB_RESP_OKAY : rd.decerr ? `SMB_RESP_DECERR :
           `SMB_RESP_SLVERR;
@@ -1400,6 +1430,186 @@ module tb_smb_h2d;
   int failed = 0;
   longint unsigned t_start;
 
+  // Pages of one length, each at its own aligned host address
+  function automatic void set_pages(Cmd c, int pages, int len);
+    c.pg_addr.delete();
+    c.pg_len.delete();
+    c.pg_off.delete();
+    c.bytes = pages * len;
+    for (int p = 0; p < pages; p++) begin
+      longint unsigned a = new_frame() + len * $urandom_range(0, 4096 / len - 1);
+      c.pg_addr.push_back(a);
+      c.pg_len.push_back(len);
+      c.pg_off.push_back(len * p);
+      by_frame[a>>12] = c;
+    end
+  endfunction
+
+  // Poison one beat of a page, once or on the refetch as well
+  function automatic void poison_beat(Cmd c, int page, int beat, bit twice);
+    c.inj_page = page;
+    c.inj_beat = c.pg_addr[page] + 64 * beat;
+    c.inj_slverr = 0;
+    c.inj_decerr = 0;
+    c.inj_left = twice ? 2 : 1;
+    c.inj_sent = c.inj_left;
+  endfunction
+
+  // 128 KiB Write whose fifth page fails by the given cause
+  function automatic Cmd make_failing_write(int cause);
+    Cmd c;
+    case (cause)
+      2: begin
+        c = make_host_cmd(512, 0, 1, MODE_CHECK, FAULT_NONE, 0, 0);
+        set_pages(c, 32, 4096);
+        place_meta(c, 0);
+        c.pitype = 1;
+        c.pract = 0;
+        c.prchk = 3'b111;
+        make_host_tuples(c, FAULT_GUARD, 0, 32 + $urandom_range(0, 7));
+        c.inj_page = 4;
+        c.fault_read = c.meta_addr + 8 * (c.pg_off[4] / 512);
+      end
+      3, 4: c = make_cmd(4096, 1, MODE_STOP, 0, 0);
+      5: c = make_cmd(4096, 1, MODE_DELETE, 0, 0);
+      default: c = make_cmd(4096, 1, (cause == 0) ? MODE_SINGLE : MODE_DOUBLE, 0, 0);
+    endcase
+    if (cause != 2) set_pages(c, 32, 4096);
+    if (cause <= 1) poison_beat(c, 4, $urandom_range(0, 63), cause == 1);
+    if (cause >= 3) c.del_delay = 1 << 30;
+    if (cause == 4) c.stop_code = `SMB_ST_INTERNAL_ERROR;
+    c.tag = -1;
+    return c;
+  endfunction
+
+  // A failed 128 KiB Write, then at once a Write that can only take the same stream
+  // The other seven streams are held by commands whose walkers send no page until the
+  // second Write has been taken.
+  task automatic same_stream_after_failure(int cause);
+    string names[6] = '{"poison_refetch", "second_failure", "tuple_twice", "abort", "timeout",
+                        "sq_delete_sweep"};
+    int want[6];
+    string name = {"failed_write_then_same_stream_", names[cause]};
+    Cmd a;
+    Cmd b;
+    Cmd fillers[$];
+    longint unsigned t0;
+    start_phase(name);
+    feed_pct = 100;
+    a = make_failing_write(cause);
+    feed_q.push_back(a);
+    for (int i = 0; i < `SMB_NSTREAM - 1; i++) begin
+      Cmd f = make_cmd(8192, 1, MODE_NONE, 0, 0);
+      f.hold = 1;
+      f.tag  = -1;
+      feed_q.push_back(f);
+      fillers.push_back(f);
+    end
+    b = make_cmd(16384, 1, MODE_NONE, 0, 0);
+    b.tag = -1;
+    feed_q.push_back(b);
+
+    // Stop the Write while its fifth page moves
+    t0 = cycle;
+    if (cause >= 3) begin
+      while ((a.wbeats < 4 * 64) && (cycle - t0 < 50000)) @(posedge clk);
+      a.del_delay = 0;
+      $display("[%0t] %s: stop sent with %0d of 2048 beats in DRAM", $time, name, a.wbeats);
+    end
+
+    // Release the other streams once the second Write has a stream, or give up
+    while (!b.walked && (cycle - t0 < 60000)) @(posedge clk);
+    if (!b.walked) fail($sformatf("%s: the next Write found no stream in %0d cycles", name, cycle - t0));
+    foreach (fillers[i]) fillers[i].hold = 0;
+    finish_phase(name, 200000, pass, failed);
+
+    want = '{`SMB_ST_SUCCESS, `SMB_ST_DATA_XFER_ERROR, a.want_status, `SMB_ST_ABORT_REQUESTED,
+             `SMB_ST_INTERNAL_ERROR, `SMB_ST_ABORT_SQ_DELETE};
+    $display("[%0t] %s: failed Write on stream %0d status %h, next Write on stream %0d status %h",
+             $time, name, a.stream, a.done_status, b.stream, b.done_status);
+    begin
+      int errors_before = errors;
+      if (a.done_status != want[cause])
+        fail($sformatf("%s: failed Write status %h, expected %h", name, a.done_status, want[cause]));
+      if ((cause == 2) && (want[cause] == `SMB_ST_SUCCESS)) fail($sformatf("%s: tuple fault does not fail", name));
+      begin
+        bit used[int];
+        used[a.stream] = 1;
+        foreach (fillers[i]) used[fillers[i].stream] = 1;
+        if (used.size() != `SMB_NSTREAM)
+          fail($sformatf("%s: the failed Write and the held commands took only %0d streams", name,
+                         used.size()));
+      end
+      if (b.walked && (b.stream != a.stream))
+        fail($sformatf("%s: next Write took stream %0d, not the failed Write's stream %0d", name,
+                       b.stream, a.stream));
+      if ((b.done_cnt != 1) || (b.done_status != `SMB_ST_SUCCESS))
+        fail($sformatf("%s: next Write did not complete", name));
+      if ((cause >= 1) && (a.written.size() >= 2048))
+        fail($sformatf("%s: every beat of the failed Write reached DRAM", name));
+      if ((errors != errors_before) && (pass > 0)) begin
+        pass--;
+        failed++;
+      end
+    end
+    default_knobs();
+  endtask
+
+  // Poisoned beat of page 8 placed from one to five cycles after the last beat of page 7,
+  // across the commit of page 7, on 512-byte pages
+  task automatic commit_meets_poison(bit twice);
+    string name = twice ? "commit_meets_second_failure" : "commit_meets_rollback";
+    int hits[int];
+    start_phase(name);
+    lat_min = 16;
+    lat_max = 16;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_lat_max = 4;
+    rsv_ready_pct = 100;
+    walk_ready_pct = 100;
+    pg_pct = 100;
+    dd_ready_pct = 100;
+    feed_pct = 100;
+    in_order_host = 1;
+    for (int beat = 0; beat < 2; beat++) begin
+      for (int gap = 1; gap <= 4; gap++) begin
+        Cmd c = make_cmd(4096, 1, twice ? MODE_DOUBLE : MODE_SINGLE, 0, 0);
+        longint unsigned t0 = cycle;
+        set_pages(c, 16, 512);
+        poison_beat(c, 8, beat, twice);
+        c.gap_page = 7;
+        c.gap_cycles = gap;
+        c.tag = -1;
+        feed_q.push_back(c);
+        while ((c.done_cnt == 0) && (cycle - t0 < 20000)) @(posedge clk);
+        $display("[%0t] %s: poison in beat %0d of page 8, page 8 sent %0d cycles after page 7, poisoned beat %0d cycles after it",
+                 $time, name, beat, gap, c.gap_seen);
+        if (c.gap_seen >= 0) hits[c.gap_seen] = 1;
+      end
+    end
+    finish_phase(name, 50000, pass, failed);
+    begin
+      int errors_before = errors;
+      for (int g = 1; g <= 5; g++)
+      if (!hits.exists(g))
+        fail($sformatf("%s: no poisoned beat %0d cycles after the last beat of page 7", name, g));
+      if ((errors != errors_before) && (pass > 0)) begin
+        pass--;
+        failed++;
+      end
+    end
+    default_knobs();
+  endtask
+
+  // Cases of the later design review, run alone under +REVIEW
+  task automatic review_phases();
+    for (int cause = 0; cause < 6; cause++) same_stream_after_failure(cause);
+    commit_meets_poison(0);
+    commit_meets_poison(1);
+  endtask
+
   // Watchdog
   initial begin
     #(2.5 * 3000000);
@@ -1440,6 +1650,14 @@ module tb_smb_h2d;
     @(negedge clk);
     rst_n = 1'b1;
     models_on = 1;
+
+    if ($test$plusargs("REVIEW")) begin
+      default_knobs();
+      review_phases();
+      $display("%0d passed, %0d failed", pass, failed);
+      if (failed != 0) $error("h2d unit testbench failed");
+      $finish;
+    end
 
     start_phase("basic");
     default_knobs();
