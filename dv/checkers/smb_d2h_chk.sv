@@ -193,9 +193,13 @@ module smb_d2h_chk (
   c_meta_burst :
   cover property (@(posedge clk) disable iff (!rst_n) bq_out_valid && bq_out_ready && bq_meta);
 
+  // Count the hits of the withdraw cover, so that a test can require it
+  int stop_withdraw_hits;
+
   c_stop_withdraw :
   cover property (@(posedge clk) disable iff (!rst_n)
-    aw_valid && !aw_ready ##1 !aw_valid && stop_reg[aw_id[`SMB_CTX_W-1:0]]);
+    aw_valid && !aw_ready ##1 !aw_valid && stop_reg[aw_id[`SMB_CTX_W-1:0]])
+    stop_withdraw_hits++;
 
   c_stop :
   cover property (@(posedge clk) disable iff (!rst_n) |stop_hit);

@@ -17,6 +17,7 @@ class tb_wr_rec;
   bit [511:0] data[$];
   bit [63:0] strb[$];
   longint t_aw;
+  longint t_aw_valid;
   longint t_wlast;
   longint t_b;
   longint b_due;
@@ -96,6 +97,7 @@ class tb_axi_slave;
   tb_rd_req cur;
   bit r_pending;
   tb_wr_rec aw_q[$];
+  longint aw_valid_since = -1;
   tb_wr_rec b_q[$];
   tb_wr_rec b_cur;
   bit b_pending;
@@ -188,6 +190,7 @@ class tb_axi_slave;
       if (ctl.rst_n !== 1'b1) begin
         drop_all();
         since_reset = 0;
+        aw_valid_since = -1;
         vif.arready <= 1'b0;
         vif.awready <= 1'b0;
         vif.wready  <= 1'b0;
@@ -214,6 +217,7 @@ class tb_axi_slave;
 
     // Sample handshakes of the cycle that just ended
     if (vif.arvalid === 1'b1 && vif.arready === 1'b1) accept_ar(now);
+    if (vif.awvalid === 1'b1 && aw_valid_since < 0) aw_valid_since = now;
     if (vif.awvalid === 1'b1 && vif.awready === 1'b1) accept_aw(now);
     if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
       wbuf_data.push_back(vif.wdata);
@@ -258,6 +262,8 @@ class tb_axi_slave;
     w.addr = vif.awaddr & addr_mask;
     w.len = vif.awlen + 1;
     w.t_aw = now;
+    w.t_aw_valid = aw_valid_since;
+    aw_valid_since = -1;
     w.owner = -1;
     if (vif.awsize !== 3'd6 || vif.awburst !== 2'b01)
       tb_log::error($sformatf("%s: AW size %0d burst %0d, expected INCR of 64 bytes", name,
