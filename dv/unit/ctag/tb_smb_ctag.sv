@@ -2014,6 +2014,72 @@ module tb_smb_ctag;
     finish_case("timeout_stop", e0);
   endtask
 
+  // An admin SQE taken k cycles before a quiesce, and the quiesce cycle of its mailbox push
+  task automatic test_mailbox_stop_cycles();
+    int e0 = errors;
+    bit hit[int];
+    $display("[%0d] test: admin SQE taken 0 to 7 cycles before a quiesce", cycle);
+    gen_admin_pct = 100;
+    gen_invalid_pct = 0;
+    gen_drop_pct = 0;
+    gen_qid = 0;
+    for (int k = 0; k < 8; k++) begin
+      int waited = 0;
+      int push_at = -99;
+      hold_send = 1'b1;
+      gen_limit = 1;
+      gen_made = 0;
+      gen_on = 1'b1;
+      while (gen_made < 1) @(posedge clk);
+      gen_on = 1'b0;
+      hold_send = 1'b0;
+
+      // Raise the stop k cycles after the handshake and watch the mailbox push
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(sqe_valid && sqe_ready) && waited < 1000);
+      if (!(sqe_valid && sqe_ready)) fail("admin SQE not taken");
+      for (int j = 1; j <= k + 12; j++) begin
+        if (j == k + 1) begin
+          @(negedge clk);
+          qsc_stop = 1'b1;
+          sqe_valid = 1'b0;
+        end
+        @(posedge clk);
+        if (mbx_valid) push_at = j - (k + 1);
+      end
+      if (push_at == -99) $display("[%0d]   SQE taken %0d cycles before the stop, no mailbox push", cycle, k);
+      else
+        $display("[%0d]   SQE taken %0d cycles before the stop, mailbox push in quiesce cycle %0d", cycle,
+                 k, push_at);
+      if (push_at != -99) hit[push_at] = 1'b1;
+      if (push_at > 0) fail($sformatf("mailbox push in quiesce cycle %0d", push_at));
+
+      // End the quiesce as the register unit does
+      waited = 0;
+      while (!idle && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!idle) fail("not idle 100 cycles into a quiesce");
+      @(negedge clk);
+      qsc_clear = 1'b1;
+      @(negedge clk);
+      qsc_clear = 1'b0;
+      model_reset();
+      @(negedge clk);
+      qsc_stop = 1'b0;
+    end
+    if (!hit.exists(0)) fail("no mailbox push met the first quiesce cycle");
+    if (!hit.exists(-1)) fail("no mailbox push came just before the quiesce");
+    gen_qid = -1;
+    gen_admin_pct = 5;
+    gen_invalid_pct = 20;
+    gen_drop_pct = 5;
+    finish_case("mailbox_stop_cycles", e0);
+  endtask
+
   // A stopped Read still on the device-to-host queue never reaches a context
   task automatic halt_read_directed(input int tag);
     tmo_force_q.push_back(tag);
@@ -2025,6 +2091,12 @@ module tb_smb_ctag;
     for (int g = 0; g < GEN_KINDS; g++) gen_count[g] = 0;
     $display("tb_smb_ctag: start");
     do_reset(1'b0);
+    if ($test$plusargs("REVIEW")) begin
+      test_mailbox_stop_cycles();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");
+      $finish;
+    end
     test_each_kind();
     test_random(3000);
     test_full_pool();
