@@ -138,6 +138,19 @@ module tb_top;
       .m_dram_rready (dram.rready)
   );
 
+  // Copy the hit count of the device-to-host checker's stop-withdraw cover
+  always @(posedge clk) tb_withdraw_hits <= dut.u_d2h.u_d2h_chk.stop_withdraw_hits;
+
+  // Note in which quiesce cycle each mailbox push arrives at the register unit
+  int quiesce_cycle;
+  always @(posedge clk) begin
+    if (dut.u_regs.qsc_stop !== 1'b1) quiesce_cycle <= 0;
+    else begin
+      quiesce_cycle <= quiesce_cycle + 1;
+      if (dut.u_regs.mbx_valid === 1'b1) tb_mbx_push_cycles.push_back(quiesce_cycle);
+    end
+  end
+
   // Build the environment and run the test named by +TEST
   initial begin
     tb_env env;
