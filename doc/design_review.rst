@@ -3,9 +3,13 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the
-faults they could show. A second reading of the plan added cases R1 to R5. Each row
-gives the failing case, its severity, the fix now in the design, and the test or run
-that covers it.
+faults they could show. A second reading of the plan added cases R1 to R5. A later
+review of the changes made after the first release (SGL, host metadata with PRACT
+clear, the two-cycle page commit, the stops of Abort and timeout, the AER holding
+FIFO and the quiesce's drop of firmware work) added cases L1 to L5. Each row gives the
+failing case, its severity, the fix now in the design, and the test or run that covers
+it. For L1 to L5 the Fix column gives what the specification requires in that case, as
+the tests found it, and says where a test fails.
 
 .. list-table::
    :header-rows: 1
@@ -164,3 +168,57 @@ that covers it.
      - The specification requires the bridge ports, the DRAM port and the back end to
        be reset together with the block.
      - ``hw_reset`` (the testbench resets the bridge, DRAM and back-end models with the block)
+   * - L1
+     - A 128 KiB Write fails at its fifth page by a second poison, a second tuple
+       mismatch, an Abort, a timeout or the deletion sweep. The stream keeps its room
+       bit low until the walk's last page has arrived, but the walker sends no page
+       while room is low, so the stream hangs and no later Write can take it.
+     - high
+     - A failed Write writes no more data to buffer DRAM, and its stream finishes it
+       and sends its data-done. In every case the next Write took the same stream and
+       completed, with no byte of the failed page in DRAM or credit. The sentence on
+       the room bit in the microarchitecture does not describe this behavior.
+     - ``h2d_review_unit`` (every cause, with the seven other streams held), ``failed_write_same_stream`` (every cause but the tuple mismatch)
+   * - L2
+     - A Write waiting for a stream while all eight are busy is aborted or times out.
+       If the stop is lost, the Write later enters a stream, reserves credit and
+       writes its data to DRAM after its abort descriptor.
+     - medium
+     - A Write found before it has entered a stream is stopped when it enters one and
+       writes no data to DRAM, and a timeout stops it in the same way. The Write read
+       no host data, wrote no DRAM, sent a data-done of zero blocks with 0/07h or
+       0/06h, and left no credit reserved, and all eight streams took Writes
+       afterwards.
+     - ``write_stop_waiting``
+   * - L3
+     - Firmware deletes an SQ with commands in flight and the host then clears CC.EN.
+       A lost done pulse would refuse every later queue operation, and a deletion
+       counted as busy would keep CSTS.RDY from falling.
+     - high
+     - A queue operation in progress ends with QOP_STATUS status 6 and sets done, and
+       QSC_DROP records it. CSTS.RDY fell within 430 cycles of the clear (the limit is
+       8,000), and queue creation, deletion and traffic worked after the next enable.
+     - ``delete_sq_disable`` (the clear 2, 60 and 600 cycles into the deletion)
+   * - L4
+     - The tag unit sees the stop a cycle late and pushes an admin SQE into the
+       mailbox in the cycle in which the quiesce empties it, so firmware sees a
+       command after the drop, or the drop count misses it.
+     - medium
+     - The mailbox is emptied when the quiesce starts and QSC_DROP counts the admin
+       commands removed. The mailbox was empty after every quiesce, but an SQE pushed
+       in the first quiesce cycle was discarded without being counted, so the test
+       fails. No push reached the second or third quiesce cycle at any SQE arrival,
+       at the top level or in the tag unit's bench.
+     - ``mailbox_quiesce`` (fails, listed as a known issue), ``ctag_review_unit`` (the tag unit pushes an SQE taken one cycle before the stop in the first quiesce cycle and drops a later one)
+   * - L5
+     - With 512-byte Data Blocks a page is eight beats, and page N commits in the cycle
+       in which a poisoned beat of page N+1 arrives. A reload to the old boundary with
+       the commit landing, or the reverse, would drain failed or stale entries to DRAM
+       and count them as credit.
+     - high
+     - No byte of a failed page reaches buffer DRAM or counts against credit. With the
+       poisoned beat from one to five cycles after page N's last beat, once and twice,
+       every DRAM beat was written once with the right data, and the credit used
+       equalled the beats written. The staging proof and the protocol model were not
+       rerun for this cycle.
+     - ``h2d_review_unit`` (commit against rollback and second failure)
