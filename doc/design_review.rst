@@ -204,12 +204,14 @@ the tests found it, and says where a test fails.
        mailbox in the cycle in which the quiesce empties it, so firmware sees a
        command after the drop, or the drop count misses it.
      - medium
-     - The mailbox is emptied when the quiesce starts and QSC_DROP counts the admin
-       commands removed. The mailbox was empty after every quiesce, but an SQE pushed
-       in the first quiesce cycle was discarded without being counted, so the test
-       fails. No push reached the second or third quiesce cycle at any SQE arrival,
-       at the top level or in the tag unit's bench.
-     - ``mailbox_quiesce`` (fails, listed as a known issue), ``ctag_review_unit`` (the tag unit pushes an SQE taken one cycle before the stop in the first quiesce cycle and drops a later one)
+     - The mailbox takes no entry from the first quiesce cycle until the clear, and
+       every admin command that arrives in that time is dropped and added to the
+       QSC_DROP count. Before this fix an SQE pushed in the first quiesce cycle was
+       discarded without being counted. No push reached the second or third quiesce
+       cycle at any SQE arrival, at the top level or in the tag unit's bench, and the
+       register unit's checker asserts that the mailbox stays empty while a quiesce
+       runs.
+     - ``mailbox_quiesce`` (the SQE's arrival swept from 10 cycles before to 14 after the clear), ``ctag_review_unit`` (the tag unit pushes an SQE taken one cycle before the stop in the first quiesce cycle and drops a later one)
    * - L5
      - With 512-byte Data Blocks a page is eight beats, and page N commits in the cycle
        in which a poisoned beat of page N+1 arrives. A reload to the old boundary with
