@@ -601,7 +601,11 @@ same way when it enters one, so it writes no data to DRAM. A DRAM write burst of
 the stop is still written, and no later one is. An abort-tag descriptor is sent for
 the command. A Read that is moving its data in a device-to-host context issues no
 host write burst after the stop, except one whose address was already issued, waits
-for the write responses of the bursts it has sent, and then completes. A Read that
+for the write responses of the bursts it has sent, and then completes. An address
+counts as issued once the block's host port has queued it. The port queues at most
+one write address behind the one waiting on ``m_axi``, so at most one burst of the
+Read can be presented after its stop, in the cycle after the burst ahead of it is
+taken. A Read that
 has not yet entered a context, whether or not its back-end completion has arrived,
 never enters one. Stops are ignored
 while a quiesce runs.

@@ -18,6 +18,7 @@ class tb_wr_rec;
   bit [63:0] strb[$];
   longint t_aw;
   longint t_aw_valid;
+  longint t_issue;
   longint t_wlast;
   longint t_b;
   longint b_due;
@@ -98,6 +99,8 @@ class tb_axi_slave;
   bit r_pending;
   tb_wr_rec aw_q[$];
   longint aw_valid_since = -1;
+  longint last_aw_t = -2;
+  longint last_aw_issue = -1;
   tb_wr_rec b_q[$];
   tb_wr_rec b_cur;
   bit b_pending;
@@ -264,6 +267,11 @@ class tb_axi_slave;
     w.t_aw = now;
     w.t_aw_valid = aw_valid_since;
     aw_valid_since = -1;
+    // An address shown in the cycle after the previous handshake waited in the block's
+    // queue behind it, so it counts as issued when the previous one was shown
+    w.t_issue = (w.t_aw_valid == last_aw_t + 1) ? last_aw_issue : w.t_aw_valid;
+    last_aw_t = now;
+    last_aw_issue = w.t_aw_valid;
     w.owner = -1;
     if (vif.awsize !== 3'd6 || vif.awburst !== 2'b01)
       tb_log::error($sformatf("%s: AW size %0d burst %0d, expected INCR of 64 bytes", name,

@@ -302,9 +302,10 @@ class tb_stop_model;
     tb_cmd c;
     if (w.id < 16 || w.id > 19 || !sb.page_cmd.exists(pfn)) return;
     c = sb.page_cmd[pfn];
-    // An address already presented cannot be withdrawn, so it counts from its first valid cycle
-    host_aw_t[c.serial].push_back(w.t_aw_valid);
-    if (stop_t.exists(c.serial) && w.t_aw_valid > stop_t[c.serial])
+    // An address already presented cannot be withdrawn, so it counts from its first valid
+    // cycle. One queued at the host port behind a presented address counts from that one.
+    host_aw_t[c.serial].push_back(w.t_issue);
+    if (stop_t.exists(c.serial) && w.t_issue > stop_t[c.serial])
       tb_log::error($sformatf("%s: host data burst at %h presented at cycle %0d after its stop at cycle %0d",
                               c.name(), w.addr, w.t_aw_valid, stop_t[c.serial]));
   endfunction
