@@ -1196,9 +1196,13 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - Number lost
 
 Command timeouts are checked by a sweep that reads one tag every SWEEP_INTERVAL
-cycles, so a full sweep takes 1,024 intervals. A command's age counts from the cycle
-its command descriptor was taken, and a command whose back-end completion has arrived
-is no longer checked. A timed-out command gets an abort-tag descriptor (see
+cycles, or every three cycles when SWEEP_INTERVAL is below 3, so a full sweep takes
+1,024 of these periods. A new SWEEP_INTERVAL takes effect when the period running at
+its write ends. After a timeout the sweep waits until the timeout's error-log entry
+has been taken. A command's age counts from the cycle its command descriptor was
+taken, and a command whose back-end completion has arrived is no longer checked. A
+command is therefore found at most one full sweep plus one period after its age
+reaches CMD_TIMEOUT, while the error log has room. A timed-out command gets an abort-tag descriptor (see
 Descriptors), and its tag stays in use until the back end completes it. Its data is
 stopped as for a found Abort: a Write in its stream writes no more data to DRAM and
 its data-done carries 0/06h Internal Error unless an earlier error set its status,
