@@ -25,6 +25,11 @@ rtl/smb_dptr_sgl.v
 rtl/smb_dptr_page.v
 rtl/smb_pi.v
 rtl/smb_h2d.v
+rtl/smb_h2d_intake.v
+rtl/smb_h2d_streams.v
+rtl/smb_h2d_stage.v
+rtl/smb_h2d_slot.v
+rtl/smb_h2d_head.v
 rtl/smb_h2d_rotate.v
 rtl/smb_h2d_stream.v
 rtl/smb_h2d_drain.v

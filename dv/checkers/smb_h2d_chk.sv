@@ -67,7 +67,7 @@ module smb_h2d_chk (
     input logic [`SMB_NSTREAM-1:0] s_meta_accept,
     input logic [`SMB_NSTREAM-1:0] s_meta_load,
     input logic [`SMB_NSTREAM-1:0] s_accept,
-    input logic [             2:0] carry2_stream_reg
+    input logic [             2:0] commit_stream
 );
 
   // Nothing accepted in reset
@@ -195,7 +195,7 @@ module smb_h2d_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_commit));
   a_commit_carry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_commit != '0) |-> s_commit[carry2_stream_reg]);
+      (s_commit != '0) |-> s_commit[commit_stream]);
   a_commit_not_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) (s_commit & s_rollback) == '0);
 
