@@ -486,7 +486,32 @@ smb_h2d
 
 ``smb_h2d`` runs eight streams, each with its own read ID and a 64-entry segment of
 the staging SRAM, a metadata unit that builds the tuples of the metadata slot, and one
-drain that writes committed beats and tuple blocks to buffer DRAM.
+drain that writes committed beats and tuple blocks to buffer DRAM. The top module
+registers the returning read beats and the data base, and wires the modules below.
+
+.. list-table:: Modules of ``smb_h2d``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_h2d_intake``
+     - The intake record, the stream pick, the credit reservation and the walk
+       handshake, and a stop that reaches a Write before it has a command place
+   * - ``smb_h2d_streams``
+     - The eight ``smb_h2d_stream`` instances and the host read arbitration
+   * - ``smb_h2d_stage``
+     - The write side of the staging SRAM, with the rotator, the carry and checkpoint
+       of each stream and the host metadata blocks
+   * - ``smb_h2d_slot``
+     - The 32 command places, their pointers, the finish of a command, the deletion
+       sweep, the stop by tag and the events
+   * - ``smb_h2d_head``
+     - The command place at a stream's pointer, used once for the drain and once for
+       the metadata unit
+   * - ``smb_h2d_meta``
+     - The metadata unit
+   * - ``smb_h2d_drain``
+     - The staging read side and the buffer DRAM writes
 
 .. list-table:: Memories of ``smb_h2d``
    :header-rows: 1
