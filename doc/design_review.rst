@@ -174,10 +174,12 @@ the tests found it, and says where a test fails.
        bit low until the walk's last page has arrived, but the walker sends no page
        while room is low, so the stream hangs and no later Write can take it.
      - high
-     - A failed Write writes no more data to buffer DRAM, and its stream finishes it
-       and sends its data-done. In every case the next Write took the same stream and
-       completed, with no byte of the failed page in DRAM or credit. The sentence on
-       the room bit in the microarchitecture does not describe this behavior.
+     - Once a command has failed for good, its stream keeps the room bit high until
+       the walk's last page has arrived and drops those pages unread, and the failed
+       command counts as finished for the stream's next intake. In every case the next
+       Write took the same stream and completed, with no byte of the failed page in
+       DRAM or credit. The microarchitecture's sentence on the room bit was corrected
+       to this behavior.
      - ``h2d_review_unit`` (every cause, with the seven other streams held), ``failed_write_same_stream`` (every cause but the tuple mismatch)
    * - L2
      - A Write waiting for a stream while all eight are busy is aborted or times out.
@@ -218,9 +220,10 @@ the tests found it, and says where a test fails.
        the commit landing, or the reverse, would drain failed or stale entries to DRAM
        and count them as credit.
      - high
-     - No byte of a failed page reaches buffer DRAM or counts against credit. With the
-       poisoned beat from one to five cycles after page N's last beat, once and twice,
-       every DRAM beat was written once with the right data, and the credit used
-       equalled the beats written. The staging proof and the protocol model were not
-       rerun for this cycle.
+     - A failure takes precedence over a commit in the same cycle. The commit of page N
+       is cancelled, the write pointer reloads to the boundary before page N, and both
+       pages are read again, with only page N+1 marked as retried. With the poisoned
+       beat from one to five cycles after page N's last beat, once and twice, every
+       DRAM beat was written once with the right data, and the credit used equalled the
+       beats written.
      - ``h2d_review_unit`` (commit against rollback and second failure)

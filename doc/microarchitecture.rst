@@ -547,8 +547,12 @@ because the tag unit holds ``h2dq_valid`` low during a stop. The unit uses a cop
 ``data_base`` registered one cycle late, which is safe because firmware sets it before
 the controller is enabled.
 The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
-yet committed, and stays low after a failure until the walk's last page has arrived.
-A page may have any byte address and any length from one byte to 4 KiB.
+yet committed. Once a command has failed for good (a second failure, a tuple check
+that fails twice, a stop by Abort, timeout or SQ deletion), room is high until its
+walk's last page has arrived, and the stream drops those pages without reading them.
+The failed command then counts as finished, sends its data-done and leaves the stream
+to the next command. A page may have any byte address and any length from one byte
+to 4 KiB.
 
 Each page is cut into reads that never cross 512 bytes. When the command has host
 metadata, the walker first sends the metadata page request, whose address the stream
@@ -574,7 +578,10 @@ beat. The carry after each beat passes through a two-stage pipeline shared by al
 streams and becomes the stream's checkpoint when the commit of that beat arrives. A
 page fails in the cases below, and the failure reloads the write pointer to the last
 committed boundary. Pages that were still waiting for their check are read again as
-well, and only the failing page is marked as retried.
+well, and only the failing page is marked as retried. A failure takes precedence over
+a commit in the same cycle: when a page's commit cycle meets a failing beat of the
+next page, the commit is cancelled, the write pointer reloads to the boundary before
+that page, and both pages are read again.
 
 .. list-table:: Page failures
    :header-rows: 1
