@@ -10,4 +10,5 @@ dv/checkers/smb_h2d_chk.sv
 dv/checkers/smb_hif_chk.sv
 dv/checkers/smb_pi_chk.sv
 dv/checkers/smb_qctx_chk.sv
+dv/checkers/smb_qctx_doorbell_chk.sv
 dv/checkers/smb_regs_chk.sv

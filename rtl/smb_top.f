@@ -10,6 +10,9 @@ rtl/smb_qctx.v
 rtl/smb_qctx_qop.v
 rtl/smb_qctx_pick.v
 rtl/smb_qctx_event.v
+rtl/smb_qctx_doorbell.v
+rtl/smb_qctx_sq.v
+rtl/smb_qctx_cq.v
 rtl/smb_arb.v
 rtl/smb_arb_group.v
 rtl/smb_fetch.v

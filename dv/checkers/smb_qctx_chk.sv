@@ -47,22 +47,18 @@ module smb_qctx_chk (
     input logic [  `SMB_QID_W-1:0] cq_post_qid,
     input logic                    ev_valid,
     input logic [   `SMB_EV_W-1:0] ev_data,
-    input logic [     `SMB_NQ-1:0] sq_masked_reg,
+    input logic [     `SMB_NQ-1:0] sq_masked,
     input logic                    db_cq_apply,
-    input logic [  `SMB_QID_W-1:0] db2_qid_reg,
+    input logic [  `SMB_QID_W-1:0] db2_qid,
     input logic [`SMB_QSIZE_W-1:0] db2_step,
-    input logic                    db2_valid_reg,
-    input logic                    db2_cq_reg,
-    input logic                    db2_qid_ok_reg,
-    input logic [`SMB_QSIZE_W-1:0] db2_posted,
-    input logic [`SMB_QSIZE_W-1:0] cq_posted_reg[`SMB_NQ],
-    input logic [`SMB_QSIZE_W-1:0] cq_free_reg[`SMB_NQ],
+    input logic [`SMB_NQ*`SMB_QSIZE_W-1:0] cq_free,
     input logic                    wb_valid,
     input logic [  `SMB_QID_W-1:0] check_cqid,
     input logic [`SMB_QSIZE_W-1:0] check_cq_free
 );
 
   localparam NQ = `SMB_NQ;
+  localparam SW = `SMB_QSIZE_W;
 
   // Shadow of queue sizes, fetch positions and CQ use
   int                        sq_entries    [NQ];
@@ -123,7 +119,7 @@ module smb_qctx_chk (
       end
       if (fr_valid) cq_used_next[fr_cqid] += int'(fr_count);
       if (fetch_drop_valid) cq_used_next[fetch_drop_cqid] -= 1;
-      if (db_cq_apply) cq_used_next[db2_qid_reg] -= int'(db2_step);
+      if (db_cq_apply) cq_used_next[db2_qid] -= int'(db2_step);
       // Asynchronous Event Requests give back their entry and later take one again
       if (aer_return_valid) cq_used_next[0] -= 1;
       if (aer_rsv_grant) cq_used_next[0] += 1;
@@ -196,13 +192,13 @@ module smb_qctx_chk (
 
   // Picks
   a_pick_not_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !sq_masked_reg[pick_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !sq_masked[pick_qid]);
 
   a_pick_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (pick_qid < NQ));
 
   a_masked_not_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) (sq_masked_reg & sq_eligible) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (sq_masked & sq_eligible) == '0);
 
   // CQ reservations
   a_cq_reserve_limit :
@@ -215,7 +211,7 @@ module smb_qctx_chk (
 
   a_cq_doorbell_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    db_cq_apply |-> (cq_used[db2_qid_reg] >= int'(db2_step)));
+    db_cq_apply |-> (cq_used[db2_qid] >= int'(db2_step)));
 
   a_aer_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,7 +253,7 @@ module smb_qctx_chk (
 
   // Coverage of the interlock cases
   c_doorbell_on_picked :
-  cover property (@(posedge clk) disable iff (!rst_n) db_valid && !db_cq && sq_masked_reg[db_qid]);
+  cover property (@(posedge clk) disable iff (!rst_n) db_valid && !db_cq && sq_masked[db_qid]);
 
   c_back_to_back_pick :
   cover property (@(posedge clk) disable iff (!rst_n) fr_valid ##1 fr_valid);
@@ -268,14 +264,10 @@ module smb_qctx_chk (
   c_cq_post :
   cover property (@(posedge clk) disable iff (!rst_n) cq_post_valid && (cq_post_qid != 0));
 
-  // Counts read ahead of their stage match the counters of that stage
-  a_posted_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    db2_valid_reg && db2_cq_reg && db2_qid_ok_reg |-> (db2_posted == cq_posted_reg[db2_qid_reg]));
-
+  // The free count read ahead of its stage matches the counter of that stage
   a_cq_free_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb_valid |-> (check_cq_free == cq_free_reg[check_cqid]));
+    wb_valid |-> (check_cq_free == cq_free[check_cqid*SW+:SW]));
 
 endmodule
 

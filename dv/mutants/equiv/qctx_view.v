@@ -79,8 +79,12 @@ module qctx_view (
     input wire sqhd_rd_en,
     input wire [`SMB_QID_W-1:0] sqhd_rd_qid,
     output wire [`SMB_QPTR_W-1:0] sqhd_rd_value,
+    input wire aer_return_valid,
+    input wire aer_rsv_valid,
+    output wire aer_rsv_grant,
     output wire ev_valid,
-    output wire [`SMB_EV_W-1:0] ev_data
+    output wire [`SMB_EV_W-1:0] ev_data,
+    output wire [2:0] ev_lost
 );
 
   wire [`SMB_NQ-1:0] sq_medium_raw;
@@ -165,8 +169,12 @@ module qctx_view (
       .sqhd_rd_en(sqhd_rd_en),
       .sqhd_rd_qid(sqhd_rd_qid),
       .sqhd_rd_value(sqhd_rd_value),
+      .aer_return_valid(aer_return_valid),
+      .aer_rsv_valid(aer_rsv_valid),
+      .aer_rsv_grant(aer_rsv_grant),
       .ev_valid(ev_valid),
-      .ev_data(ev_data)
+      .ev_data(ev_data),
+      .ev_lost(ev_lost)
   );
 
 endmodule

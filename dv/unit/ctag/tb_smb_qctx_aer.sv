@@ -290,8 +290,8 @@ module tb_smb_qctx_aer;
     end
     repeat (10) @(posedge clk);
     $display("[%0d] state: %0d reserved, %0d waiting, %0d granted, %0d posted, free %0d, settle %0d",
-             cycle, rsv_out, aer_wait, aer_granted, posted, dut.cq_free_reg[0],
-             dut.aer_settle_reg);
+             cycle, rsv_out, aer_wait, aer_granted, posted, dut.u_cq.cq_free_reg[0],
+             dut.u_cq.aer_settle_reg);
     $display("[%0d] %0d admin commands, %0d event requests, %0d grants, peak %0d of %0d entries",
              cycle, fetched_total, aer_total, grants, peak, ACQS);
     if (fetched_total != target) fail($sformatf("%0d of %0d entries fetched", fetched_total, target));
