@@ -121,6 +121,30 @@ synthesizes to about 98,000 cells and is placed and routed at reduced size.
      - 128 x 75 bits
      - CQ base, size, vector and interrupt enable with parity
 
+.. list-table:: Modules of ``smb_qctx``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_qctx_sq``
+     - SQ pointers and flags, the write-back of a pick, the reported SQ head and
+       its memory, the eligible vector
+   * - ``smb_qctx_doorbell``
+     - The doorbell stages, the queue sizes and the count of posted CQEs
+   * - ``smb_qctx_cq``
+     - CQ heads, posted and free counts, the CQ context and its read port,
+       returned CQ room, and the admin CQ entries of Asynchronous Event Requests
+   * - ``smb_qctx_pick``
+     - The pick pipeline, the SQ context and the tag counts
+   * - ``smb_qctx_qop``
+     - Queue operations, SQ deletion and the context parity
+   * - ``smb_qctx_event``
+     - The merge of the error-log sources
+
+``smb_qctx`` itself keeps the admin pair, the quiesce clear and admin load one cycle
+late, the urgent-class flag, and the halt after a context parity error. It wires the
+modules by name and reads the free count of a picked SQ's CQ for the pick pipeline.
+
 A doorbell is registered as it arrives, and in that cycle its queue number is decoded
 to a one-hot row and its CQ head is read, with the head that the doorbell two ahead
 writes in that cycle. It then passes two stages. The first reads the queue size and
