@@ -240,7 +240,6 @@ Work on the block may land with known issues. These are the ones open now:
   the first quiesce cycle and is dropped by the clear), and the repeated stop of a
   Write that a stream takes after its Abort. The protocol models do not include the
   two-cycle commit.
-- `rtl/smb_h2d.v` has grown past 1,000 lines and is due to be split.
 - `smb_qctx` (97,000 cells), `smb_dptr` (96,000), `smb_h2d` (130,000) and `smb_ctag`
   (190,000) are larger than one layout run takes, so `make pnr` will need them at
   reduced sizes. Place and route, equivalence checking and a netlist simulation from
