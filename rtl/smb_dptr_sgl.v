@@ -9,11 +9,9 @@ module smb_dptr_sgl #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire qsc_stop,
     input wire qsc_clear,
 
-    // Walk start, of any walk and of an SGL walk
-    input wire                    clear_valid,
+    // Walk start
     input wire                    start_valid,
     input wire [       IDX_W-1:0] start_idx,
     input wire                    start_meta,
@@ -30,7 +28,6 @@ module smb_dptr_sgl #(
     // Queue heads
     output wire [N-1:0] head_valid,
     output wire [N-1:0] busy,
-    output wire         pending,
 
     // Piece of the picked walker
     input  wire [        IDX_W-1:0] pick_idx,
@@ -44,20 +41,22 @@ module smb_dptr_sgl #(
     output wire                     pick_meta,
 
     // Segment line fetch
-    output wire                    fr_valid,
-    input  wire                    fr_ready,
-    output wire [`SMB_HADDR_W-1:0] fr_addr,
-    output wire [         IDX_W:0] fr_line,
+    output wire [           N-1:0] fetch_want,
+    input  wire [       IDX_W-1:0] fetch_idx,
+    output wire [`SMB_HADDR_W-7:0] fetch_next_addr,
+    input  wire                    fetch_issue,
+
+    // Segment line states
+    input  wire [2*N-1:0] line_valid,
+    input  wire [2*N-1:0] line_bad,
+    output wire [2*N-1:0] line_free,
+    output wire [  N-1:0] line_clear,
 
     // Segment line return
-    input wire                   rw_valid,
+    input wire                   rw_good,
+    input wire                   rw_fail,
     input wire [        IDX_W:0] rw_line,
-    input wire [`SMB_DATA_W-1:0] rw_data,
-    input wire                   rw_error,
-
-    // Status
-    output wire                 ev_valid,
-    output wire [`SMB_EV_W-1:0] ev_data
+    input wire [`SMB_DATA_W-1:0] rw_data
 );
 
   localparam integer LINES = 2 * N;
@@ -68,12 +67,6 @@ module smb_dptr_sgl #(
   localparam integer BYTES_W = `SMB_BYTES_W;
   localparam integer SPAN_W = `SMB_BYTES_W + 1;
   localparam integer QWORD_W = 64;
-
-  // Line states
-  localparam [1:0] LINE_EMPTY = 2'd0;
-  localparam [1:0] LINE_PENDING = 2'd1;
-  localparam [1:0] LINE_VALID = 2'd2;
-  localparam [1:0] LINE_RETRY = 2'd3;
 
   // Queue entry kinds
   localparam [1:0] KIND_DATA = 2'd0;
@@ -95,37 +88,32 @@ module smb_dptr_sgl #(
   reg     [            N-1:0] last_seg_reg;
   reg     [            N-1:0] failed_reg;
   reg     [            N-1:0] head_reg;
-  reg     [            N-1:0] tail_reg;
   reg     [            N-1:0] fetch_open_reg;
-  reg     [      LADDR_W-1:0] fetch_addr_reg   [    0:N-1];
-  reg     [       FREM_W-1:0] fetch_rem_reg    [    0:N-1];
-  reg     [      QADDR_W-1:0] qptr_reg         [    0:N-1];
-  reg     [        SEG_W-1:0] seg_left_reg     [    0:N-1];
-  reg     [      BYTES_W-1:0] skip_reg         [    0:N-1];
-  reg     [      BYTES_W-1:0] need_reg         [    0:N-1];
-  reg     [       SPAN_W-1:0] span_reg         [    0:N-1];
-  reg     [             11:0] meta_len_reg     [    0:N-1];
+  reg     [      LADDR_W-1:0] fetch_addr_reg [    0:N-1];
+  reg     [       FREM_W-1:0] fetch_rem_reg  [    0:N-1];
+  reg     [      QADDR_W-1:0] qptr_reg       [    0:N-1];
+  reg     [        SEG_W-1:0] seg_left_reg   [    0:N-1];
+  reg     [      BYTES_W-1:0] skip_reg       [    0:N-1];
+  reg     [      BYTES_W-1:0] need_reg       [    0:N-1];
+  reg     [       SPAN_W-1:0] span_reg       [    0:N-1];
+  reg     [             11:0] meta_len_reg   [    0:N-1];
 
   // Queue of two pieces per walker, entry 0 at the head
   reg     [            N-1:0] q0_valid_reg;
   reg     [            N-1:0] q1_valid_reg;
-  reg     [              1:0] q0_kind_reg      [    0:N-1];
-  reg     [             63:0] q0_addr_reg      [    0:N-1];
-  reg     [      BYTES_W-1:0] q0_len_reg       [    0:N-1];
+  reg     [              1:0] q0_kind_reg    [    0:N-1];
+  reg     [             63:0] q0_addr_reg    [    0:N-1];
+  reg     [      BYTES_W-1:0] q0_len_reg     [    0:N-1];
   reg     [            N-1:0] q0_last_reg;
-  reg     [`SMB_STATUS_W-1:0] q0_status_reg    [    0:N-1];
-  reg     [              1:0] q1_kind_reg      [    0:N-1];
-  reg     [             63:0] q1_addr_reg      [    0:N-1];
-  reg     [      BYTES_W-1:0] q1_len_reg       [    0:N-1];
+  reg     [`SMB_STATUS_W-1:0] q0_status_reg  [    0:N-1];
+  reg     [              1:0] q1_kind_reg    [    0:N-1];
+  reg     [             63:0] q1_addr_reg    [    0:N-1];
+  reg     [      BYTES_W-1:0] q1_len_reg     [    0:N-1];
   reg     [            N-1:0] q1_last_reg;
-  reg     [`SMB_STATUS_W-1:0] q1_status_reg    [    0:N-1];
+  reg     [`SMB_STATUS_W-1:0] q1_status_reg  [    0:N-1];
 
-  // Line state
-  reg     [              1:0] line_state_reg   [0:LINES-1];
-  reg     [        LINES-1:0] line_retried_reg;
-  reg     [        LINES-1:0] line_bad_reg;
-  reg     [      LADDR_W-1:0] line_addr_reg    [0:LINES-1];
-  reg     [      QWORD_W-1:0] line_qw0_reg     [0:LINES-1];
+  // First qword of each line
+  reg     [      QWORD_W-1:0] line_qw0_reg   [0:LINES-1];
 
   // Decode pipeline
   reg                         d1_valid_reg;
@@ -144,21 +132,17 @@ module smb_dptr_sgl #(
   reg     [              7:0] d2_id_reg;
   reg     [             95:0] d2_desc_reg;
 
-  // Find walkers that are busy
+  // Find walkers that are decoding
   reg     [            N-1:0] dec_busy;
-  reg     [            N-1:0] line_pending;
 
   always @(*) begin
     for (bw = 0; bw < N; bw = bw + 1) begin
       dec_busy[bw] = (d1_valid_reg && (d1_idx_reg == bw[IDX_W-1:0])) ||
           (d2_valid_reg && (d2_idx_reg == bw[IDX_W-1:0]));
-      line_pending[bw] = (line_state_reg[2*bw] == LINE_PENDING) ||
-          (line_state_reg[2*bw+1] == LINE_PENDING);
     end
   end
 
-  assign busy = dec_busy | line_pending;
-  assign pending = |line_pending;
+  assign busy = dec_busy;
   assign head_valid = q0_valid_reg;
 
   // Restart the pickers on a clear as on reset
@@ -170,11 +154,9 @@ module smb_dptr_sgl #(
 
   always @(*) begin
     for (cw = 0; cw < N; cw = cw + 1) begin
-      lines_ready[cw] = line_bad_reg[{cw[IDX_W-1:0], head_reg[cw]}] ||
-          ((line_state_reg[{cw[IDX_W-1:0], head_reg[cw]}] == LINE_VALID) &&
-          ((qptr_reg[cw][2:0] != 3'd7) ||
-          (line_state_reg[{cw[IDX_W-1:0], ~head_reg[cw]}] == LINE_VALID) ||
-          line_bad_reg[{cw[IDX_W-1:0], ~head_reg[cw]}]));
+      lines_ready[cw] = line_bad[{cw[IDX_W-1:0], head_reg[cw]}] ||
+          (line_valid[{cw[IDX_W-1:0], head_reg[cw]}] && ((qptr_reg[cw][2:0] != 3'd7) ||
+          line_valid[{cw[IDX_W-1:0], ~head_reg[cw]}] || line_bad[{cw[IDX_W-1:0], ~head_reg[cw]}]));
       dec_req[cw] = open_reg[cw] && live[cw] && !dec_busy[cw] && !q1_valid_reg[cw] &&
           (sgl1_reg[cw] || (seg_left_reg[cw] == {SEG_W{1'b0}}) || lines_ready[cw]);
     end
@@ -202,12 +184,10 @@ module smb_dptr_sgl #(
   wire [IDX_W:0] dec_other = {dec_idx, ~dec_head};
   wire [2:0] dec_qword = qptr_reg[dec_idx][2:0];
   wire dec_end = !sgl1_reg[dec_idx] && (seg_left_reg[dec_idx] == {SEG_W{1'b0}});
-  wire dec_bad = line_bad_reg[dec_line] || ((dec_qword == 3'd7) && line_bad_reg[dec_other]);
+  wire dec_bad = line_bad[dec_line] || ((dec_qword == 3'd7) && line_bad[dec_other]);
 
   // Read the head line of the picked walker
   wire [`SMB_DATA_W-1:0] seg_data;
-  wire rw_taken = rw_valid && (line_state_reg[rw_line] == LINE_PENDING);
-  wire rw_good = rw_taken && !rw_error;
 
   smb_ram_1r1w #(
       .DEPTH (LINES),
@@ -385,51 +365,19 @@ module smb_dptr_sgl #(
   assign pick_bucket = (pick_kind == KIND_BUCKET);
   assign pick_meta = (pick_kind == KIND_META);
 
-  // Pick the next segment line to fetch
-  reg [N-1:0] fetch_req;
-  reg [N-1:0] retry_req;
+  // Ask for the next segment line
+  reg [N-1:0] want;
 
   always @(*) begin
     for (fw = 0; fw < N; fw = fw + 1) begin
-      retry_req[fw] = live[fw] &&
-          ((line_state_reg[2*fw] == LINE_RETRY) || (line_state_reg[2*fw+1] == LINE_RETRY));
-      fetch_req[fw] = !qsc_stop && (retry_req[fw] || (open_reg[fw] && live[fw] && fetch_open_reg[fw] &&
-          !failed_reg[fw] && (line_state_reg[{fw[IDX_W-1:0], tail_reg[fw]}] == LINE_EMPTY)));
+      want[fw] = open_reg[fw] && live[fw] && fetch_open_reg[fw] && !failed_reg[fw];
     end
   end
 
-  wire             fetch_any;
-  wire [    N-1:0] fetch_grant;
-  wire [IDX_W-1:0] fetch_idx;
-  wire             fetch_fire = fetch_any && fr_ready;
+  assign fetch_want = want;
+  assign fetch_next_addr = fetch_addr_reg[fetch_idx];
 
-  smb_rr_pick #(
-      .N    (N),
-      .IDX_W(IDX_W)
-  ) u_fetch_pick (
-      .clk        (clk),
-      .rst_n      (pick_rst_n),
-      .req        (fetch_req),
-      .advance    (fetch_fire),
-      .grant_valid(fetch_any),
-      .grant      (fetch_grant),
-      .grant_idx  (fetch_idx)
-  );
-
-  wire fetch_retry = retry_req[fetch_idx];
-  wire fetch_retry_slot = (line_state_reg[{fetch_idx, 1'b0}] == LINE_RETRY) ? 1'b0 : 1'b1;
-  wire [IDX_W:0] fetch_line = fetch_retry ? {fetch_idx, fetch_retry_slot} : {fetch_idx, tail_reg[fetch_idx]};
-  wire [LADDR_W-1:0] fetch_new_addr = fetch_addr_reg[fetch_idx];
-
-  assign fr_valid = fetch_any;
-  assign fr_line  = fetch_line;
-  assign fr_addr  = {fetch_retry ? line_addr_reg[fetch_line] : fetch_new_addr, 6'b000000};
-
-  // Sort a returned line
   wire [IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
-  wire             rw_live = live[rw_idx];
-  wire             rw_retry = rw_taken && rw_error && rw_live && !line_retried_reg[rw_line];
-  wire             rw_fail = rw_taken && rw_error && !rw_retry;
 
   // Update walker control state
   always @(posedge clk) begin
@@ -440,7 +388,6 @@ module smb_dptr_sgl #(
       last_seg_reg   <= {N{1'b0}};
       failed_reg     <= {N{1'b0}};
       head_reg       <= {N{1'b0}};
-      tail_reg       <= {N{1'b0}};
       fetch_open_reg <= {N{1'b0}};
       q0_valid_reg   <= {N{1'b0}};
       q1_valid_reg   <= {N{1'b0}};
@@ -454,18 +401,14 @@ module smb_dptr_sgl #(
           last_seg_reg[qw]   <= 1'b1;
           failed_reg[qw]     <= 1'b0;
           head_reg[qw]       <= 1'b0;
-          tail_reg[qw]       <= 1'b0;
           fetch_open_reg[qw] <= start_meta;
           q0_valid_reg[qw]   <= (start_bytes == {BYTES_W{1'b0}});
           q1_valid_reg[qw]   <= 1'b0;
         end
 
         // Issue a new line
-        if (fetch_fire && !fetch_retry && fetch_grant[qw]) begin
-          tail_reg[qw] <= ~tail_reg[qw];
-          if (fetch_rem_reg[qw] == {FREM_W{1'b0}}) begin
-            fetch_open_reg[qw] <= 1'b0;
-          end
+        if (fetch_issue && (fetch_idx == qw[IDX_W-1:0]) && (fetch_rem_reg[qw] == {FREM_W{1'b0}})) begin
+          fetch_open_reg[qw] <= 1'b0;
         end
 
         // Stop fetching after a line failed twice
@@ -485,14 +428,12 @@ module smb_dptr_sgl #(
             sgl1_reg[qw]       <= 1'b1;
             meta_reg[qw]       <= 1'b0;
             head_reg[qw]       <= 1'b0;
-            tail_reg[qw]       <= 1'b0;
             fetch_open_reg[qw] <= 1'b0;
           end
           if (d2_switch) begin
             sgl1_reg[qw]       <= 1'b0;
             last_seg_reg[qw]   <= (d2_type == `SMB_SGLT_LAST);
             head_reg[qw]       <= 1'b0;
-            tail_reg[qw]       <= 1'b0;
             fetch_open_reg[qw] <= 1'b1;
           end
           if (d2_push && d2_entry_last) begin
@@ -538,8 +479,8 @@ module smb_dptr_sgl #(
         q0_status_reg[dl]  <= `SMB_ST_SUCCESS;
       end
 
-      if (fetch_fire && !fetch_retry && fetch_grant[dl]) begin
-        fetch_addr_reg[dl] <= fetch_new_addr + 1'b1;
+      if (fetch_issue && (fetch_idx == dl[IDX_W-1:0])) begin
+        fetch_addr_reg[dl] <= fetch_next_addr + 1'b1;
         fetch_rem_reg[dl]  <= fetch_rem_reg[dl] - 1'b1;
       end
 
@@ -600,84 +541,29 @@ module smb_dptr_sgl #(
     end
   end
 
-  // Track segment line states
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      line_retried_reg <= {LINES{1'b0}};
-      line_bad_reg     <= {LINES{1'b0}};
-      for (sl = 0; sl < LINES; sl = sl + 1) begin
-        line_state_reg[sl] <= LINE_EMPTY;
-      end
-    end else begin
-      for (sl = 0; sl < LINES; sl = sl + 1) begin
-        // Drop a retry left by the previous walk. It would otherwise be issued during a
-        // PRP walk of the same walker, and its line would reach the list reader.
-        if (clear_valid && (start_idx == sl[IDX_W:1])) begin
-          line_state_reg[sl] <= LINE_EMPTY;
-          line_bad_reg[sl]   <= 1'b0;
-        end
-        if (d2_fire && (d2_idx_reg == sl[IDX_W:1]) && (d2_switch || d2_to_sgl1)) begin
-          line_state_reg[sl] <= LINE_EMPTY;
-          line_bad_reg[sl]   <= 1'b0;
-        end
-        if (d2_free_line && ({d2_idx_reg, head_reg[d2_idx_reg]} == sl[IDX_W:0])) begin
-          line_state_reg[sl] <= LINE_EMPTY;
-        end
-        if (fetch_fire && (fetch_line == sl[IDX_W:0])) begin
-          line_state_reg[sl] <= LINE_PENDING;
-          if (!fetch_retry) begin
-            line_retried_reg[sl] <= 1'b0;
-            line_bad_reg[sl]     <= 1'b0;
-          end
-        end
-        if (rw_taken && (rw_line == sl[IDX_W:0])) begin
-          if (rw_retry) begin
-            line_state_reg[sl]   <= LINE_RETRY;
-            line_retried_reg[sl] <= 1'b1;
-          end else if (rw_fail) begin
-            line_state_reg[sl] <= LINE_EMPTY;
-            line_bad_reg[sl]   <= 1'b1;
-          end else begin
-            line_state_reg[sl] <= LINE_VALID;
-          end
-        end
-      end
+  // Drop the lines of a finished segment, and free a line once decoded
+  reg [LINES-1:0] free;
+  reg [    N-1:0] clear;
+
+  always @(*) begin
+    for (sl = 0; sl < LINES; sl = sl + 1) begin
+      free[sl] = d2_free_line && ({d2_idx_reg, head_reg[d2_idx_reg]} == sl[IDX_W:0]);
+    end
+    for (bw = 0; bw < N; bw = bw + 1) begin
+      clear[bw] = d2_fire && (d2_idx_reg == bw[IDX_W-1:0]) && (d2_switch || d2_to_sgl1);
     end
   end
 
-  // Load line fields, not reset
+  assign line_free  = free;
+  assign line_clear = clear;
+
+  // Keep the first qword of each line, not reset
   always @(posedge clk) begin
     for (sl = 0; sl < LINES; sl = sl + 1) begin
-      if (fetch_fire && !fetch_retry && (fetch_line == sl[IDX_W:0])) begin
-        line_addr_reg[sl] <= fetch_new_addr;
-      end
       if (rw_good && (rw_line == sl[IDX_W:0])) begin
         line_qw0_reg[sl] <= rw_data[QWORD_W-1:0];
       end
     end
   end
-
-  // Report segment read retries and failures
-  reg                 ev_valid_reg;
-  reg [`SMB_EV_W-1:0] ev_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      ev_valid_reg <= 1'b0;
-    end else begin
-      ev_valid_reg <= rw_retry || (rw_fail && rw_live);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rw_taken) begin
-      ev_data_reg               <= {`SMB_EV_W{1'b0}};
-      ev_data_reg[`SMB_EV_CODE] <= rw_retry ? `SMB_EVC_LIST_RETRY : `SMB_EVC_LIST_FAIL;
-      ev_data_reg[`SMB_EV_INFO] <= {line_addr_reg[rw_line][25:0], 6'b000000};
-    end
-  end
-
-  assign ev_valid = ev_valid_reg;
-  assign ev_data  = ev_data_reg;
 
 endmodule

@@ -60,12 +60,6 @@ module smb_dptr_walk #(
   localparam [1:0] MODE_LIST = 2'd2;
   localparam [1:0] MODE_ERR = 2'd3;
 
-  // List line states
-  localparam [1:0] LINE_EMPTY = 2'd0;
-  localparam [1:0] LINE_PENDING = 2'd1;
-  localparam [1:0] LINE_VALID = 2'd2;
-  localparam [1:0] LINE_RETRY = 2'd3;
-
   // Page sources
   localparam [1:0] SRC_PRP1 = 2'd0;
   localparam [1:0] SRC_PRP2 = 2'd1;
@@ -76,54 +70,51 @@ module smb_dptr_walk #(
   integer                     pw;
   integer                     cw;
   integer                     lw;
-  integer                     sl;
   integer                     dl;
 
   // Walker state
   reg     [            N-1:0] active_reg;
   reg     [            N-1:0] init_reg;
   reg     [            N-1:0] head_reg;
-  reg     [            N-1:0] tail_reg;
   reg     [            N-1:0] wait_chain_reg;
   reg     [            N-1:0] force_chain_reg;
   reg     [            N-1:0] fetch_err_reg;
   reg     [            N-1:0] sgl_reg;
   reg     [            N-1:0] meta_pend_reg;
-  reg     [              1:0] mode_reg         [    0:N-1];
-  reg     [`SMB_STATUS_W-1:0] status_reg       [    0:N-1];
-  reg     [             63:0] prp1_reg         [    0:N-1];
-  reg     [             63:0] prp2_reg         [    0:N-1];
-  reg     [        POS_W-1:0] pos_reg          [    0:N-1];
-  reg     [        POS_W-1:0] end_reg          [    0:N-1];
-  reg     [        POS_W-1:0] total_end_reg    [    0:N-1];
-  reg     [             63:0] mptr_reg         [    0:N-1];
-  reg     [             11:0] meta_len_reg     [    0:N-1];
-  reg     [   `SMB_TAG_W-1:0] tag_reg          [    0:N-1];
-  reg     [   `SMB_QID_W-1:0] qid_reg          [    0:N-1];
-  reg     [      LADDR_W-1:0] fetch_addr_reg   [    0:N-1];
-  reg     [              2:0] fetch_first_reg  [    0:N-1];
-  reg     [              7:0] fetch_left_reg   [    0:N-1];
-  reg     [              8:0] chain_skip_reg   [    0:N-1];
-  reg     [              7:0] chain_left_reg   [    0:N-1];
+  reg     [              1:0] mode_reg        [    0:N-1];
+  reg     [`SMB_STATUS_W-1:0] status_reg      [    0:N-1];
+  reg     [             63:0] prp1_reg        [    0:N-1];
+  reg     [             63:0] prp2_reg        [    0:N-1];
+  reg     [        POS_W-1:0] pos_reg         [    0:N-1];
+  reg     [        POS_W-1:0] end_reg         [    0:N-1];
+  reg     [        POS_W-1:0] total_end_reg   [    0:N-1];
+  reg     [             63:0] mptr_reg        [    0:N-1];
+  reg     [             11:0] meta_len_reg    [    0:N-1];
+  reg     [   `SMB_TAG_W-1:0] tag_reg         [    0:N-1];
+  reg     [   `SMB_QID_W-1:0] qid_reg         [    0:N-1];
+  reg     [      LADDR_W-1:0] fetch_addr_reg  [    0:N-1];
+  reg     [              2:0] fetch_first_reg [    0:N-1];
+  reg     [              7:0] fetch_left_reg  [    0:N-1];
+  reg     [              8:0] chain_skip_reg  [    0:N-1];
+  reg     [              7:0] chain_left_reg  [    0:N-1];
 
-  // List line state
-  reg     [              1:0] line_state_reg   [0:LINES-1];
-  reg     [              2:0] line_next_reg    [0:LINES-1];
-  reg     [              2:0] line_last_reg    [0:LINES-1];
+  // List line fields
+  reg     [              2:0] line_next_reg   [0:LINES-1];
+  reg     [              2:0] line_last_reg   [0:LINES-1];
   reg     [        LINES-1:0] line_chain_reg;
   reg     [        LINES-1:0] line_zero_reg;
-  reg     [        LINES-1:0] line_retried_reg;
-  reg     [      LADDR_W-1:0] line_addr_reg    [0:LINES-1];
+
+  // Line states, kept by the fetcher
+  wire    [        LINES-1:0] line_valid;
+  wire    [        LINES-1:0] line_empty;
+  wire    [        LINES-1:0] line_bad;
+  wire    [            N-1:0] line_pending;
 
   // Find busy walkers and pages in flight
   reg     [            N-1:0] inflight;
-  reg     [            N-1:0] line_pending;
   reg     [            N-1:0] busy;
   wire    [            N-1:0] sgl_busy;
-  wire                        sgl_pending;
   wire    [            N-1:0] sgl_head_valid;
-  wire                        sgl_fr_valid;
-  wire                        sgl_fr_grant;
 
   wire                        s1_valid;
   wire    [        IDX_W-1:0] s1_idx;
@@ -133,8 +124,6 @@ module smb_dptr_walk #(
     for (bw = 0; bw < N; bw = bw + 1) begin
       inflight[bw] = (s1_valid && (s1_idx == bw[IDX_W-1:0])) ||
           (pg_valid && (pg_idx == bw[IDX_W-1:0]));
-      line_pending[bw] = (line_state_reg[2*bw] == LINE_PENDING) ||
-          (line_state_reg[2*bw+1] == LINE_PENDING);
       busy[bw] = active_reg[bw] || init_reg[bw] || line_pending[bw] || inflight[bw] || sgl_busy[bw];
     end
   end
@@ -157,7 +146,7 @@ module smb_dptr_walk #(
   end
 
   assign walk_ready = {N{rst_n}} & free_reg;
-  assign pending = (|line_pending) || sgl_pending;
+  assign pending = |line_pending;
 
   wire walk_fire = walk_valid && walk_ready[walk_idx];
 
@@ -229,42 +218,19 @@ module smb_dptr_walk #(
   // Restart the pickers on a clear as on reset
   wire pick_rst_n = rst_n && !qsc_clear;
 
-  // Pick the next list line to fetch
-  reg [N-1:0] fetch_req;
-  reg [N-1:0] retry_req;
+  // Ask for the next list line
+  reg [N-1:0] fetch_want;
 
   always @(*) begin
     for (fw = 0; fw < N; fw = fw + 1) begin
-      retry_req[fw] = active_reg[fw] && !init_reg[fw] &&
-          ((line_state_reg[2*fw] == LINE_RETRY) || (line_state_reg[2*fw+1] == LINE_RETRY));
-      fetch_req[fw] = !qsc_stop && active_reg[fw] && !init_reg[fw] && (retry_req[fw] ||
-          ((mode_reg[fw] == MODE_LIST) && (fetch_left_reg[fw] != 8'd0) && !wait_chain_reg[fw] &&
-          !fetch_err_reg[fw] && (line_state_reg[{fw[IDX_W-1:0], tail_reg[fw]}] == LINE_EMPTY)));
+      fetch_want[fw] = active_reg[fw] && !init_reg[fw] && (mode_reg[fw] == MODE_LIST) &&
+          (fetch_left_reg[fw] != 8'd0) && !wait_chain_reg[fw] && !fetch_err_reg[fw];
     end
   end
 
-  wire             fetch_any;
-  wire [    N-1:0] fetch_grant;
+  // Shape the line of the walker the fetcher picks
   wire [IDX_W-1:0] fetch_idx;
-  wire             fetch_fire = fetch_any && fr_ready && !sgl_fr_grant;
-
-  smb_rr_pick #(
-      .N    (N),
-      .IDX_W(IDX_W)
-  ) u_fetch_pick (
-      .clk        (clk),
-      .rst_n      (pick_rst_n),
-      .req        (fetch_req),
-      .advance    (fetch_fire),
-      .grant_valid(fetch_any),
-      .grant      (fetch_grant),
-      .grant_idx  (fetch_idx)
-  );
-
-  // Shape the line being fetched
-  wire fetch_retry = retry_req[fetch_idx];
-  wire fetch_retry_slot = (line_state_reg[{fetch_idx, 1'b0}] == LINE_RETRY) ? 1'b0 : 1'b1;
-  wire [IDX_W:0]   fetch_line = fetch_retry ? {fetch_idx, fetch_retry_slot} : {fetch_idx, tail_reg[fetch_idx]};
+  wire fetch_issue;
   wire [LADDR_W-1:0] fetch_new_addr = fetch_addr_reg[fetch_idx];
   wire [2:0] fetch_first = fetch_first_reg[fetch_idx];
   wire [7:0] fetch_left = fetch_left_reg[fetch_idx];
@@ -286,44 +252,19 @@ module smb_dptr_walk #(
     end
   end
 
-  wire [             2:0] fetch_last = fetch_first + fetch_count[2:0] - 1'b1;
-
-  // Share the list read port with the segment reads, taking turns
-  wire [`SMB_HADDR_W-1:0] sgl_fr_addr;
-  wire [         IDX_W:0] sgl_fr_line;
-  reg                     prefer_sgl_reg;
-
-  assign sgl_fr_grant = sgl_fr_valid && (!fetch_any || prefer_sgl_reg);
-
-  wire sgl_fr_ready = fr_ready && sgl_fr_grant;
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      prefer_sgl_reg <= 1'b0;
-    end else if (fr_ready && (fetch_any || sgl_fr_valid)) begin
-      prefer_sgl_reg <= !sgl_fr_grant;
-    end
-  end
-
-  assign fr_valid = fetch_any || sgl_fr_valid;
-  assign fr_line = sgl_fr_grant ? sgl_fr_line : fetch_line;
-  assign fr_addr  = sgl_fr_grant ? sgl_fr_addr : {fetch_retry ? line_addr_reg[fetch_line] : fetch_new_addr, 6'b000000};
+  wire [        2:0] fetch_last = fetch_first + fetch_count[2:0] - 1'b1;
 
   // Take a returned line
-  wire [IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
-  wire rw_sgl = rw_valid && sgl_reg[rw_idx];
-  wire rw_taken = rw_valid && !sgl_reg[rw_idx] && (line_state_reg[rw_line] == LINE_PENDING);
-  wire rw_good = rw_taken && !rw_error;
-  wire rw_active = active_reg[rw_idx];
-  wire rw_retry = rw_taken && rw_error && rw_active && !line_retried_reg[rw_line];
-  wire rw_fail = rw_taken && rw_error && !rw_retry;
+  wire [  IDX_W-1:0] rw_idx = rw_line[IDX_W:1];
+  wire               rw_good;
+  wire               rw_fail;
   wire [ENTRY_W-1:0] rw_chain_entry = rw_data[`SMB_DATA_W-1-:ENTRY_W];
-  wire rw_chain = rw_good && line_chain_reg[rw_line];
-  wire rw_chain_bad = rw_chain && (rw_chain_entry[11:0] != 12'h000);
-  wire [8:0] rw_skip = chain_skip_reg[rw_idx];
+  wire               rw_chain = rw_good && line_chain_reg[rw_line];
+  wire               rw_chain_bad = rw_chain && (rw_chain_entry[11:0] != 12'h000);
+  wire [        8:0] rw_skip = chain_skip_reg[rw_idx];
 
   // Pick the next page to send
-  reg [N-1:0] page_req;
+  reg  [      N-1:0] page_req;
 
   always @(*) begin
     for (pw = 0; pw < N; pw = pw + 1) begin
@@ -333,9 +274,8 @@ module smb_dptr_walk #(
       end else if (sgl_reg[pw]) begin
         page_req[pw] = page_req[pw] && sgl_head_valid[pw];
       end else if ((mode_reg[pw] == MODE_LIST) && (pos_reg[pw][POS_W-1:12] != 8'd0)) begin
-        page_req[pw] = page_req[pw] &&
-            ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_VALID) ||
-            ((line_state_reg[{pw[IDX_W-1:0], head_reg[pw]}] == LINE_EMPTY) && fetch_err_reg[pw]));
+        page_req[pw] = page_req[pw] && (line_valid[{pw[IDX_W-1:0], head_reg[pw]}] ||
+            (line_empty[{pw[IDX_W-1:0], head_reg[pw]}] && fetch_err_reg[pw]));
       end
     end
   end
@@ -370,8 +310,7 @@ module smb_dptr_walk #(
   wire [12:0] page_len = page_pos_next[12:0] - page_pos[12:0];
   wire page_use_list = (page_mode == MODE_LIST) && !page_first;
   wire [IDX_W:0] page_line = {page_idx, head_reg[page_idx]};
-  wire             page_err = (page_mode == MODE_ERR) ||
-      (page_use_list && (line_state_reg[page_line] != LINE_VALID));
+  wire page_err = (page_mode == MODE_ERR) || (page_use_list && !line_valid[page_line]);
   wire             page_line_done = page_use_list && !page_err &&
       (line_next_reg[page_line] == line_last_reg[page_line]);
   wire [1:0] page_src = page_first ? SRC_PRP1 : (page_use_list ? SRC_LIST : SRC_PRP2);
@@ -465,7 +404,6 @@ module smb_dptr_walk #(
       active_reg      <= {N{1'b0}};
       init_reg        <= {N{1'b0}};
       head_reg        <= {N{1'b0}};
-      tail_reg        <= {N{1'b0}};
       wait_chain_reg  <= {N{1'b0}};
       force_chain_reg <= {N{1'b0}};
       fetch_err_reg   <= {N{1'b0}};
@@ -489,7 +427,6 @@ module smb_dptr_walk #(
           active_reg[cw]      <= 1'b1;
           init_reg[cw]        <= 1'b1;
           head_reg[cw]        <= 1'b0;
-          tail_reg[cw]        <= 1'b0;
           wait_chain_reg[cw]  <= 1'b0;
           force_chain_reg[cw] <= 1'b0;
           fetch_err_reg[cw]   <= 1'b0;
@@ -507,11 +444,8 @@ module smb_dptr_walk #(
         end
 
         // Issue a new line
-        if (fetch_fire && !fetch_retry && fetch_grant[cw]) begin
-          tail_reg[cw] <= ~tail_reg[cw];
-          if (fetch_chain) begin
-            wait_chain_reg[cw] <= 1'b1;
-          end
+        if (fetch_issue && fetch_chain && (fetch_idx == cw[IDX_W-1:0])) begin
+          wait_chain_reg[cw] <= 1'b1;
         end
 
         // Follow the chain pointer
@@ -583,7 +517,7 @@ module smb_dptr_walk #(
         end
       end
 
-      if (fetch_fire && !fetch_retry && fetch_grant[lw]) begin
+      if (fetch_issue && (fetch_idx == lw[IDX_W-1:0])) begin
         fetch_left_reg[lw] <= fetch_left - {4'd0, fetch_count};
         chain_left_reg[lw] <= fetch_chain_left - {4'd0, fetch_count};
         if (!fetch_chain) begin
@@ -606,46 +540,20 @@ module smb_dptr_walk #(
     end
   end
 
-  // Track list line states
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      line_retried_reg <= {LINES{1'b0}};
-      for (sl = 0; sl < LINES; sl = sl + 1) begin
-        line_state_reg[sl] <= LINE_EMPTY;
-      end
-    end else begin
-      for (sl = 0; sl < LINES; sl = sl + 1) begin
-        if (walk_fire && (walk_idx == sl[IDX_W:1])) begin
-          line_state_reg[sl] <= LINE_EMPTY;
-        end
-        if (fetch_fire && (fetch_line == sl[IDX_W:0])) begin
-          line_state_reg[sl] <= LINE_PENDING;
-          if (!fetch_retry) begin
-            line_retried_reg[sl] <= 1'b0;
-          end
-        end
-        if (rw_taken && (rw_line == sl[IDX_W:0])) begin
-          if (rw_retry) begin
-            line_state_reg[sl]   <= LINE_RETRY;
-            line_retried_reg[sl] <= 1'b1;
-          end else if (rw_fail || line_zero_reg[sl]) begin
-            line_state_reg[sl] <= LINE_EMPTY;
-          end else begin
-            line_state_reg[sl] <= LINE_VALID;
-          end
-        end
-        if (page_prp_fire && page_line_done && (page_line == sl[IDX_W:0])) begin
-          line_state_reg[sl] <= LINE_EMPTY;
-        end
-      end
+  // Free a used line, and a line that holds only the chain pointer
+  reg [LINES-1:0] list_free;
+
+  always @(*) begin
+    for (dl = 0; dl < LINES; dl = dl + 1) begin
+      list_free[dl] = (page_prp_fire && page_line_done && (page_line == dl[IDX_W:0])) ||
+          (rw_good && line_zero_reg[dl] && (rw_line == dl[IDX_W:0]));
     end
   end
 
   // Load list line fields, not reset
   always @(posedge clk) begin
     for (dl = 0; dl < LINES; dl = dl + 1) begin
-      if (fetch_fire && !fetch_retry && (fetch_line == dl[IDX_W:0])) begin
-        line_addr_reg[dl]  <= fetch_new_addr;
+      if (fetch_issue && (fr_line == dl[IDX_W:0])) begin
         line_next_reg[dl]  <= fetch_first;
         line_last_reg[dl]  <= fetch_last;
         line_chain_reg[dl] <= fetch_chain;
@@ -657,87 +565,120 @@ module smb_dptr_walk #(
     end
   end
 
-  // Report list retries and failures
-  reg                 ev_valid_reg;
-  reg [`SMB_EV_W-1:0] ev_data_reg;
+  // Fetch list and segment lines through one port
+  wire [`SMB_EV_W-1:0] line_ev_data;
+  wire [        N-1:0] seg_want;
+  wire [    IDX_W-1:0] seg_idx;
+  wire [  LADDR_W-1:0] seg_next_addr;
+  wire                 seg_issue;
+  wire                 seg_good;
+  wire                 seg_fail;
+  wire [    LINES-1:0] seg_free;
+  wire [        N-1:0] seg_clear;
 
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      ev_valid_reg <= 1'b0;
-    end else begin
-      ev_valid_reg <= rw_retry || (rw_fail && rw_active);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rw_valid) begin
-      ev_data_reg               <= {`SMB_EV_W{1'b0}};
-      ev_data_reg[`SMB_EV_CODE] <= rw_retry ? `SMB_EVC_LIST_RETRY : `SMB_EVC_LIST_FAIL;
-      ev_data_reg[`SMB_EV_QID]  <= qid_reg[rw_idx];
-      ev_data_reg[`SMB_EV_TAG]  <= tag_reg[rw_idx];
-      ev_data_reg[`SMB_EV_INFO] <= {line_addr_reg[rw_line][25:0], 6'b000000};
-    end
-  end
+  smb_dptr_line #(
+      .N    (N),
+      .IDX_W(IDX_W)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qsc_stop      (qsc_stop),
+      .qsc_clear     (qsc_clear),
+      .live          (active_reg),
+      .seg_walk      (sgl_reg),
+      .line_clear    (walk_pick | seg_clear),
+      .line_free     (list_free | seg_free),
+      .line_valid    (line_valid),
+      .line_empty    (line_empty),
+      .line_bad      (line_bad),
+      .line_pending  (line_pending),
+      .list_want     (fetch_want),
+      .list_idx      (fetch_idx),
+      .list_next_addr(fetch_new_addr),
+      .list_issue    (fetch_issue),
+      .seg_want      (seg_want),
+      .seg_idx       (seg_idx),
+      .seg_next_addr (seg_next_addr),
+      .seg_issue     (seg_issue),
+      .fr_valid      (fr_valid),
+      .fr_ready      (fr_ready),
+      .fr_addr       (fr_addr),
+      .fr_line       (fr_line),
+      .rw_valid      (rw_valid),
+      .rw_line       (rw_line),
+      .rw_error      (rw_error),
+      .list_good     (rw_good),
+      .list_fail     (rw_fail),
+      .seg_good      (seg_good),
+      .seg_fail      (seg_fail),
+      .ev_valid      (ev_valid),
+      .ev_data       (line_ev_data)
+  );
 
   // Walk SGL descriptors
-  wire                 sgl_ev_valid;
-  wire [`SMB_EV_W-1:0] sgl_ev_data;
-  wire [    IDX_W-1:0] sgl1_idx;
+  wire [IDX_W-1:0] sgl1_idx;
 
   smb_dptr_sgl #(
       .N        (N),
       .IDX_W    (IDX_W),
       .BUCKET_OK(BUCKET_OK)
   ) u_sgl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .qsc_stop      (qsc_stop),
-      .qsc_clear     (qsc_clear),
-      .clear_valid   (walk_fire),
-      .start_valid   (walk_fire && walk_sgl),
-      .start_idx     (walk_idx),
-      .start_meta    (walk_meta_sgl),
-      .start_mptr    (walk_mptr[63:3]),
-      .start_offset  (walk_xfer[`SMB_XF_OFFSET]),
-      .start_bytes   (walk_bytes),
-      .start_meta_len(walk_meta_len),
-      .live          (active_reg),
-      .sgl1_idx      (sgl1_idx),
-      .sgl1_desc     ({prp2_reg[sgl1_idx], prp1_reg[sgl1_idx]}),
-      .head_valid    (sgl_head_valid),
-      .busy          (sgl_busy),
-      .pending       (sgl_pending),
-      .pick_idx      (page_idx),
-      .pick_fire     (sgl_pick_fire),
-      .pick_addr     (sgl_pick_addr),
-      .pick_len      (sgl_pick_len),
-      .pick_last     (sgl_pick_last),
-      .pick_err      (sgl_pick_err),
-      .pick_status   (sgl_pick_status),
-      .pick_bucket   (sgl_pick_bucket),
-      .pick_meta     (sgl_pick_meta),
-      .fr_valid      (sgl_fr_valid),
-      .fr_ready      (sgl_fr_ready),
-      .fr_addr       (sgl_fr_addr),
-      .fr_line       (sgl_fr_line),
-      .rw_valid      (rw_sgl),
-      .rw_line       (rw_line),
-      .rw_data       (rw_data),
-      .rw_error      (rw_error),
-      .ev_valid      (sgl_ev_valid),
-      .ev_data       (sgl_ev_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qsc_clear      (qsc_clear),
+      .start_valid    (walk_fire && walk_sgl),
+      .start_idx      (walk_idx),
+      .start_meta     (walk_meta_sgl),
+      .start_mptr     (walk_mptr[63:3]),
+      .start_offset   (walk_xfer[`SMB_XF_OFFSET]),
+      .start_bytes    (walk_bytes),
+      .start_meta_len (walk_meta_len),
+      .live           (active_reg),
+      .sgl1_idx       (sgl1_idx),
+      .sgl1_desc      ({prp2_reg[sgl1_idx], prp1_reg[sgl1_idx]}),
+      .head_valid     (sgl_head_valid),
+      .busy           (sgl_busy),
+      .pick_idx       (page_idx),
+      .pick_fire      (sgl_pick_fire),
+      .pick_addr      (sgl_pick_addr),
+      .pick_len       (sgl_pick_len),
+      .pick_last      (sgl_pick_last),
+      .pick_err       (sgl_pick_err),
+      .pick_status    (sgl_pick_status),
+      .pick_bucket    (sgl_pick_bucket),
+      .pick_meta      (sgl_pick_meta),
+      .fetch_want     (seg_want),
+      .fetch_idx      (seg_idx),
+      .fetch_next_addr(seg_next_addr),
+      .fetch_issue    (seg_issue),
+      .line_valid     (line_valid),
+      .line_bad       (line_bad),
+      .line_free      (seg_free),
+      .line_clear     (seg_clear),
+      .rw_good        (seg_good),
+      .rw_fail        (seg_fail),
+      .rw_line        (rw_line),
+      .rw_data        (rw_data)
   );
 
-  // Name the command in a segment read event
-  reg [`SMB_EV_W-1:0] sgl_ev_full;
+  // Name the command in a line read event
+  reg [`SMB_QID_W-1:0] ev_qid_reg;
+  reg [`SMB_TAG_W-1:0] ev_tag_reg;
+  reg [ `SMB_EV_W-1:0] ev_full;
 
-  always @(*) begin
-    sgl_ev_full              = sgl_ev_data;
-    sgl_ev_full[`SMB_EV_QID] = ev_data_reg[`SMB_EV_QID];
-    sgl_ev_full[`SMB_EV_TAG] = ev_data_reg[`SMB_EV_TAG];
+  always @(posedge clk) begin
+    if (rw_valid) begin
+      ev_qid_reg <= qid_reg[rw_idx];
+      ev_tag_reg <= tag_reg[rw_idx];
+    end
   end
 
-  assign ev_valid = ev_valid_reg || sgl_ev_valid;
-  assign ev_data  = sgl_ev_valid ? sgl_ev_full : ev_data_reg;
+  always @(*) begin
+    ev_full              = line_ev_data;
+    ev_full[`SMB_EV_QID] = ev_qid_reg;
+    ev_full[`SMB_EV_TAG] = ev_tag_reg;
+  end
+
+  assign ev_data = ev_full;
 
 endmodule

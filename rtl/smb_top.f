@@ -22,6 +22,7 @@ rtl/smb_ctag_cid.v
 rtl/smb_dptr.v
 rtl/smb_dptr_walk.v
 rtl/smb_dptr_sgl.v
+rtl/smb_dptr_line.v
 rtl/smb_dptr_page.v
 rtl/smb_pi.v
 rtl/smb_h2d.v

@@ -186,12 +186,12 @@ module smb_dptr_chk (
       u_d2h.u_sgl.dec_any |-> !u_d2h.u_sgl.dec_busy[u_d2h.u_sgl.dec_idx]);
   a_h2d_sgl_fill_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (u_h2d.u_sgl.fetch_fire && !u_h2d.u_sgl.fetch_retry) |->
-      (u_h2d.u_sgl.line_state_reg[u_h2d.u_sgl.fetch_line] == 2'd0));
+      (u_h2d.u_line.seg_fire && !u_h2d.u_line.seg_retry) |->
+      (u_h2d.u_line.line_state_reg[u_h2d.u_line.seg_line] == 2'd0));
   a_d2h_sgl_fill_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (u_d2h.u_sgl.fetch_fire && !u_d2h.u_sgl.fetch_retry) |->
-      (u_d2h.u_sgl.line_state_reg[u_d2h.u_sgl.fetch_line] == 2'd0));
+      (u_d2h.u_line.seg_fire && !u_d2h.u_line.seg_retry) |->
+      (u_d2h.u_line.line_state_reg[u_d2h.u_line.seg_line] == 2'd0));
   a_h2d_sgl_piece_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_h2d.u_sgl.pick_fire |-> u_h2d.u_sgl.q0_valid_reg[u_h2d.u_sgl.pick_idx]);
@@ -202,10 +202,26 @@ module smb_dptr_chk (
   // Segment reads start only for a walker that is running and never in a stop
   a_h2d_sgl_fetch_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_h2d.u_sgl.fr_valid |-> (u_h2d.u_sgl.live[u_h2d.u_sgl.fetch_idx] && !qsc_stop));
+      u_h2d.u_line.seg_any |-> (u_h2d.u_line.live[u_h2d.u_line.seg_idx] && !qsc_stop));
   a_d2h_sgl_fetch_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_d2h.u_sgl.fr_valid |-> (u_d2h.u_sgl.live[u_d2h.u_sgl.fetch_idx] && !qsc_stop));
+      u_d2h.u_line.seg_any |-> (u_d2h.u_line.live[u_d2h.u_line.seg_idx] && !qsc_stop));
+
+  // List reads likewise fill an empty slot of a running walker
+  a_h2d_list_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_h2d.u_line.list_fire && !u_h2d.u_line.list_retry) |->
+      (u_h2d.u_line.line_state_reg[u_h2d.u_line.list_line] == 2'd0));
+  a_d2h_list_fill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_d2h.u_line.list_fire && !u_d2h.u_line.list_retry) |->
+      (u_d2h.u_line.line_state_reg[u_d2h.u_line.list_line] == 2'd0));
+  a_h2d_list_fetch_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_h2d.u_line.list_any |-> (u_h2d.u_line.live[u_h2d.u_line.list_idx] && !qsc_stop));
+  a_d2h_list_fetch_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_d2h.u_line.list_any |-> (u_d2h.u_line.live[u_d2h.u_line.list_idx] && !qsc_stop));
 
   // Error pages end the walk
   a_h2d_err_last :
