@@ -1343,6 +1343,141 @@ module tb_smb_dptr;
     passed++;
   endtask
 
+  // Watch the line fetcher of each group: both kinds asking at once, and who wins
+  int contended[2] = '{0, 0};
+  int turn_errors = 0;
+  bit last_seg[2] = '{1'b1, 1'b1};
+
+  task automatic watch_turns(int group, bit list_any, bit seg_any, bit seg_wins, bit ready);
+    if (list_any && seg_any && ready) begin
+      contended[group]++;
+      if (seg_wins == last_seg[group]) begin
+        $error("group %0d: the %s reads won twice in a row while both kinds waited", group,
+               seg_wins ? "segment" : "list");
+        turn_errors++;
+      end
+    end
+    if ((list_any || seg_any) && ready) last_seg[group] = seg_wins;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      last_seg = '{1'b1, 1'b1};
+    end else begin
+      watch_turns(0, dut.u_h2d.u_line.list_any, dut.u_h2d.u_line.seg_any,
+                  dut.u_h2d.u_line.seg_wins, dut.u_h2d.u_line.fr_ready);
+      watch_turns(1, dut.u_d2h.u_line.list_any, dut.u_d2h.u_line.seg_any,
+                  dut.u_d2h.u_line.seg_wins, dut.u_d2h.u_line.fr_ready);
+    end
+  end
+
+  // Log list events for the fetcher cases
+  typedef struct {
+    logic [7:0]  code;
+    logic [7:0]  qid;
+    logic [9:0]  tag;
+    logic [31:0] info;
+  } list_event_t;
+  list_event_t event_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ev_valid) begin
+      list_event_t item;
+      item.code = ev_data[`SMB_EV_CODE];
+      item.qid  = ev_data[`SMB_EV_QID];
+      item.tag  = ev_data[`SMB_EV_TAG];
+      item.info = ev_data[`SMB_EV_INFO];
+      event_log.push_back(item);
+    end
+  end
+
+  // Count the logged events of one code for the failing line of a transfer
+  function automatic int events_for(transfer_t t, logic [63:0] line, logic [7:0] code);
+    int count = 0;
+    foreach (event_log[k]) begin
+      if (event_log[k].code == code && event_log[k].info == line[31:0] &&
+          event_log[k].qid == 8'(t.walker) && event_log[k].tag == 10'(t.id))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // PRP list walks and SGL walks of one group waiting on lines together
+  task automatic shared_fetch();
+    int saved_min = lat_min;
+    int saved_max = lat_max;
+    int start_passed = passed;
+    transfer_t faulted[$];
+    logic [63:0] lines[$];
+    int retries[$];
+    int fails[$];
+
+    // Queue both kinds on every walker of each group behind a slow read port
+    lat_min = 100;
+    lat_max = 200;
+    ar_ready_pct = 30;
+    for (int round = 0; round < 2; round++) begin
+      for (int w = 0; w < NumWalker; w++) begin
+        bit sgl = (w < NumStream) ? (w >= NumStream / 2) : (w >= NumStream + NumCtx / 2);
+        if (sgl) enqueue(build_sgl(w, 65536, 0, 0, 1, 0, 1'b0, 2'b01, 1'b1));
+        else enqueue(build(w, 65536, 512, 200 + 40 * round, 0, 0));
+      end
+    end
+    wait_done();
+    $display("  both kinds waiting: %0d passed, %0d and %0d contended cycles", passed - start_passed,
+             contended[0], contended[1]);
+
+    // Fail one line of each kind in each group once, then twice
+    event_log.delete();
+    for (int fault = 0; fault < 2; fault++) begin
+      for (int w = 0; w < NumWalker; w++) begin
+        bit sgl = (w < NumStream) ? (w >= NumStream / 2) : (w >= NumStream + NumCtx / 2);
+        bit hit = (w == 0) || (w == NumStream / 2) || (w == NumStream) || (w == NumStream + NumCtx / 2);
+        transfer_t t;
+        if (sgl) t = build_sgl(w, 65536, 0, 0, 1, hit ? 15 + fault : 0, 1'b0, 2'b01, 1'b1);
+        else t = build(w, 65536, 512, 200, 0, hit ? 5 + fault : 0);
+        if (hit) begin
+          faulted.push_back(t);
+          lines.push_back(sgl ? {t.prp1[63:6], 6'b0} : {t.prp2[63:6], 6'b0});
+          retries.push_back(1);
+          fails.push_back(fault);
+        end
+        enqueue(t);
+      end
+      wait_done();
+    end
+    repeat (400) @(posedge clk);
+    lat_min = saved_min;
+    lat_max = saved_max;
+    ar_ready_pct = 80;
+
+    // Each failing line gives one retry event, and a second failure one fail event
+    foreach (faulted[k]) begin
+      int retry_seen = events_for(faulted[k], lines[k], `SMB_EVC_LIST_RETRY);
+      int fail_seen = events_for(faulted[k], lines[k], `SMB_EVC_LIST_FAIL);
+      if (retry_seen != retries[k] || fail_seen != fails[k]) begin
+        $error("%s walk on walker %0d, line %h: %0d retry and %0d fail events, expected %0d and %0d",
+               (faulted[k].psdt == 2'b00) ? "PRP" : "SGL", faulted[k].walker, lines[k], retry_seen,
+               fail_seen, retries[k], fails[k]);
+        failed++;
+      end else begin
+        passed++;
+      end
+    end
+    if (event_log.size() != 12) begin
+      $error("%0d list events in the fault rounds, expected 12", event_log.size());
+      failed++;
+    end
+    if (contended[0] == 0 || contended[1] == 0 || turn_errors != 0) begin
+      $error("fetcher turns: %0d and %0d contended cycles, %0d turn errors", contended[0],
+             contended[1], turn_errors);
+      failed++;
+    end else begin
+      passed++;
+    end
+    $display("  fetcher faults: %0d passed, %0d events", passed - start_passed, event_log.size());
+  endtask
+
   initial begin
     for (int w = 0; w < NumWalker; w++) credit[w] = 0;
     repeat (5) @(posedge clk);
@@ -1404,6 +1539,10 @@ module tb_smb_dptr;
 
     $display("stop, idle and clear");
     stop_and_clear();
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("list and segment reads through the shared fetcher");
+    shared_fetch();
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("%0d list reads, %0d faulted beats (%0d poison, %0d SLVERR, %0d DECERR)", list_reads,
