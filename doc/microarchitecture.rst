@@ -361,8 +361,7 @@ smb_dptr
 ``smb_dptr`` walks PRPs and SGLs and emits page requests. It has one walker per
 host-to-device stream (8) and one per device-to-host context (4), and each group has
 its own picker that sends at most one page per cycle. PRP list lines and SGL segment
-lines are read through one port on ID 24, with the two groups and, within a group,
-the list and segment readers taking turns.
+lines are read through one port on ID 24, and the two groups take turns at it.
 
 .. list-table:: Memories of ``smb_dptr``
    :header-rows: 1
@@ -416,6 +415,41 @@ selects the bit of its own registered index.
      - The intake readies of the page queues of the contexts
 
 Every walker is offered in the first cycle after reset.
+
+Within a group, the PRP walker and the SGL decoder fetch their lines through one line
+fetcher, ``smb_dptr_line``. Every walker has two line slots, which hold list lines
+during a PRP walk and segment lines during an SGL walk. The fetcher keeps the state of
+each slot, fills the two slots of a walker in turn, and records the address of each
+line it reads. A returned line is written to the list line memory of the PRP walker or
+to the segment line memory of the SGL decoder, whichever runs the walk, and that reader
+frees the slot once it has used the line.
+
+.. list-table:: Line slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - Empty
+     - Free, or the line failed twice (the slot is then marked bad)
+   * - Pending
+     - Read issued, beat not yet returned
+   * - Valid
+     - Line held in the list or segment line memory
+   * - Retry
+     - First read failed, the line waits to be read again from the same address
+
+A returned beat with poison, SLVERR or DECERR moves a slot of a running walk to Retry
+the first time and to Empty and bad the second time. The second failure is passed to
+the walker that waits for the line. Both outcomes are reported as error-log events one
+cycle later. A retry is issued ahead of any new line of its walker. A failed beat for a
+walk that has already ended is neither retried nor reported.
+
+List reads and segment reads each have a round-robin picker over the walkers that ask
+for a line. A walker asks when its next slot to fill is empty or one of its slots is in
+Retry, and never while ``qsc_stop`` is high. When both pickers have a request in the
+same cycle, they take turns, so the one that did not win the last read taken by the
+port wins. After reset or ``qsc_clear`` the list reads win the first such cycle. The
+fetcher issues at most one read per cycle for its group.
 
 A PRP walk takes the number of list entries, and so whether PRP2 is a page or a list
 pointer and where the chain pointer stands, from the buffer length in ``XF_TOTAL``
