@@ -140,7 +140,7 @@ port delay of 1,000 ps at each end:
 | `smb_arb` | 10,953 | 1,048 | 0 | +70.6 |
 | `smb_fetch` | 5,689 | 1,030 | 8 | +0.1 |
 | `smb_ctag` | 190,451 | 27,706 | 107 | +17.7 |
-| `smb_dptr` | 96,113 | 23,410 | 24 | +43.5 |
+| `smb_dptr` | 89,638 | 21,878 | 24 | +31.3 |
 | `smb_h2d` | 131,549 | 31,747 | 34 | +5.5 |
 | `smb_d2h` | 43,989 | 9,776 | 40 | +15.6 |
 | `smb_pi` | 3,749 | 605 | 0 | +68.7 |
@@ -155,7 +155,11 @@ and a write grant, and the staging drain of `smb_h2d`, from a drain pointer to t
 DRAM write address. The worst path of the whole design runs from the quiesce stop
 register of `smb_err` to the completion pick of `smb_ctag`. The rows of `smb_top`,
 `smb_h2d` and `smb_hif` come from runs of those designs after the last changes to
-`smb_h2d_stream` and `smb_hif`, the others from the full `make synth` run before them.
+`smb_h2d_stream` and `smb_hif`, and the others from the full `make synth` run before
+them, except `smb_dptr`. Its row comes from a run after its list and segment reads were
+moved into one line fetcher, which saved 1,532 flops and cost 12 ps on its worst path,
+from a room bit through the page pick to the first page stage. The `smb_top` row
+predates that change.
 Area grew with SGL walking, host metadata and the retiming: `smb_dptr` holds
 per-walker SGL state and a second line memory. `build/synth/report.txt` lists the worst paths of every
 design. Place and route (`make pnr`) is not set up yet.
