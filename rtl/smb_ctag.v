@@ -127,153 +127,20 @@ module smb_ctag (
   localparam QID_W = `SMB_QID_W;
   localparam ST_W = `SMB_STATUS_W;
   localparam MOVE_W = `SMB_TAG_W + 3 * `SMB_BYTES_W;
-  localparam DONE_W = `SMB_TAG_W + `SMB_STATUS_W;
-
-  // Command kinds, shared with the join
-  localparam [1:0] KIND_FLUSH = 2'd0;
-  localparam [1:0] KIND_WRITE = 2'd1;
-  localparam [1:0] KIND_READ = 2'd2;
-  localparam [1:0] KIND_ADMIN = 2'd3;
 
   wire stop = qsc_stop;
 
-  // Levels and readies not needed here
+  // Levels not needed here
   wire [2:0] cmd_count;
   wire [CNT_W-1:0] h2d_urgent_count;
   wire [CNT_W-1:0] h2d_normal_count;
   wire [CNT_W-1:0] d2h_urgent_count;
   wire [CNT_W-1:0] d2h_normal_count;
-  wire [2:0] h2d_move_count;
-  wire [2:0] d2h_move_count;
-  wire [3:0] h2d_mvd_count;
-  wire [3:0] d2h_mvd_count;
-  wire h2d_mvd_ready;
-  wire d2h_mvd_ready;
 
-
-  // Decode fields in stage 1
-  reg s1_valid_reg;
-  reg [`SMB_SQE_W-1:0] s1_sqe_reg;
-  reg [QID_W-1:0] s1_qid_reg;
-  reg [QID_W-1:0] s1_cqid_reg;
-  reg s1_urgent_reg;
-
-  wire [7:0] s1_opc = s1_sqe_reg[`SMB_SQE_OPC];
-  wire s1_admin = (s1_qid_reg == {QID_W{1'b0}});
-  wire s1_rw = (s1_opc == `SMB_OPC_READ) || (s1_opc == `SMB_OPC_WRITE);
-  wire s1_opc_ok = s1_rw || (s1_opc == `SMB_OPC_FLUSH);
-  wire [31:0] s1_nsid = s1_sqe_reg[`SMB_SQE_NSID];
-  wire s1_nsid_in_range = (s1_nsid != 32'd0) && (s1_nsid <= `SMB_NNS);
-  wire [`SMB_NSIDX_W-1:0] s1_nsidx = s1_nsid[`SMB_NSIDX_W-1:0] - 1'b1;
-  wire [`SMB_NS_W-1:0] s1_ns = ns_table[s1_nsidx*`SMB_NS_W+:`SMB_NS_W];
-  wire s1_ns_ok = s1_nsid_in_range && s1_ns[`SMB_NS_VALID];
-  wire s1_lba4k = s1_ns[`SMB_NS_LBA4K];
-  wire [1:0] s1_pitype = s1_ns[`SMB_NS_PITYPE];
-  wire [16:0] s1_blocks = {1'b0, s1_sqe_reg[`SMB_SQE_NLB]} + 17'd1;
-  wire [28:0] s1_bytes = s1_lba4k ? {s1_blocks, 12'd0} : {3'd0, s1_blocks, 9'd0};
-  wire [64:0] s1_lba_end = {1'b0, s1_sqe_reg[`SMB_SQE_SLBA]} + {48'd0, s1_blocks};
-
-  wire [1:0] s1_psdt = s1_sqe_reg[`SMB_SQE_PSDT];
-  wire s1_mptr_dword_bad = (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[129:128] != 2'd0);
-  wire s1_mptr_qword_bad = (s1_psdt == `SMB_PSDT_SGL_MSGL) && (s1_sqe_reg[130:128] != 3'd0);
-
-  reg [ST_W-1:0] s1_status;
-  reg [1:0] s1_kind;
-
-  // Run the checks that need no sums, first failure wins
-  always @(*) begin
-    s1_status = `SMB_ST_SUCCESS;
-    if (!s1_admin) begin
-      if (!s1_opc_ok) begin
-        s1_status = `SMB_ST_INVALID_OPCODE;
-      end else if (s1_sqe_reg[`SMB_SQE_FUSE] != 2'd0) begin
-        s1_status = `SMB_ST_INVALID_FIELD;
-      end else if (!s1_ns_ok) begin
-        s1_status = `SMB_ST_INVALID_NS;
-      end
-    end
-  end
-
-  always @(*) begin
-    if (s1_admin) begin
-      s1_kind = KIND_ADMIN;
-    end else if (s1_opc == `SMB_OPC_WRITE) begin
-      s1_kind = KIND_WRITE;
-    end else if (s1_opc == `SMB_OPC_READ) begin
-      s1_kind = KIND_READ;
-    end else begin
-      s1_kind = KIND_FLUSH;
-    end
-  end
-
-  // Register stage 2
-  reg s2_valid_reg;
-  reg [`SMB_SQE_W-1:0] s2_sqe_reg;
-  reg [QID_W-1:0] s2_qid_reg;
-  reg [QID_W-1:0] s2_cqid_reg;
-  reg s2_urgent_reg;
-  reg [1:0] s2_kind_reg;
-  reg s2_rw_reg;
-  reg [ST_W-1:0] s2_early_status_reg;
-  reg s2_mdts_bad_reg;
-  reg s2_psdt_bad_reg;
-  reg s2_prp_reg;
-  reg s2_prp1_bad_reg;
-  reg s2_mptr_bad_reg;
-  reg s2_ms8_reg;
-  reg [64:0] s2_lba_end_reg;
-  reg [63:0] s2_ns_size_reg;
-  reg [`SMB_NSIDX_W-1:0] s2_nsidx_reg;
-  reg s2_lba4k_reg;
-  reg [1:0] s2_pitype_reg;
-  reg [`SMB_BYTES_W-1:0] s2_bytes_reg;
-
-  wire [`SMB_BYTES_W:0] s2_span = {7'd0, s2_sqe_reg[203:192]} + {1'b0, s2_bytes_reg};
-  wire s2_prp2_needed = (s2_span > 19'd4096);
-  wire s2_prp2_page = (s2_span <= 19'd8192);
-  wire s2_prp2_bad = s2_prp_reg && s2_prp2_needed &&
-      (s2_prp2_page ? (s2_sqe_reg[267:256] != 12'd0) : (s2_sqe_reg[257:256] != 2'd0));
-  wire s2_lba_bad = (s2_lba_end_reg > {1'b0, s2_ns_size_reg});
-
-  reg [ST_W-1:0] s2_status;
-
-  // Check range, length and pointers
-  always @(*) begin
-    s2_status = s2_early_status_reg;
-    if (s2_rw_reg && (s2_early_status_reg == `SMB_ST_SUCCESS)) begin
-      if (s2_lba_bad) begin
-        s2_status = `SMB_ST_LBA_RANGE;
-      end else if (s2_mdts_bad_reg || s2_psdt_bad_reg) begin
-        s2_status = `SMB_ST_INVALID_FIELD;
-      end else if (s2_prp1_bad_reg || s2_prp2_bad) begin
-        s2_status = `SMB_ST_PRP_OFFSET;
-      end else if (s2_mptr_bad_reg) begin
-        s2_status = `SMB_ST_INVALID_FIELD;
-      end
-    end
-  end
-
-  wire                 s2_error = (s2_status != `SMB_ST_SUCCESS);
-  wire                 s2_admin = (s2_kind_reg == KIND_ADMIN);
-
-  // Tag pool
-  wire [`SMB_NTAG-1:0] aer_tags;
-  wire                 detach_valid = mbx_pop_valid && aer_tags[mbx_pop_tag] && !stop;
-  wire                 tag_ready;
-  wire [    TAG_W-1:0] new_tag;
-
-  // Advance the stages, a quiesce discards entries without a tag
-  wire                 cmd_room;
   // Admission, the discard and the held outputs follow the quiesce a cycle late,
   // because the stop has a wide fan-out and no port may wait for it. A unit that takes
   // an output in the first cycle of a quiesce drops it, and the clear empties the rest.
-  reg                  stop_seen_reg;
-  wire                 s2_go = stop_seen_reg || (tag_ready && cmd_room);
-  wire                 s2_load = !s2_valid_reg || s2_go;
-  wire                 s1_load = !s1_valid_reg || s2_load;
-  wire                 admit = s2_valid_reg && tag_ready && cmd_room && !stop_seen_reg;
-
-  assign sqe_ready = rst_n && s1_load;
+  reg stop_seen_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -283,49 +150,62 @@ module smb_ctag (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
-    end else begin
-      if (s1_load) begin
-        s1_valid_reg <= sqe_valid;
-      end
-      if (s2_load) begin
-        s2_valid_reg <= s1_valid_reg;
-      end
-    end
-  end
+  // Decode and check entries
+  wire                    tag_ready;
+  wire                    cmd_room;
+  wire                    admit;
+  wire [  `SMB_SQE_W-1:0] adm_sqe;
+  wire [       QID_W-1:0] adm_qid;
+  wire [       QID_W-1:0] adm_cqid;
+  wire                    adm_urgent;
+  wire [             1:0] adm_kind;
+  wire                    adm_rw;
+  wire                    adm_admin;
+  wire                    adm_aer;
+  wire                    adm_error;
+  wire [        ST_W-1:0] adm_status;
+  wire                    adm_ms8;
+  wire [`SMB_NSIDX_W-1:0] adm_nsidx;
+  wire                    adm_lba4k;
+  wire [             1:0] adm_pitype;
+  wire                    admit_busy;
 
-  always @(posedge clk) begin
-    if (s1_load && sqe_valid) begin
-      s1_sqe_reg    <= sqe_data;
-      s1_qid_reg    <= sqe_qid;
-      s1_cqid_reg   <= sqe_cqid;
-      s1_urgent_reg <= sqe_urgent;
-    end
-    if (s2_load && s1_valid_reg) begin
-      s2_sqe_reg <= s1_sqe_reg;
-      s2_qid_reg <= s1_qid_reg;
-      s2_cqid_reg <= s1_cqid_reg;
-      s2_urgent_reg <= s1_urgent_reg;
-      s2_kind_reg <= s1_kind;
-      s2_rw_reg <= s1_rw && !s1_admin;
-      s2_early_status_reg <= s1_status;
-      s2_mdts_bad_reg <= (s1_bytes > `SMB_MDTS_BYTES);
-      s2_psdt_bad_reg <= (s1_psdt == 2'b11);
-      s2_prp_reg <= (s1_psdt == `SMB_PSDT_PRP);
-      s2_prp1_bad_reg <= (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[193:192] != 2'd0);
-      s2_mptr_bad_reg <= s1_ns[`SMB_NS_MS8] && (s1_mptr_dword_bad || s1_mptr_qword_bad);
-      s2_ms8_reg <= s1_ns[`SMB_NS_MS8];
-      s2_lba_end_reg <= s1_lba_end;
-      s2_ns_size_reg <= s1_ns[`SMB_NS_SIZE];
-      s2_nsidx_reg <= s1_nsidx;
-      s2_lba4k_reg <= s1_lba4k;
-      s2_pitype_reg <= s1_pitype;
-      s2_bytes_reg <= s1_bytes[`SMB_BYTES_W-1:0];
-    end
-  end
+  smb_ctag_admit u_admit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (qsc_clear),
+      .stop_seen (stop_seen_reg),
+      .ns_table  (ns_table),
+      .sqe_valid (sqe_valid),
+      .sqe_ready (sqe_ready),
+      .sqe_data  (sqe_data),
+      .sqe_qid   (sqe_qid),
+      .sqe_cqid  (sqe_cqid),
+      .sqe_urgent(sqe_urgent),
+      .tag_ready (tag_ready),
+      .cmd_room  (cmd_room),
+      .admit     (admit),
+      .adm_sqe   (adm_sqe),
+      .adm_qid   (adm_qid),
+      .adm_cqid  (adm_cqid),
+      .adm_urgent(adm_urgent),
+      .adm_kind  (adm_kind),
+      .adm_rw    (adm_rw),
+      .adm_admin (adm_admin),
+      .adm_aer   (adm_aer),
+      .adm_error (adm_error),
+      .adm_status(adm_status),
+      .adm_ms8   (adm_ms8),
+      .adm_nsidx (adm_nsidx),
+      .adm_lba4k (adm_lba4k),
+      .adm_pitype(adm_pitype),
+      .busy      (admit_busy)
+  );
+
+  // Tag pool
+  wire [`SMB_NTAG-1:0] aer_tags;
+  wire                 detach_valid = mbx_pop_valid && aer_tags[mbx_pop_tag] && !stop;
+  wire [    TAG_W-1:0] new_tag;
 
   smb_ctag_pool u_pool (
       .clk             (clk),
@@ -337,7 +217,7 @@ module smb_ctag (
       .fetch_drop_valid(fetch_drop_valid),
       .fetch_drop_qid  (fetch_drop_qid),
       .alloc_valid     (admit),
-      .alloc_qid       (s2_qid_reg),
+      .alloc_qid       (adm_qid),
       .alloc_ready     (tag_ready),
       .alloc_tag       (new_tag),
       .detach_valid    (detach_valid),
@@ -356,19 +236,19 @@ module smb_ctag (
     desc = {`SMB_DESC_W{1'b0}};
     desc[`SMB_DESC_TYPE] = `SMB_DT_CMD;
     desc[`SMB_DESC_TAG] = new_tag;
-    desc[`SMB_DESC_OPC] = s2_sqe_reg[`SMB_SQE_OPC];
-    desc[`SMB_DESC_NSID] = s2_nsidx_reg;
-    desc[`SMB_DESC_LBA4K] = s2_lba4k_reg;
-    desc[`SMB_DESC_PITYPE] = s2_pitype_reg;
-    desc[`SMB_DESC_URGENT] = s2_urgent_reg;
-    if (s2_rw_reg) begin
-      desc[`SMB_DESC_FUA]  = s2_sqe_reg[`SMB_SQE_FUA];
-      desc[`SMB_DESC_SLBA] = s2_sqe_reg[`SMB_SQE_SLBA];
-      desc[`SMB_DESC_NLB]  = s2_sqe_reg[`SMB_SQE_NLB];
+    desc[`SMB_DESC_OPC] = adm_sqe[`SMB_SQE_OPC];
+    desc[`SMB_DESC_NSID] = adm_nsidx;
+    desc[`SMB_DESC_LBA4K] = adm_lba4k;
+    desc[`SMB_DESC_PITYPE] = adm_pitype;
+    desc[`SMB_DESC_URGENT] = adm_urgent;
+    if (adm_rw) begin
+      desc[`SMB_DESC_FUA]  = adm_sqe[`SMB_SQE_FUA];
+      desc[`SMB_DESC_SLBA] = adm_sqe[`SMB_SQE_SLBA];
+      desc[`SMB_DESC_NLB]  = adm_sqe[`SMB_SQE_NLB];
     end
   end
 
-  wire send_cmd = admit && !s2_admin && !s2_error;
+  wire send_cmd = admit && !adm_admin && !adm_error;
   wire cmd_out_valid;
 
   smb_fifo #(
@@ -391,15 +271,13 @@ module smb_ctag (
   assign cmd_valid = cmd_out_valid && !stop_seen_reg;
 
   // Send admin entries to the mailbox
-  assign mbx_valid = admit && s2_admin;
-  assign mbx_tag   = new_tag;
-  assign mbx_sqe   = s2_sqe_reg;
+  assign mbx_valid = admit && adm_admin;
+  assign mbx_tag = new_tag;
+  assign mbx_sqe = adm_sqe;
 
   // An Asynchronous Event Request gives back its admin CQ entry as it enters the mailbox,
   // and leaves the admin count when firmware pops it
-  wire s2_aer = s2_admin && (s2_sqe_reg[`SMB_SQE_OPC] == `SMB_OPC_ADMIN_AER);
-
-  assign aer_return_valid = admit && s2_aer;
+  assign aer_return_valid = admit && adm_aer;
 
   // Queue transfers, urgent lane ahead of the normal lane
   // A Write joins its queue only once the back end has taken the descriptor,
@@ -472,9 +350,7 @@ module smb_ctag (
       .count     (d2h_normal_count)
   );
 
-  // Queue firmware moves
-  wire              h2d_move_in_ready;
-  wire              d2h_move_in_ready;
+  // Queue firmware moves and forward their move-done
   wire              h2d_move_valid;
   wire              h2d_move_ready;
   wire [MOVE_W-1:0] h2d_move;
@@ -482,44 +358,34 @@ module smb_ctag (
   wire              d2h_move_ready;
   wire [MOVE_W-1:0] d2h_move;
 
-  assign fwm_ready = fwm_dir ? h2d_move_in_ready : d2h_move_in_ready;
-
-  // The whole buffer ends at the move's end unless firmware gives its length
-  wire [`SMB_BYTES_W-1:0] fwm_total = (fwm_buflen == {`SMB_BYTES_W{1'b0}}) ?
-      (fwm_offset + fwm_len) : fwm_buflen;
-
-  smb_fifo #(
-      .WIDTH(MOVE_W),
-      .DEPTH(4),
-      .PTR_W(2)
-  ) u_h2d_move (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (fwm_valid && fwm_dir),
-      .in_ready (h2d_move_in_ready),
-      .in_data  ({fwm_tag, fwm_offset, fwm_len, fwm_total}),
-      .out_valid(h2d_move_valid),
-      .out_ready(h2d_move_ready),
-      .out_data (h2d_move),
-      .count    (h2d_move_count)
-  );
-
-  smb_fifo #(
-      .WIDTH(MOVE_W),
-      .DEPTH(4),
-      .PTR_W(2)
-  ) u_d2h_move (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (fwm_valid && !fwm_dir),
-      .in_ready (d2h_move_in_ready),
-      .in_data  ({fwm_tag, fwm_offset, fwm_len, fwm_total}),
-      .out_valid(d2h_move_valid),
-      .out_ready(d2h_move_ready),
-      .out_data (d2h_move),
-      .count    (d2h_move_count)
+  smb_ctag_move u_move (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (qsc_clear),
+      .fwm_valid      (fwm_valid),
+      .fwm_ready      (fwm_ready),
+      .fwm_tag        (fwm_tag),
+      .fwm_dir        (fwm_dir),
+      .fwm_offset     (fwm_offset),
+      .fwm_len        (fwm_len),
+      .fwm_buflen     (fwm_buflen),
+      .h2d_move_valid (h2d_move_valid),
+      .h2d_move_ready (h2d_move_ready),
+      .h2d_move       (h2d_move),
+      .d2h_move_valid (d2h_move_valid),
+      .d2h_move_ready (d2h_move_ready),
+      .d2h_move       (d2h_move),
+      .h2d_done_valid (h2d_done_valid),
+      .h2d_done_tag   (h2d_done_tag),
+      .h2d_done_status(h2d_done_status),
+      .h2d_done_move  (h2d_done_move),
+      .d2h_done_valid (d2h_done_valid),
+      .d2h_done_tag   (d2h_done_tag),
+      .d2h_done_status(d2h_done_status),
+      .d2h_done_move  (d2h_done_move),
+      .mvd_valid      (mvd_valid),
+      .mvd_tag        (mvd_tag),
+      .mvd_status     (mvd_status)
   );
 
   // Store the context and build transfer records
@@ -539,14 +405,14 @@ module smb_ctag (
       .stop            (stop),
       .ctx_wr_en       (admit),
       .ctx_wr_tag      (new_tag),
-      .ctx_wr_sqe      (s2_sqe_reg),
-      .ctx_wr_sqid     (s2_qid_reg),
-      .ctx_wr_cqid     (s2_cqid_reg),
-      .ctx_wr_nsidx    (s2_nsidx_reg),
-      .ctx_wr_urgent   (s2_urgent_reg),
-      .ctx_wr_lba4k    (s2_lba4k_reg),
-      .ctx_wr_ms8      (s2_ms8_reg),
-      .ctx_wr_pitype   (s2_pitype_reg),
+      .ctx_wr_sqe      (adm_sqe),
+      .ctx_wr_sqid     (adm_qid),
+      .ctx_wr_cqid     (adm_cqid),
+      .ctx_wr_nsidx    (adm_nsidx),
+      .ctx_wr_urgent   (adm_urgent),
+      .ctx_wr_lba4k    (adm_lba4k),
+      .ctx_wr_ms8      (adm_ms8),
+      .ctx_wr_pitype   (adm_pitype),
       .h2d_urgent_valid(h2d_urgent_valid),
       .h2d_urgent_ready(h2d_urgent_ready),
       .h2d_urgent_tag  (h2d_urgent_tag),
@@ -595,36 +461,38 @@ module smb_ctag (
   wire [TAG_W-1:0] abort_stop_tag;
   wire [`SMB_NTAG-1:0] halted;
 
-  // Repeat the stop of a halted Write when its stream takes it
-  // A Write still needs its data-done, so it is not skipped like a Read. The next Write
-  // is held back until the repeated stop has gone out, so one held entry is enough.
-  wire [TAG_W-1:0] h2dq_head_tag = h2dq_xfer[`SMB_XF_TAG];
-  wire h2dq_head_halted = !h2dq_xfer[`SMB_XF_MOVE] && halted[h2dq_head_tag];
-  reg h2d_restop_pend_reg;
-  wire h2d_restop_take = h2dq_valid && h2dq_ready && h2dq_head_halted;
+  // Repeat stops and merge them with Abort and timeout stops
+  wire skip_valid;
+  wire [TAG_W-1:0] skip_tag;
 
-  assign h2dq_valid      = xfer_h2dq_valid && !h2d_restop_pend_reg;
-  assign xfer_h2dq_ready = h2dq_ready && !h2d_restop_pend_reg;
-
-  // Take a stopped Read off the device-to-host queue, because it must never enter a context
-  // A record already offered stays offered. When it is taken after a stop, the stop is sent
-  // again so that the context that took it drops it.
-  wire [TAG_W-1:0] d2hq_head_tag = d2hq_xfer[`SMB_XF_TAG];
-  wire d2hq_head_halted = !d2hq_xfer[`SMB_XF_MOVE] && halted[d2hq_head_tag];
-  reg d2hq_offered_reg;
-  wire skip_valid = xfer_d2hq_valid && d2hq_head_halted && !d2hq_offered_reg;
-  wire restop_take = d2hq_valid && d2hq_ready && d2hq_head_halted;
-
-  assign d2hq_valid      = xfer_d2hq_valid && !skip_valid;
-  assign xfer_d2hq_ready = d2hq_ready || skip_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear) begin
-      d2hq_offered_reg <= 1'b0;
-    end else begin
-      d2hq_offered_reg <= d2hq_valid && !d2hq_ready;
-    end
-  end
+  smb_ctag_stop u_stop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (qsc_clear),
+      .stop            (stop),
+      .halted          (halted),
+      .stopped         (stopped),
+      .xfer_h2dq_valid (xfer_h2dq_valid),
+      .xfer_h2dq_ready (xfer_h2dq_ready),
+      .xfer_d2hq_valid (xfer_d2hq_valid),
+      .xfer_d2hq_ready (xfer_d2hq_ready),
+      .h2dq_valid      (h2dq_valid),
+      .h2dq_ready      (h2dq_ready),
+      .h2dq_xfer       (h2dq_xfer),
+      .d2hq_valid      (d2hq_valid),
+      .d2hq_ready      (d2hq_ready),
+      .d2hq_xfer       (d2hq_xfer),
+      .skip_valid      (skip_valid),
+      .skip_tag        (skip_tag),
+      .abort_stop_valid(abort_stop_valid),
+      .abort_stop_tag  (abort_stop_tag),
+      .tmo_valid       (tmo_valid),
+      .tmo_tag         (tmo_tag),
+      .tmo_ok          (tmo_ok),
+      .stop_valid      (stop_valid),
+      .stop_tag        (stop_tag),
+      .stop_status     (stop_status)
+  );
 
   // Join completion events
   wire join_busy;
@@ -639,15 +507,15 @@ module smb_ctag (
       .sq_deleting  (sq_deleting),
       .adm_valid    (admit),
       .adm_tag      (new_tag),
-      .adm_kind     (s2_kind_reg),
-      .adm_urgent   (s2_urgent_reg),
-      .adm_error    (s2_error),
-      .adm_status   (s2_status),
-      .adm_sqid     (s2_qid_reg),
-      .adm_cqid     (s2_cqid_reg),
-      .adm_cid      (s2_sqe_reg[`SMB_SQE_CID]),
+      .adm_kind     (adm_kind),
+      .adm_urgent   (adm_urgent),
+      .adm_error    (adm_error),
+      .adm_status   (adm_status),
+      .adm_sqid     (adm_qid),
+      .adm_cqid     (adm_cqid),
+      .adm_cid      (adm_sqe[`SMB_SQE_CID]),
       .adm_stop     (adm_match),
-      .adm_aer      (s2_aer),
+      .adm_aer      (adm_aer),
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
       .mark_ok      (mark_ok),
@@ -655,7 +523,7 @@ module smb_ctag (
       .tmo_tag      (tmo_tag),
       .tmo_ok       (tmo_ok),
       .skip_valid   (skip_valid),
-      .skip_tag     (d2hq_head_tag),
+      .skip_tag     (skip_tag),
       .halted       (halted),
       .stopped      (stopped),
       .aer          (aer_tags),
@@ -688,54 +556,6 @@ module smb_ctag (
       .busy         (join_busy)
   );
 
-  // Forward move-done, both directions can finish together
-  wire              h2d_mvd_valid;
-  wire [DONE_W-1:0] h2d_mvd;
-  wire              d2h_mvd_valid;
-  wire [DONE_W-1:0] d2h_mvd;
-  wire              take_h2d_mvd = h2d_mvd_valid;
-  wire              take_d2h_mvd = d2h_mvd_valid && !h2d_mvd_valid;
-
-  smb_fifo #(
-      .WIDTH(DONE_W),
-      .DEPTH(8),
-      .PTR_W(3)
-  ) u_h2d_mvd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (h2d_done_valid && h2d_done_move),
-      .in_ready (h2d_mvd_ready),
-      .in_data  ({h2d_done_tag, h2d_done_status}),
-      .out_valid(h2d_mvd_valid),
-      .out_ready(take_h2d_mvd),
-      .out_data (h2d_mvd),
-      .count    (h2d_mvd_count)
-  );
-
-  smb_fifo #(
-      .WIDTH(DONE_W),
-      .DEPTH(8),
-      .PTR_W(3)
-  ) u_d2h_mvd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (d2h_done_valid && d2h_done_move),
-      .in_ready (d2h_mvd_ready),
-      .in_data  ({d2h_done_tag, d2h_done_status}),
-      .out_valid(d2h_mvd_valid),
-      .out_ready(take_d2h_mvd),
-      .out_data (d2h_mvd),
-      .count    (d2h_mvd_count)
-  );
-
-  wire [DONE_W-1:0] mvd_word = h2d_mvd_valid ? h2d_mvd : d2h_mvd;
-
-  assign mvd_valid  = h2d_mvd_valid || d2h_mvd_valid;
-  assign mvd_tag    = mvd_word[DONE_W-1-:TAG_W];
-  assign mvd_status = mvd_word[0+:ST_W];
-
   // Look up CIDs for Abort
   smb_ctag_cid u_cid (
       .clk          (clk),
@@ -748,10 +568,10 @@ module smb_ctag (
       .drop_valid   (fetch_drop_valid),
       .drop_qid     (fetch_drop_qid),
       .adm_valid    (admit),
-      .adm_index    (!s2_error),
+      .adm_index    (!adm_error),
       .adm_tag      (new_tag),
-      .adm_sqid     (s2_qid_reg),
-      .adm_cid      (s2_sqe_reg[`SMB_SQE_CID]),
+      .adm_sqid     (adm_qid),
+      .adm_cid      (adm_sqe[`SMB_SQE_CID]),
       .adm_match    (adm_match),
       .adm_unindexed(adm_unindexed),
       .free_valid   (tag_free_valid),
@@ -782,19 +602,14 @@ module smb_ctag (
       ev_valid_reg <= 1'b0;
       ev_data_reg  <= {`SMB_EV_W{1'b0}};
     end else begin
-      ev_valid_reg <= parity_error || (admit && s2_error) || adm_unindexed;
+      ev_valid_reg <= parity_error || (admit && adm_error) || adm_unindexed;
       if (parity_error) begin
         ev_data_reg <= {32'd0, 6'd0, parity_tag, parity_qid, EVC_PARITY};
-      end else if (admit && s2_error) begin
-        ev_data_reg <= {{(32 - ST_W) {1'b0}}, s2_status, 6'd0, new_tag, s2_qid_reg, EVC_ADMIT};
+      end else if (admit && adm_error) begin
+        ev_data_reg <= {{(32 - ST_W) {1'b0}}, adm_status, 6'd0, new_tag, adm_qid, EVC_ADMIT};
       end else if (adm_unindexed) begin
         ev_data_reg <= {
-          {(32 - `SMB_CID_W) {1'b0}},
-          s2_sqe_reg[`SMB_SQE_CID],
-          6'd0,
-          new_tag,
-          s2_qid_reg,
-          EVC_UNINDEXED
+          {(32 - `SMB_CID_W) {1'b0}}, adm_sqe[`SMB_SQE_CID], 6'd0, new_tag, adm_qid, EVC_UNINDEXED
         };
       end
     end
@@ -811,84 +626,10 @@ module smb_ctag (
     h2d_urgent_count,
     h2d_normal_count,
     d2h_urgent_count,
-    d2h_normal_count,
-    h2d_move_count,
-    d2h_move_count,
-    h2d_mvd_count,
-    d2h_mvd_count,
-    h2d_mvd_ready,
-    d2h_mvd_ready
+    d2h_normal_count
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Merge stops: an Abort stop first, then a held timeout, then a repeated stop
-  // Abort stops come at least five cycles apart, timeouts and repeats at least three, so one
-  // held entry of each kind is enough.
-  reg tmo_pend_reg;
-  reg [TAG_W-1:0] tmo_pend_tag_reg;
-  reg restop_pend_reg;
-  reg [TAG_W-1:0] restop_tag_reg;
-  reg [ST_W-1:0] restop_status_reg;
-  reg [TAG_W-1:0] h2d_restop_tag_reg;
-  reg [ST_W-1:0] h2d_restop_status_reg;
-
-  wire tmo_take = tmo_valid && tmo_ok && !stop;
-  wire tmo_out = tmo_pend_reg && !abort_stop_valid;
-  wire restop_out = restop_pend_reg && !abort_stop_valid && !tmo_pend_reg;
-  wire h2d_restop_out = h2d_restop_pend_reg && !abort_stop_valid && !tmo_pend_reg &&
-      !restop_pend_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || qsc_clear || stop) begin
-      tmo_pend_reg        <= 1'b0;
-      restop_pend_reg     <= 1'b0;
-      h2d_restop_pend_reg <= 1'b0;
-    end else begin
-      tmo_pend_reg        <= (tmo_pend_reg && !tmo_out) || tmo_take;
-      restop_pend_reg     <= (restop_pend_reg && !restop_out) || restop_take;
-      h2d_restop_pend_reg <= (h2d_restop_pend_reg && !h2d_restop_out) || h2d_restop_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tmo_take) begin
-      tmo_pend_tag_reg <= tmo_tag;
-    end
-    if (restop_take) begin
-      restop_tag_reg <= d2hq_head_tag;
-      restop_status_reg <= stopped[d2hq_head_tag] ? `SMB_ST_ABORT_REQUESTED :
-          `SMB_ST_INTERNAL_ERROR;
-    end
-    if (h2d_restop_take) begin
-      h2d_restop_tag_reg <= h2dq_head_tag;
-      h2d_restop_status_reg <= stopped[h2dq_head_tag] ? `SMB_ST_ABORT_REQUESTED :
-          `SMB_ST_INTERNAL_ERROR;
-    end
-  end
-
-  reg [TAG_W-1:0] stop_tag_mux;
-  reg [ ST_W-1:0] stop_status_mux;
-
-  always @(*) begin
-    if (abort_stop_valid) begin
-      stop_tag_mux    = abort_stop_tag;
-      stop_status_mux = `SMB_ST_ABORT_REQUESTED;
-    end else if (tmo_pend_reg) begin
-      stop_tag_mux    = tmo_pend_tag_reg;
-      stop_status_mux = `SMB_ST_INTERNAL_ERROR;
-    end else if (restop_pend_reg) begin
-      stop_tag_mux    = restop_tag_reg;
-      stop_status_mux = restop_status_reg;
-    end else begin
-      stop_tag_mux    = h2d_restop_tag_reg;
-      stop_status_mux = h2d_restop_status_reg;
-    end
-  end
-
-  assign stop_valid  = abort_stop_valid || tmo_out || restop_out || h2d_restop_out;
-  assign stop_tag    = stop_tag_mux;
-  assign stop_status = stop_status_mux;
-
-  assign idle = !s1_valid_reg && !s2_valid_reg && !xfer_busy && !join_busy;
+  assign idle = !admit_busy && !xfer_busy && !join_busy;
 
 endmodule

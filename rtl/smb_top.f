@@ -14,11 +14,14 @@ rtl/smb_arb.v
 rtl/smb_arb_group.v
 rtl/smb_fetch.v
 rtl/smb_ctag.v
+rtl/smb_ctag_admit.v
 rtl/smb_ctag_tagq.v
 rtl/smb_ctag_pool.v
 rtl/smb_ctag_xfer.v
 rtl/smb_ctag_join.v
 rtl/smb_ctag_cid.v
+rtl/smb_ctag_move.v
+rtl/smb_ctag_stop.v
 rtl/smb_dptr.v
 rtl/smb_dptr_walk.v
 rtl/smb_dptr_sgl.v

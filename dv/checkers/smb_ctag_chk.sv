@@ -305,4 +305,18 @@ module smb_ctag_chk (
 
 endmodule
 
-bind smb_ctag smb_ctag_chk u_chk (.*);
+// The stop merge and the move queues are submodules, so their internal signals are
+// reached by hierarchical name
+bind smb_ctag smb_ctag_chk u_chk (
+    .*,
+    .h2d_mvd_ready      (u_move.h2d_mvd_ready),
+    .d2h_mvd_ready      (u_move.d2h_mvd_ready),
+    .tmo_take           (u_stop.tmo_take),
+    .tmo_out            (u_stop.tmo_out),
+    .tmo_pend_reg       (u_stop.tmo_pend_reg),
+    .restop_take        (u_stop.restop_take),
+    .d2hq_offered_reg   (u_stop.d2hq_offered_reg),
+    .restop_pend_reg    (u_stop.restop_pend_reg),
+    .h2d_restop_take    (u_stop.h2d_restop_take),
+    .h2d_restop_pend_reg(u_stop.h2d_restop_pend_reg)
+);

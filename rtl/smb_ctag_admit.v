@@ -1,0 +1,229 @@
+// Command decode and admission checks
+
+`include "smb_defs.vh"
+
+module smb_ctag_admit (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire stop_seen,
+
+    input wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
+
+    // Entries from fetch
+    input  wire                  sqe_valid,
+    output wire                  sqe_ready,
+    input  wire [`SMB_SQE_W-1:0] sqe_data,
+    input  wire [`SMB_QID_W-1:0] sqe_qid,
+    input  wire [`SMB_QID_W-1:0] sqe_cqid,
+    input  wire                  sqe_urgent,
+
+    // Room for the command
+    input wire tag_ready,
+    input wire cmd_room,
+
+    // Admitted command
+    output wire                     admit,
+    output wire [   `SMB_SQE_W-1:0] adm_sqe,
+    output wire [   `SMB_QID_W-1:0] adm_qid,
+    output wire [   `SMB_QID_W-1:0] adm_cqid,
+    output wire                     adm_urgent,
+    output wire [              1:0] adm_kind,
+    output wire                     adm_rw,
+    output wire                     adm_admin,
+    output wire                     adm_aer,
+    output wire                     adm_error,
+    output wire [`SMB_STATUS_W-1:0] adm_status,
+    output wire                     adm_ms8,
+    output wire [ `SMB_NSIDX_W-1:0] adm_nsidx,
+    output wire                     adm_lba4k,
+    output wire [              1:0] adm_pitype,
+    output wire                     busy
+);
+
+  localparam QID_W = `SMB_QID_W;
+  localparam ST_W = `SMB_STATUS_W;
+
+  // Command kinds, shared with the join
+  localparam [1:0] KIND_FLUSH = 2'd0;
+  localparam [1:0] KIND_WRITE = 2'd1;
+  localparam [1:0] KIND_READ = 2'd2;
+  localparam [1:0] KIND_ADMIN = 2'd3;
+
+  // Decode fields in stage 1
+  reg s1_valid_reg;
+  reg [`SMB_SQE_W-1:0] s1_sqe_reg;
+  reg [QID_W-1:0] s1_qid_reg;
+  reg [QID_W-1:0] s1_cqid_reg;
+  reg s1_urgent_reg;
+
+  wire [7:0] s1_opc = s1_sqe_reg[`SMB_SQE_OPC];
+  wire s1_admin = (s1_qid_reg == {QID_W{1'b0}});
+  wire s1_rw = (s1_opc == `SMB_OPC_READ) || (s1_opc == `SMB_OPC_WRITE);
+  wire s1_opc_ok = s1_rw || (s1_opc == `SMB_OPC_FLUSH);
+  wire [31:0] s1_nsid = s1_sqe_reg[`SMB_SQE_NSID];
+  wire s1_nsid_in_range = (s1_nsid != 32'd0) && (s1_nsid <= `SMB_NNS);
+  wire [`SMB_NSIDX_W-1:0] s1_nsidx = s1_nsid[`SMB_NSIDX_W-1:0] - 1'b1;
+  wire [`SMB_NS_W-1:0] s1_ns = ns_table[s1_nsidx*`SMB_NS_W+:`SMB_NS_W];
+  wire s1_ns_ok = s1_nsid_in_range && s1_ns[`SMB_NS_VALID];
+  wire s1_lba4k = s1_ns[`SMB_NS_LBA4K];
+  wire [1:0] s1_pitype = s1_ns[`SMB_NS_PITYPE];
+  wire [16:0] s1_blocks = {1'b0, s1_sqe_reg[`SMB_SQE_NLB]} + 17'd1;
+  wire [28:0] s1_bytes = s1_lba4k ? {s1_blocks, 12'd0} : {3'd0, s1_blocks, 9'd0};
+  wire [64:0] s1_lba_end = {1'b0, s1_sqe_reg[`SMB_SQE_SLBA]} + {48'd0, s1_blocks};
+
+  wire [1:0] s1_psdt = s1_sqe_reg[`SMB_SQE_PSDT];
+  wire s1_mptr_dword_bad = (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[129:128] != 2'd0);
+  wire s1_mptr_qword_bad = (s1_psdt == `SMB_PSDT_SGL_MSGL) && (s1_sqe_reg[130:128] != 3'd0);
+
+  reg [ST_W-1:0] s1_status;
+  reg [1:0] s1_kind;
+
+  // Run the checks that need no sums, first failure wins
+  always @(*) begin
+    s1_status = `SMB_ST_SUCCESS;
+    if (!s1_admin) begin
+      if (!s1_opc_ok) begin
+        s1_status = `SMB_ST_INVALID_OPCODE;
+      end else if (s1_sqe_reg[`SMB_SQE_FUSE] != 2'd0) begin
+        s1_status = `SMB_ST_INVALID_FIELD;
+      end else if (!s1_ns_ok) begin
+        s1_status = `SMB_ST_INVALID_NS;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (s1_admin) begin
+      s1_kind = KIND_ADMIN;
+    end else if (s1_opc == `SMB_OPC_WRITE) begin
+      s1_kind = KIND_WRITE;
+    end else if (s1_opc == `SMB_OPC_READ) begin
+      s1_kind = KIND_READ;
+    end else begin
+      s1_kind = KIND_FLUSH;
+    end
+  end
+
+  // Register stage 2
+  reg s2_valid_reg;
+  reg [`SMB_SQE_W-1:0] s2_sqe_reg;
+  reg [QID_W-1:0] s2_qid_reg;
+  reg [QID_W-1:0] s2_cqid_reg;
+  reg s2_urgent_reg;
+  reg [1:0] s2_kind_reg;
+  reg s2_rw_reg;
+  reg [ST_W-1:0] s2_early_status_reg;
+  reg s2_mdts_bad_reg;
+  reg s2_psdt_bad_reg;
+  reg s2_prp_reg;
+  reg s2_prp1_bad_reg;
+  reg s2_mptr_bad_reg;
+  reg s2_ms8_reg;
+  reg [64:0] s2_lba_end_reg;
+  reg [63:0] s2_ns_size_reg;
+  reg [`SMB_NSIDX_W-1:0] s2_nsidx_reg;
+  reg s2_lba4k_reg;
+  reg [1:0] s2_pitype_reg;
+  reg [`SMB_BYTES_W-1:0] s2_bytes_reg;
+
+  wire [`SMB_BYTES_W:0] s2_span = {7'd0, s2_sqe_reg[203:192]} + {1'b0, s2_bytes_reg};
+  wire s2_prp2_needed = (s2_span > 19'd4096);
+  wire s2_prp2_page = (s2_span <= 19'd8192);
+  wire s2_prp2_bad = s2_prp_reg && s2_prp2_needed &&
+      (s2_prp2_page ? (s2_sqe_reg[267:256] != 12'd0) : (s2_sqe_reg[257:256] != 2'd0));
+  wire s2_lba_bad = (s2_lba_end_reg > {1'b0, s2_ns_size_reg});
+
+  reg [ST_W-1:0] s2_status;
+
+  // Check range, length and pointers
+  always @(*) begin
+    s2_status = s2_early_status_reg;
+    if (s2_rw_reg && (s2_early_status_reg == `SMB_ST_SUCCESS)) begin
+      if (s2_lba_bad) begin
+        s2_status = `SMB_ST_LBA_RANGE;
+      end else if (s2_mdts_bad_reg || s2_psdt_bad_reg) begin
+        s2_status = `SMB_ST_INVALID_FIELD;
+      end else if (s2_prp1_bad_reg || s2_prp2_bad) begin
+        s2_status = `SMB_ST_PRP_OFFSET;
+      end else if (s2_mptr_bad_reg) begin
+        s2_status = `SMB_ST_INVALID_FIELD;
+      end
+    end
+  end
+
+  wire s2_error = (s2_status != `SMB_ST_SUCCESS);
+  wire s2_admin = (s2_kind_reg == KIND_ADMIN);
+
+  // Advance the stages, a quiesce discards entries without a tag
+  wire s2_go = stop_seen || (tag_ready && cmd_room);
+  wire s2_load = !s2_valid_reg || s2_go;
+  wire s1_load = !s1_valid_reg || s2_load;
+
+  assign admit     = s2_valid_reg && tag_ready && cmd_room && !stop_seen;
+  assign sqe_ready = rst_n && s1_load;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      if (s1_load) begin
+        s1_valid_reg <= sqe_valid;
+      end
+      if (s2_load) begin
+        s2_valid_reg <= s1_valid_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_load && sqe_valid) begin
+      s1_sqe_reg    <= sqe_data;
+      s1_qid_reg    <= sqe_qid;
+      s1_cqid_reg   <= sqe_cqid;
+      s1_urgent_reg <= sqe_urgent;
+    end
+    if (s2_load && s1_valid_reg) begin
+      s2_sqe_reg <= s1_sqe_reg;
+      s2_qid_reg <= s1_qid_reg;
+      s2_cqid_reg <= s1_cqid_reg;
+      s2_urgent_reg <= s1_urgent_reg;
+      s2_kind_reg <= s1_kind;
+      s2_rw_reg <= s1_rw && !s1_admin;
+      s2_early_status_reg <= s1_status;
+      s2_mdts_bad_reg <= (s1_bytes > `SMB_MDTS_BYTES);
+      s2_psdt_bad_reg <= (s1_psdt == 2'b11);
+      s2_prp_reg <= (s1_psdt == `SMB_PSDT_PRP);
+      s2_prp1_bad_reg <= (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[193:192] != 2'd0);
+      s2_mptr_bad_reg <= s1_ns[`SMB_NS_MS8] && (s1_mptr_dword_bad || s1_mptr_qword_bad);
+      s2_ms8_reg <= s1_ns[`SMB_NS_MS8];
+      s2_lba_end_reg <= s1_lba_end;
+      s2_ns_size_reg <= s1_ns[`SMB_NS_SIZE];
+      s2_nsidx_reg <= s1_nsidx;
+      s2_lba4k_reg <= s1_lba4k;
+      s2_pitype_reg <= s1_pitype;
+      s2_bytes_reg <= s1_bytes[`SMB_BYTES_W-1:0];
+    end
+  end
+
+  // Send the admitted command on
+  wire s2_aer = s2_admin && (s2_sqe_reg[`SMB_SQE_OPC] == `SMB_OPC_ADMIN_AER);
+
+  assign adm_sqe    = s2_sqe_reg;
+  assign adm_qid    = s2_qid_reg;
+  assign adm_cqid   = s2_cqid_reg;
+  assign adm_urgent = s2_urgent_reg;
+  assign adm_kind   = s2_kind_reg;
+  assign adm_rw     = s2_rw_reg;
+  assign adm_admin  = s2_admin;
+  assign adm_aer    = s2_aer;
+  assign adm_error  = s2_error;
+  assign adm_status = s2_status;
+  assign adm_ms8    = s2_ms8_reg;
+  assign adm_nsidx  = s2_nsidx_reg;
+  assign adm_lba4k  = s2_lba4k_reg;
+  assign adm_pitype = s2_pitype_reg;
+  assign busy       = s1_valid_reg || s2_valid_reg;
+
+endmodule
