@@ -215,6 +215,32 @@ smb_ctag
 builds the transfer records of the data units, keeps the CID table for Abort, keeps
 the per-SQ in-flight counts, and joins the events of each command.
 
+The top of ``smb_ctag`` wires the submodules below together and holds the command
+descriptor FIFO, the four transfer lanes and the event report.
+
+.. list-table:: Submodules of ``smb_ctag``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_ctag_admit``
+     - The two admission stages and their checks
+   * - ``smb_ctag_pool``
+     - Tag pool, tag owners and per-SQ in-flight counts
+   * - ``smb_ctag_tagq``
+     - Tag FIFO of one transfer lane, in RAM
+   * - ``smb_ctag_xfer``
+     - Command context and the transfer records with their output FIFOs
+   * - ``smb_ctag_move``
+     - Firmware move FIFOs and the move-done FIFOs of both directions
+   * - ``smb_ctag_join``
+     - Event join, completion pick and the Asynchronous Event Request holding FIFO
+   * - ``smb_ctag_cid``
+     - CID table and the Abort lookup
+   * - ``smb_ctag_stop``
+     - Stop merge, repeated stops and the removal of stopped Reads from the
+       device-to-host queue
+
 ``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
 combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
 ``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
