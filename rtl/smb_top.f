@@ -33,6 +33,10 @@ rtl/smb_h2d_stream.v
 rtl/smb_h2d_drain.v
 rtl/smb_h2d_meta.v
 rtl/smb_d2h.v
+rtl/smb_d2h_intake.v
+rtl/smb_d2h_ctx.v
+rtl/smb_d2h_rdata.v
+rtl/smb_d2h_burst.v
 rtl/smb_d2h_wseq.v
 rtl/smb_d2h_check.v
 rtl/smb_d2h_page.v

@@ -380,4 +380,12 @@ module smb_d2h_chk (
 
 endmodule
 
-bind smb_d2h smb_d2h_chk u_d2h_chk (.*);
+// The context registers and the metadata burst read sit in submodules, so they are
+// reached by hierarchical name
+bind smb_d2h smb_d2h_chk u_d2h_chk (
+    .*,
+    .busy_reg     (u_ctx.busy_reg),
+    .stop_reg     (u_ctx.stop_reg),
+    .meta_reg     (u_ctx.meta_reg),
+    .meta_burst_rd(u_rdata.meta_burst_rd)
+);

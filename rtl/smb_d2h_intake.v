@@ -1,0 +1,137 @@
+// Record intake and context choice
+
+`include "smb_defs.vh"
+
+module smb_d2h_intake #(
+    parameter BEAT_W = 12
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire qsc_stop,
+    input wire qsc_clear,
+
+    input wire                 urgent_active,
+    input wire [`SMB_NCTX-1:0] busy,
+
+    // Read commands and firmware moves
+    input  wire                 d2hq_valid,
+    output wire                 d2hq_ready,
+    input  wire [`SMB_XF_W-1:0] d2hq_xfer,
+
+    // Walkers
+    output wire                  walk_valid,
+    input  wire [ `SMB_NCTX-1:0] walk_ready,
+    output wire [`SMB_CTX_W-1:0] walk_ctx,
+    output wire [ `SMB_XF_W-1:0] walk_xfer,
+    output wire                  walk_held,
+
+    // Record taken into a context
+    output wire                  accept,
+    output wire [`SMB_CTX_W-1:0] pick_ctx,
+    output wire [`SMB_TAG_W-1:0] in_tag,
+    output wire                  in_lba4k,
+    output wire                  in_check,
+    output wire                  in_host_meta,
+    output wire [    BEAT_W-1:0] in_start_beat,
+    output wire [    BEAT_W-1:0] in_end_beat,
+    output wire [           4:0] in_meta_last
+);
+
+  localparam NCTX = `SMB_NCTX;
+
+  integer i;
+
+  reg walk_valid_reg;
+  reg [`SMB_CTX_W-1:0] walk_ctx_reg;
+  reg [`SMB_XF_W-1:0] walk_xfer_reg;
+
+  wire in_urgent = d2hq_xfer[`SMB_XF_URGENT];
+  wire [NCTX-1:0] free_ctx = ~busy;
+
+  // Copy the urgent setting
+  // The setting changes only when a queue is created or deleted, so a copy a cycle
+  // late keeps the port delay off the intake ready.
+  reg urgent_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_active_reg <= 1'b0;
+    end else begin
+      urgent_active_reg <= urgent_active;
+    end
+  end
+
+  // Keep the last context for urgent work while an urgent queue exists
+  wire [NCTX-1:0] normal_ok = urgent_active_reg ? {1'b0, free_ctx[2:0]} : free_ctx;
+  reg [`SMB_CTX_W-1:0] pick_ctx_mux;
+  always @(*) begin
+    pick_ctx_mux = 2'd0;
+    if (in_urgent && free_ctx[`SMB_CTX_URGENT]) begin
+      pick_ctx_mux = `SMB_CTX_URGENT;
+    end else begin
+      for (i = NCTX - 1; i >= 0; i = i - 1) begin
+        if (in_urgent ? free_ctx[i] : normal_ok[i]) begin
+          pick_ctx_mux = i[`SMB_CTX_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign pick_ctx = pick_ctx_mux;
+
+  // Offer the intake from registers and the urgent bit alone
+  // The requester holds its valid low in a stop, so the stop is left out of the
+  // ready to keep it off the port-to-port path.
+  wire normal_room = |normal_ok;
+  wire urgent_room = free_ctx[`SMB_CTX_URGENT];
+  assign d2hq_ready = rst_n && !walk_valid_reg && (normal_room || (in_urgent && urgent_room));
+  assign accept = d2hq_valid && d2hq_ready;
+
+  wire [`SMB_BYTES_W-1:0] in_bytes = d2hq_xfer[`SMB_XF_BYTES];
+  wire [`SMB_BYTES_W-1:0] in_offset = d2hq_xfer[`SMB_XF_OFFSET];
+  wire [  `SMB_BYTES_W:0] in_end_byte = {1'b0, in_offset} + {1'b0, in_bytes} + 19'd63;
+  assign in_start_beat = in_offset[`SMB_BYTES_W-1:6];
+  assign in_end_beat   = in_end_byte[6+BEAT_W-1:6];
+  assign in_tag        = d2hq_xfer[`SMB_XF_TAG];
+  assign in_lba4k      = d2hq_xfer[`SMB_XF_LBA4K];
+  wire in_move = d2hq_xfer[`SMB_XF_MOVE];
+  assign in_check = (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) && !in_move;
+
+  // Host metadata leaves with the data unless PRACT strips it
+  assign in_host_meta = d2hq_xfer[`SMB_XF_MS8] && !in_move &&
+      ((d2hq_xfer[`SMB_XF_PITYPE] == 2'd0) || !d2hq_xfer[`SMB_XF_PRACT]);
+
+  // One tuple per sector, eight tuples per metadata beat
+  wire [8:0] in_sectors_m1 = in_lba4k ? {3'b000, in_bytes[17:12]} - 9'd1 : in_bytes[17:9] - 9'd1;
+  assign in_meta_last = in_sectors_m1[7:3];
+
+  // Send the record to the walker
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      walk_valid_reg <= 1'b0;
+    end else if (accept) begin
+      walk_valid_reg <= 1'b1;
+    end else if (walk_valid && walk_ready[walk_ctx_reg]) begin
+      walk_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      walk_ctx_reg  <= pick_ctx;
+      walk_xfer_reg <= d2hq_xfer;
+    end
+  end
+
+  assign walk_valid = rst_n && walk_valid_reg && !qsc_stop;
+  assign walk_ctx   = walk_ctx_reg;
+  assign walk_xfer  = walk_xfer_reg;
+  assign walk_held  = walk_valid_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte-level bits of the end and the sector count below a metadata beat
+  wire unused_bits = &{1'b0, in_end_byte[18], in_end_byte[5:0], in_sectors_m1[8],
+                       in_sectors_m1[2:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
