@@ -613,6 +613,35 @@ smb_d2h
 command order ahead of the page requests, checks the tuples, rotates the beats to host
 alignment with byte granularity, and writes one host burst per page piece.
 
+The top of ``smb_d2h`` wires the submodules below together, with the hand-over of a
+finished command to the response tracker and the idle flag.
+
+.. list-table:: Submodules of ``smb_d2h``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_d2h_intake``
+     - Record intake, context choice and the walker request
+   * - ``smb_d2h_ctx``
+     - Context registers, beat and burst counts, error and stop handling
+   * - ``smb_d2h_dram``
+     - DRAM read requests of the contexts
+   * - ``smb_d2h_rdata``
+     - DRAM read data, the metadata buffer and the read-ahead ring
+   * - ``smb_d2h_check``
+     - Tuple check pipeline
+   * - ``smb_d2h_burst``
+     - Page queues, host write address pick and the burst FIFO
+   * - ``smb_d2h_page``
+     - Page queue of one context
+   * - ``smb_d2h_wseq``
+     - Write beat sequencer
+   * - ``smb_d2h_resp``
+     - Write response tracker, with the per-context FIFO of finished commands
+   * - ``smb_d2h_event``
+     - Error log events
+
 .. list-table:: Memories of ``smb_d2h``
    :header-rows: 1
 
