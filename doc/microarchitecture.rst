@@ -247,6 +247,32 @@ smb_ctag
 builds the transfer records of the data units, keeps the CID table for Abort, keeps
 the per-SQ in-flight counts, and joins the events of each command.
 
+The top of ``smb_ctag`` wires the submodules below together and holds the command
+descriptor FIFO, the four transfer lanes and the event report.
+
+.. list-table:: Submodules of ``smb_ctag``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_ctag_admit``
+     - The two admission stages and their checks
+   * - ``smb_ctag_pool``
+     - Tag pool, tag owners and per-SQ in-flight counts
+   * - ``smb_ctag_tagq``
+     - Tag FIFO of one transfer lane, in RAM
+   * - ``smb_ctag_xfer``
+     - Command context and the transfer records with their output FIFOs
+   * - ``smb_ctag_move``
+     - Firmware move FIFOs and the move-done FIFOs of both directions
+   * - ``smb_ctag_join``
+     - Event join, completion pick and the Asynchronous Event Request holding FIFO
+   * - ``smb_ctag_cid``
+     - CID table and the Abort lookup
+   * - ``smb_ctag_stop``
+     - Stop merge, repeated stops and the removal of stopped Reads from the
+       device-to-host queue
+
 ``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
 combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
 ``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
@@ -684,6 +710,35 @@ smb_d2h
 ``smb_d2h`` runs four contexts. Each reads its command's slot from buffer DRAM in
 command order ahead of the page requests, checks the tuples, rotates the beats to host
 alignment with byte granularity, and writes one host burst per page piece.
+
+The top of ``smb_d2h`` wires the submodules below together, with the hand-over of a
+finished command to the response tracker and the idle flag.
+
+.. list-table:: Submodules of ``smb_d2h``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_d2h_intake``
+     - Record intake, context choice and the walker request
+   * - ``smb_d2h_ctx``
+     - Context registers, beat and burst counts, error and stop handling
+   * - ``smb_d2h_dram``
+     - DRAM read requests of the contexts
+   * - ``smb_d2h_rdata``
+     - DRAM read data, the metadata buffer and the read-ahead ring
+   * - ``smb_d2h_check``
+     - Tuple check pipeline
+   * - ``smb_d2h_burst``
+     - Page queues, host write address pick and the burst FIFO
+   * - ``smb_d2h_page``
+     - Page queue of one context
+   * - ``smb_d2h_wseq``
+     - Write beat sequencer
+   * - ``smb_d2h_resp``
+     - Write response tracker, with the per-context FIFO of finished commands
+   * - ``smb_d2h_event``
+     - Error log events
 
 .. list-table:: Memories of ``smb_d2h``
    :header-rows: 1

@@ -21,11 +21,14 @@ rtl/smb_arb.v
 rtl/smb_arb_group.v
 rtl/smb_fetch.v
 rtl/smb_ctag.v
+rtl/smb_ctag_admit.v
 rtl/smb_ctag_tagq.v
 rtl/smb_ctag_pool.v
 rtl/smb_ctag_xfer.v
 rtl/smb_ctag_join.v
 rtl/smb_ctag_cid.v
+rtl/smb_ctag_move.v
+rtl/smb_ctag_stop.v
 rtl/smb_dptr.v
 rtl/smb_dptr_walk.v
 rtl/smb_dptr_sgl.v
@@ -43,6 +46,10 @@ rtl/smb_h2d_stream.v
 rtl/smb_h2d_drain.v
 rtl/smb_h2d_meta.v
 rtl/smb_d2h.v
+rtl/smb_d2h_intake.v
+rtl/smb_d2h_ctx.v
+rtl/smb_d2h_rdata.v
+rtl/smb_d2h_burst.v
 rtl/smb_d2h_wseq.v
 rtl/smb_d2h_check.v
 rtl/smb_d2h_page.v
