@@ -1319,7 +1319,9 @@ Protocol models
 ---------------
 
 The host-to-device page protocol and the staging pointer rules were model-checked
-before the staging RTL was written. ``make model`` runs both models, outside CI.
+before the staging RTL was written, and the two-cycle page commit was checked in a
+third model once the tuple checks were added. ``make model`` runs the three models,
+outside CI.
 
 .. list-table:: Model results (``make model``)
    :header-rows: 1
@@ -1337,11 +1339,28 @@ before the staging RTL was written. ``make model`` runs both models, outside CI.
        same-cycle combination of arrival (clean, failed or dropped), drain, read
        issue and stop
      - No error in 475 states
+   * - ``staging_commit``
+     - The pipeline model's command and segment, with every page committed two
+       cycles after its last clean beat, up to two failures shared between poisoned
+       beats and failed checks, and every same-cycle combination of arrival, check
+       result, drain, read issue and stop
+     - No error in 619 states, each of the four orders reached
 
 The models check that no failed beat is drained or counted as credit, that every
 committed beat is drained exactly once and in order, that each command gets exactly
 one data-done and one completion, that credit is never used beyond what the back end
-has authorized, and that no state other than the finished one is stuck.
+has authorized, and that no state other than the finished one is stuck. The commit
+model also checks that every staging entry is owned by exactly one side (free,
+written and not yet committed, or committed and not yet drained), that a write lands
+only on a free entry, and that a commit takes only written entries whose beats
+passed their checks.
+
+In the commit model a page's last clean beat waits in two check stages, and the
+result of the check of the beat in the second stage arrives with the next cycle's
+events. A failure in the cycle of a commit, a poisoned beat of the next page or a
+failed check, cancels the commit, and the write pointer reloads the boundary before
+it. A failure one cycle later finds the commit landed and reloads the new boundary.
+Both orders are reached, and no failed or dropped beat is committed or drained.
 
 The first run of the pipeline model found that the drop count could exceed the
 segment depth. A rollback turns every beat in flight into a drop, and a refetch
@@ -1360,4 +1379,8 @@ The same rules fixed these decisions:
 
 The models leave out several streams sharing the drain, protection information
 checkpoints (a guard failure is modeled as a failed beat at the end of its page),
-wrap of the 32-bit credit counters, and Abort's CID lookup.
+wrap of the 32-bit credit counters, and Abort's CID lookup. The commit model also
+leaves out metadata reads, pages that end inside an entry and the carry that such a
+page leaves, and credit and data-done. It counts failures since the last commit
+rather than marking the failing page as retried, so a second failure on another page
+of the same attempt stops the command earlier than the design does.

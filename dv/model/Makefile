@@ -1,6 +1,6 @@
 # Protocol models
 
-MODELS  := page_protocol staging_pipeline
+MODELS  := page_protocol staging_pipeline staging_commit
 OUT     := ../../build/model
 CFLAGS  := -O2 -mcx16
 LIMIT_S := 300
@@ -16,5 +16,5 @@ $(MODELS):
 	rumur --deadlock-detection stuck $@.m --output $(OUT)/$@.c
 	$(CC) $(CFLAGS) -o $(OUT)/$@ $(OUT)/$@.c -lpthread
 	timeout $(LIMIT_S) $(OUT)/$@ > $(OUT)/$@.log 2>&1; status=$$?; \
-	  grep -E "No error found|states," $(OUT)/$@.log | grep -v explored; \
+	  grep -E "No error found|states,|cover" $(OUT)/$@.log | grep -v explored; \
 	  [ $$status -eq 0 ] && grep -q "No error found" $(OUT)/$@.log

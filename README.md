@@ -206,6 +206,12 @@ once, overwrote an entry the drain had not read. The stream now keeps such a rea
 inside the room. Since the fix the 8-entry proof does not decide its step 14 within
 600 seconds, so it is the one listed known issue of `make formal`.
 
+`make model` runs three Murphi models in Rumur, outside CI (interface specification,
+Protocol models): the page protocol with credit and quiesce, the staging pointers,
+and the staging pointers with the page commit two cycles after the last clean beat,
+where a poisoned beat or a failed check cancels a commit in its cycle. All three
+finish with no error, each in under a minute.
+
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
 across the twelve units, each to a copy of the design, runs the test named for it, and
 repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
@@ -238,8 +244,8 @@ Work on the block may land with known issues. These are the ones open now:
   review of their own: the page commit that waits two cycles for its tuple checks,
   the tag unit's reaction to a quiesce one cycle late (so an intake can be taken in
   the first quiesce cycle and is dropped by the clear), and the repeated stop of a
-  Write that a stream takes after its Abort. The protocol models do not include the
-  two-cycle commit.
+  Write that a stream takes after its Abort. The protocol model of the two-cycle
+  commit leaves out metadata reads, pages that end inside an entry, and credit.
 - `rtl/smb_qctx.v` and `rtl/smb_h2d.v` have grown past 1,000 lines and are due to be
   split.
 - `smb_qctx` (97,000 cells), `smb_dptr` (96,000), `smb_h2d` (130,000) and `smb_ctag`
