@@ -5,19 +5,20 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 600
+prove: depth 4
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL smb_fifo.v smb_rr_pick.v smb_h2d_drain.v drain_harness.sv --top drain_harness
+~prove: read_slang -D FORMAL smb_fifo.v smb_rr_pick.v smb_h2d_drain.v formal_start.sv drain_harness.sv --top drain_harness
+prove: read_slang -D FORMAL smb_fifo.v smb_rr_pick.v smb_h2d_drain.v formal_start.sv drain_harness.sv drain_inv.sv --top drain_harness
 prep -top drain_harness
 flatten
 memory_map
@@ -25,11 +26,13 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-prove: chformal -remove c:*q_order c:*q_read_claimed c:*q_skip_target c:q_write_order
 
 [files]
 ../../build/formal/small/smb_defs.vh
 ../../rtl/smb_fifo.v
 ../../rtl/smb_rr_pick.v
 ../../rtl/smb_h2d_drain.v
+formal_start.sv
 drain_harness.sv
+formal_inv.svh
+prove: drain_inv.sv

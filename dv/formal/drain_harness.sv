@@ -360,19 +360,15 @@ module drain_harness (
   end
 
 `ifdef FORMAL
-  logic init_done = 1'b0;
+  logic init_done;
 
-  always_ff @(posedge clk) begin
-    init_done <= 1'b1;
-  end
+  formal_start u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done)
+  );
 
-  // Start from reset and track one fixed read
-  always_comb begin
-    if (!init_done) begin
-      assume (!rst_n);
-    end
-  end
-
+  // Track one fixed read
   always_ff @(posedge clk) begin
     if (init_done) begin
       assume (track_index == $past(track_index));

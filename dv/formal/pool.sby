@@ -1,11 +1,14 @@
 [tasks]
 prove_small small
+induct_small small
 bmc_small small
 cover_small small
 
 [options]
 prove_small: mode prove
 prove_small: timeout 600
+induct_small: mode prove
+induct_small: depth 5
 bmc_small: mode bmc
 bmc_small: depth 16
 cover_small: mode cover
@@ -13,11 +16,13 @@ cover_small: depth 30
 
 [engines]
 prove_small: abc pdr
+induct_small: smtbmc bitwuzla
 bmc_small: smtbmc bitwuzla
 cover_small: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL smb_ram_1r1w.v smb_fifo.v smb_ctag_tagq.v smb_ctag_pool.v pool_harness.sv --top pool_harness
+~induct_small: read_slang -D FORMAL smb_ram_1r1w.v smb_fifo.v smb_ctag_tagq.v smb_ctag_pool.v formal_start.sv pool_harness.sv --top pool_harness
+induct_small: read_slang -D FORMAL smb_ram_1r1w.v smb_fifo.v smb_ctag_tagq.v smb_ctag_pool.v formal_start.sv pool_harness.sv pool_inv.sv --top pool_harness
 prep -top pool_harness
 flatten
 memory_map
@@ -25,8 +30,9 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-prove_small: chformal -remove c:p_exclusive c:p_ready_bound
+prove_small: chformal -remove c:p_exclusive
 bmc_small: chformal -remove c:p_avail c:p_admin_count c:p_inflight_nz
+induct_small: chformal -remove c:p_admin_count c:p_inflight_nz
 
 [files]
 small: ../../build/formal/small/smb_defs.vh
@@ -34,4 +40,7 @@ small: ../../build/formal/small/smb_defs.vh
 ../../rtl/smb_fifo.v
 ../../rtl/smb_ctag_tagq.v
 ../../rtl/smb_ctag_pool.v
+formal_start.sv
 pool_harness.sv
+formal_inv.svh
+induct_small: pool_inv.sv

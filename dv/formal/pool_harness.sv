@@ -139,18 +139,13 @@ module pool_harness (
   end
 
 `ifdef FORMAL
-  logic init_done = 1'b0;
+  logic init_done;
 
-  always_ff @(posedge clk) begin
-    init_done <= 1'b1;
-  end
-
-  // Start from reset
-  always_comb begin
-    if (!init_done) begin
-      assume (!rst_n);
-    end
-  end
+  formal_start u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done)
+  );
 
   always_ff @(posedge clk) begin
     if (init_done && rst_n) begin

@@ -24,7 +24,7 @@ for index in "${!rows[@]}"; do
   rm -rf "$work"
   mkdir -p "$work/rtl" "$work/dv/formal" "$work/build/formal"
   cp "$root"/rtl/*.v "$root"/rtl/*.vh "$work/rtl/"
-  cp "$root"/dv/formal/*.sv "$root"/dv/formal/*.sby "$root"/dv/formal/*.f "$root"/dv/formal/small_defs.sh \
+  cp "$root"/dv/formal/*.sv "$root"/dv/formal/*.svh "$root"/dv/formal/*.sby "$root"/dv/formal/*.f "$root"/dv/formal/small_defs.sh \
     "$work/dv/formal/"
   "$root/dv/formal/small_defs.sh" "$work/rtl/smb_defs.vh" "$work/build/formal/small/smb_defs.vh" >/dev/null
 

@@ -53,24 +53,17 @@ module tb_drain;
     b_error   = ($urandom_range(99) == 0);
   endtask
 
+  // Report progress
+  task automatic report(input int done);
+    $display("drain: %0d cycles, %0d staging reads, %0d skips, %0d tracked words", done, reads,
+             skips, tracked);
+  endtask
+
+  `include "tb_run.svh"
+
   initial begin
-    if ($value$plusargs("CYCLES=%d", cycles)) begin
-    end
-    stop = 1'b0;
     track_index = 3'($urandom);
-    drive(1'b1);
-    repeat (4) @(negedge clk) drive(1'b1);
-    for (int i = 0; i < cycles; i++) begin
-      @(negedge clk);
-      if ($urandom_range(999) == 0) begin
-        stop = !stop;
-      end
-      drive($urandom_range(19999) == 0);
-      if ((i + 1) % 5000 == 0) begin
-        $display("drain: %0d cycles, %0d staging reads, %0d skips, %0d tracked words", i + 1, reads,
-                 skips, tracked);
-      end
-    end
+    run_cycles(1000);
     if (reads == 0 || skips == 0 || tracked == 0) begin
       $error("drain: stimulus missed a case (reads %0d, skips %0d, tracked %0d)", reads, skips,
              tracked);
