@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/formal
 rtl/smb_h2d_stream.v
 dv/formal/stage_harness.sv
 dv/formal/stage_sva.sv

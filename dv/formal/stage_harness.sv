@@ -240,19 +240,41 @@ module stage_harness #(
     end
   end
 
-`ifdef FORMAL
-  logic init_done = 1'b0;
+  // Mark the entries written since the last failure, and only by beats of live reads.
+  // A failed tuple check clears them too, so a commit that ignored it would be seen.
+  localparam SEG = 1 << SEG_W;
+  logic [   SEG-1:0] fresh_reg;
+  wire               failure = beat_rollback || discard || (check_fail && taken_2);
+  wire  [   SEG_W:0] commit_ptr = pos_past[SEG_W+6:6];
+  wire  [   SEG_W:0] commit_span = commit_ptr - bnd_ptr;
+  logic              commit_fresh;
 
   always_ff @(posedge clk) begin
-    init_done <= 1'b1;
-  end
-
-  // Start from reset
-  always_comb begin
-    if (!init_done) begin
-      assume (!rst_n);
+    if (!rst_n || clear || failure) begin
+      fresh_reg <= '0;
+    end else if (beat_write) begin
+      fresh_reg[beat_entry] <= !head_stale;
     end
   end
+
+  // Check every entry that a commit now would add
+  always_comb begin
+    commit_fresh = 1'b1;
+    for (int e = 0; e < SEG; e++) begin
+      if (({1'b0, SEG_W'(e) - bnd_ptr[SEG_W-1:0]} < commit_span) && !fresh_reg[e]) begin
+        commit_fresh = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic init_done;
+
+  formal_start u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done)
+  );
 
   always_ff @(posedge clk) begin
     if (init_done && rst_n) begin
@@ -288,6 +310,12 @@ module stage_harness #(
 
       // A commit needs a clean beat two cycles earlier, with no discard since
       p_commit_clean : assert (!beat_commit || taken_2);
+
+      // A failure in the cycle of a page commit cancels that commit
+      p_fail_cancels : assert (!(beat_commit && beat_rollback));
+
+      // A commit adds only entries written since the last failure by live beats
+      p_commit_fresh : assert (!beat_commit || commit_fresh);
     end
   end
 
@@ -310,6 +338,11 @@ module stage_harness #(
       c_full : cover (fill_dist == SEG_SIZE);
       c_refetch_commit : cover (rolled_reg && beat_commit);
       c_wrap_rollback : cover (wrapped_reg && beat_rollback && (u_stream.out_beats_next != 7'd0));
+      c_poison_at_commit : cover (u_stream.check2_valid_reg && u_stream.check2_end_reg &&
+                                  u_stream.active && beat_valid && beat_error && !head_stale);
+      c_poison_after_commit : cover (commit_past && beat_valid && beat_error && !head_stale);
+      c_poison_before_commit : cover (u_stream.check1_valid_reg && u_stream.check1_end_reg &&
+                                      beat_valid && beat_error && !head_stale);
     end
   end
 `endif

@@ -23,7 +23,8 @@ module stage_sva (
     input logic [12:0] pos_now,
     input logic [12:0] pos_past,
     input logic [12:0] mark_now,
-    input logic        taken_2
+    input logic        taken_2,
+    input logic        commit_fresh
 );
 
   default clocking cb @(posedge clk);
@@ -54,6 +55,10 @@ module stage_sva (
   assert property (beat_commit && !clear |=> bnd_ptr == $past(pos_past[12:6]));
   p_commit_clean :
   assert property (beat_commit |-> taken_2);
+  p_fail_cancels :
+  assert property (!(beat_commit && beat_rollback));
+  p_commit_fresh :
+  assert property (beat_commit |-> commit_fresh);
   p_start_clean :
   assert property (start_take |-> wr_ptr == bnd_ptr);
 

@@ -33,6 +33,8 @@ module tb_stage;
   int full = 0;
   int metas = 0;
   int checks = 0;
+  int poison_at_commit = 0;
+  int poison_after_commit = 0;
 
   stage_harness u_harness (.*);
 
@@ -57,34 +59,35 @@ module tb_stage;
     issue       = ($urandom_range(9) < 7);
     beat_req    = ($urandom_range(9) < 6);
     beat_error  = ($urandom_range(99) < 3);
+    // Poison the beats around a page commit more often
+    if ((u_harness.u_stream.check1_valid_reg && u_harness.u_stream.check1_end_reg) ||
+        (u_harness.u_stream.check2_valid_reg && u_harness.u_stream.check2_end_reg) ||
+        u_harness.commit_past) begin
+      beat_error = ($urandom_range(1) == 0);
+    end
     check_fail  = ($urandom_range(99) == 0);
     tuple_room  = ($urandom_range(9) != 0);
     drain_step  = 7'($urandom_range(3));
   endtask
 
+  // Report progress
+  task automatic report(input int done);
+    $display("stage: %0d cycles, %0d commits, %0d rollbacks, %0d dropped beats, %0d writes", done,
+             commits, rollbacks, drops, writes);
+  endtask
+
+  `include "tb_run.svh"
+
   initial begin
-    if ($value$plusargs("CYCLES=%d", cycles)) begin
-    end
-    stop = 1'b0;
-    drive(1'b1);
-    repeat (4) @(negedge clk) drive(1'b1);
-    for (int i = 0; i < cycles; i++) begin
-      @(negedge clk);
-      // Hold stop for a while now and then
-      if ($urandom_range(499) == 0) begin
-        stop = !stop;
-      end
-      drive($urandom_range(19999) == 0);
-      if ((i + 1) % 5000 == 0) begin
-        $display("stage: %0d cycles, %0d commits, %0d rollbacks, %0d dropped beats, %0d writes",
-                 i + 1, commits, rollbacks, drops, writes);
-      end
-    end
-    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0 || metas == 0 || checks == 0) begin
-      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d, metadata %0d, check failures %0d)",
-             commits, rollbacks, drops, full, metas, checks);
+    run_cycles(500);
+    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0 || metas == 0 || checks == 0 ||
+        poison_at_commit == 0 || poison_after_commit == 0) begin
+      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d, metadata %0d, check failures %0d, poison at and after a commit %0d and %0d)",
+             commits, rollbacks, drops, full, metas, checks, poison_at_commit, poison_after_commit);
     end
     $display("stage: %0d cycles with the segment full", full);
+    $display("stage: %0d poisoned beats at a page commit, %0d one cycle after it", poison_at_commit,
+             poison_after_commit);
     $display("1 passed, 0 failed");
     $finish;
   end
@@ -99,6 +102,11 @@ module tb_stage;
       full      += int'(u_harness.fill_dist == 7'd64);
       metas     += int'(u_harness.meta_accept);
       checks    += int'(u_harness.u_stream.check_hit);
+      poison_at_commit += int'(u_harness.u_stream.active && u_harness.u_stream.check2_valid_reg &&
+                               u_harness.u_stream.check2_end_reg && u_harness.beat_valid &&
+                               u_harness.beat_error && !u_harness.head_stale);
+      poison_after_commit += int'(u_harness.commit_past && u_harness.beat_valid &&
+                                  u_harness.beat_error && !u_harness.head_stale);
     end
   end
 
