@@ -45,7 +45,7 @@ opt -fast
 setundef -anyseq
 prove: chformal -remove c:p_order c:p_occupancy c:p_write_room c:p_reload_bnd c:p_reload_fill c:p_start_clean c:p_drop_stale c:p_take_fresh
 prove: chformal -remove c:*i_queue_count c:*i_stale_* c:*i_idle_empty c:*i_out_beats c:*i_drop c:*i_beat_* c:*i_fresh_match c:*i_lanes c:*i_issue_* c:*i_page_* c:*i_bnd_order c:*i_wr_* c:*i_rest_clean c:*i_pages_done c:*i_mark
-prove: chformal -remove c:p_commit_fresh c:*i_fresh c:*i_past_order c:*i_check_idle c:*i_close_* c:*i_walk_left c:*i_end_* c:*i_live_room
+prove: chformal -remove c:p_commit_fresh c:*i_fresh c:*i_past_order c:*i_check_idle c:*i_check_page c:*i_check_drop c:*i_ahead c:*i_close_* c:*i_walk_left c:*i_end_* c:*i_live_room
 
 [files]
 ../../rtl/smb_defs.vh
