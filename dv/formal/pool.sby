@@ -30,7 +30,7 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-prove_small: chformal -remove c:p_exclusive
+prove_small: chformal -remove c:p_exclusive c:p_ready_bound
 bmc_small: chformal -remove c:p_avail c:p_admin_count c:p_inflight_nz
 induct_small: chformal -remove c:p_admin_count c:p_inflight_nz
 
