@@ -14,9 +14,9 @@ KNOWN         := $(CURDIR)/dv/formal/known_issues.list
 known          = grep -q '^$(1) ' $(KNOWN) && echo "formal: $(1) did not pass, listed as a known issue"
 
 # Longest first, so that make -j2 finishes soonest
-PROOFS := bmc-pool bmc-drain bmc-stage-seg bmc-stage prove-stage prove-drain prove-pool
+PROOFS := bmc-stage-seg prove-drain bmc-stage prove-stage prove-pool induct-pool
 
-.PHONY: all $(PROOFS) sim cover faults
+.PHONY: all $(PROOFS) bmc-drain bmc-pool prove-stage-seg sim cover faults
 
 all: $(PROOFS) sim
 	@echo "formal: every proof passed or is a listed known issue"
@@ -37,7 +37,11 @@ prove-pool: $(SMALL_DEFS)
 	@echo "formal: prove pool"
 	$(SBY) pool.sby prove_small -d ../../$(OUT)/pool_prove_small || { $(call known,$@); }
 
-# Bounded proofs of every property
+induct-pool: $(SMALL_DEFS)
+	@echo "formal: prove pool by induction"
+	$(SBY) pool.sby induct_small -d ../../$(OUT)/pool_induct_small || { $(call known,$@); }
+
+# Bounded proofs of the staging properties; the drain and pool tasks serve the planted faults
 bmc-stage:
 	@echo "formal: bounded stage"
 	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc || { $(call known,$@); }
@@ -53,6 +57,10 @@ bmc-drain: $(SMALL_DEFS)
 bmc-pool: $(SMALL_DEFS)
 	@echo "formal: bounded pool"
 	$(SBY) pool.sby bmc_small -d ../../$(OUT)/pool_bmc_small || { $(call known,$@); }
+
+prove-stage-seg:
+	@echo "formal: prove stage by induction, 8-entry segment"
+	$(SBY) stage.sby prove_seg -d ../../$(OUT)/stage_prove_seg || { $(call known,$@); }
 
 # Reachability of the cases the properties are about
 cover: $(SMALL_DEFS)

@@ -187,24 +187,30 @@ them a retried SQE read and a stalled SQE release in `smb_fetch`.
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
 3 queues, its detach port included (`dv/formal/README.rst`). Proved without a bound:
-the tag counts and the per-queue in-flight counts match a model, the drain takes only
-clean data and skips only failed commands, and in the staging stream the boundary
-moves only at a commit, two cycles after a clean page end, and then to the position
-the stream held after that page, the written entry is the write pointer, and at most
-eight reads are in flight (k-induction of length 3). Proved only to a bound: that a tag
-is never handed out while in use (16 cycles, past the first reuse of a freed tag at
-step 10 and a fully owned pool at step 11), the drain order (12 cycles), and the
-staging pointer order, occupancy, reload, clean start and drop properties (16 cycles at
-full size, far short of a full turn of the 64-entry segment). Every property is also a
+that a tag is never handed out while in use and a reserved tag is ready within three
+cycles (k-induction of length 5 with invariants that place every tag in exactly one
+place), the tag counts and the per-queue in-flight counts match a model, every drain
+property, the drain order and the skip targets included (k-induction of length 4), and
+in the staging stream the boundary moves only at a commit, two cycles after a clean
+page end, and then to the position the stream held after that page, a failure in the
+cycle of a commit cancels that commit, the written entry is the write pointer, and at
+most eight reads are in flight (k-induction of length 3). Proved only to a bound: the
+staging pointer order, occupancy, reload, clean start and drop properties, and that a
+commit adds only entries written since the last failure by live beats (16 cycles at
+full size, far short of a full turn of the 64-entry segment). The 8-entry staging
+proof, whose bound of 20 cycles would cover a full turn of the segment with a rollback
+and a drop count in flight, does not decide its step 14 within 600 seconds, and its
+inductive form with a stronger invariant set stays undecided, as does PDR, so it is
+the one listed known issue of `make formal`. Every property and invariant is also a
 concurrent assertion in a random simulation bench. Each proof runs under a 600-second
 limit, and a time-out or an undecided result fails the target unless the proof is
-listed in `dv/formal/known_issues.list`.
+listed in `dv/formal/known_issues.list`. `make formal` takes ten minutes, most of it
+the 8-entry proof's time limit, with the other proofs done in about six.
 
 The 8-entry staging proof found a real fault: a read that closes a command inside an
 entry could end one entry past the drain's room, and its partial last beat, written at
 once, overwrote an entry the drain had not read. The stream now keeps such a read
-inside the room. Since the fix the 8-entry proof does not decide its step 14 within
-600 seconds, so it is the one listed known issue of `make formal`.
+inside the room.
 
 `make model` runs three Murphi models in Rumur, outside CI (interface specification,
 Protocol models): the page protocol with credit and quiesce, the staging pointers,
@@ -234,10 +240,11 @@ Work on the block may land with known issues. These are the ones open now:
   reservation. Completed Asynchronous Event Requests, which hold none, wait apart.
 - Mutants M26 and M28 are waived with their reasons. Neither has a test that catches
   it or a finished equivalence proof.
-- The staging pointer order, occupancy, reload and drop properties are proved only to
-  16 cycles at full size. The proof with an 8-entry segment, whose bound of 20 cycles
-  covers a full turn of the segment with a rollback and a drop count in flight, does
-  not decide step 14 within its 600-second limit (`dv/formal/known_issues.list`).
+- The staging pointer order, occupancy, reload and drop properties, and the commit of
+  only fresh entries, are proved only to 16 cycles at full size. The proof with an
+  8-entry segment, whose bound of 20 cycles covers a full turn of the segment with a
+  rollback and a drop count in flight, does not decide step 14 within its 600-second
+  limit, and its inductive form is undecided (`dv/formal/known_issues.list`).
 - One cover point of the checkers is never hit: a Read stop that withdraws a host
   write address that the host port has not yet taken (`smb_d2h`).
 - The changes of this release that touch the architecture have not had a design
