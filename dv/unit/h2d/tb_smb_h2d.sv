@@ -530,6 +530,14 @@ module tb_smb_h2d;
     return frame_next << 12;
   endfunction
 
+  // Append one host page to a command
+  function automatic void add_page(Cmd c, longint unsigned a, int len, int off);
+    c.pg_addr.push_back(a);
+    c.pg_len.push_back(len);
+    c.pg_off.push_back(off);
+    by_frame[a>>12] = c;
+  endfunction
+
   // Build a command and its host pages
   function automatic Cmd make_cmd(int bytes, bit aligned, int mode, bit move, bit urgent);
     Cmd c = new;
@@ -565,10 +573,7 @@ module tb_smb_h2d;
         if (len > 4096 - int'(a % 4096)) len = 4096 - int'(a % 4096);
       end
       if (len > left) len = left;
-      c.pg_addr.push_back(a);
-      c.pg_len.push_back(len);
-      c.pg_off.push_back(off);
-      by_frame[a>>12] = c;
+      add_page(c, a, len, off);
       left -= len;
       off += len;
       a = new_frame();
@@ -1438,12 +1443,70 @@ module tb_smb_h2d;
     c.bytes = pages * len;
     for (int p = 0; p < pages; p++) begin
       longint unsigned a = new_frame() + len * $urandom_range(0, 4096 / len - 1);
-      c.pg_addr.push_back(a);
-      c.pg_len.push_back(len);
-      c.pg_off.push_back(len * p);
-      by_frame[a>>12] = c;
+      add_page(c, a, len, len * p);
     end
   endfunction
+
+  // Whole 4 KiB pages, each in a frame of its own
+  function automatic void set_frames(Cmd c, int pages);
+    c.pg_addr.delete();
+    c.pg_len.delete();
+    c.pg_off.delete();
+    c.bytes = 4096 * pages;
+    for (int p = 0; p < pages; p++) add_page(c, new_frame(), 4096, 4096 * p);
+  endfunction
+
+  // Open every port and feed at once, with a fixed host latency
+  task automatic open_knobs(int latency, int b_latency);
+    lat_min = latency;
+    lat_max = latency;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_lat_max = b_latency;
+    rsv_ready_pct = 100;
+    walk_ready_pct = 100;
+    pg_pct = 100;
+    dd_ready_pct = 100;
+    feed_pct = 100;
+    in_order_host = 1;
+  endtask
+
+  // Take back the pass of a finished phase when a later check of it failed
+  task automatic retract_pass(int errors_before);
+    if ((errors != errors_before) && (pass > 0)) begin
+      pass--;
+      failed++;
+    end
+  endtask
+
+  // Fail a finished phase whose case was never reached
+  task automatic not_reached(string name);
+    fail({name, ": the case was not reached"});
+    pass--;
+    failed++;
+  endtask
+
+  // Finish a throughput phase of 128 KiB Writes and fail it below 40 bytes per cycle
+  task automatic finish_throughput(string name, string label, int commands);
+    longint unsigned t_end;
+    real rate;
+    int pass_before;
+    pass_before = pass;
+    finish_phase(name, 400000, pass, failed);
+    t_end = cycle - 50;
+    rate  = real'(commands) * 131072.0 / real'(t_end - t_start);
+    $display("[%0t] %s: %0.1f bytes per cycle over %0d cycles", $time, label, rate,
+             t_end - t_start);
+    if (rate < 40.0) begin
+      errors++;
+      $error("%s %0.1f bytes per cycle is below 40", label, rate);
+      if (pass > pass_before) begin
+        pass--;
+        failed++;
+      end
+    end
+  endtask
 
   // Poison one beat of a page, once or on the refetch as well
   function automatic void poison_beat(Cmd c, int page, int beat, bit twice);
@@ -1453,6 +1516,12 @@ module tb_smb_h2d;
     c.inj_decerr = 0;
     c.inj_left = twice ? 2 : 1;
     c.inj_sent = c.inj_left;
+  endfunction
+
+  // Move the planted poison to the last beat of its page
+  function automatic void poison_last_beat(Cmd c);
+    c.inj_slverr = 0;
+    c.inj_beat = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
   endfunction
 
   // 128 KiB Write whose fifth page fails by the given cause
@@ -1547,10 +1616,7 @@ module tb_smb_h2d;
         fail($sformatf("%s: next Write did not complete", name));
       if ((cause >= 1) && (a.written.size() >= 2048))
         fail($sformatf("%s: every beat of the failed Write reached DRAM", name));
-      if ((errors != errors_before) && (pass > 0)) begin
-        pass--;
-        failed++;
-      end
+      retract_pass(errors_before);
     end
     default_knobs();
   endtask
@@ -1561,18 +1627,7 @@ module tb_smb_h2d;
     string name = twice ? "commit_meets_second_failure" : "commit_meets_rollback";
     int hits[int];
     start_phase(name);
-    lat_min = 16;
-    lat_max = 16;
-    ar_ready_pct = 100;
-    aw_ready_pct = 100;
-    w_ready_pct = 100;
-    b_lat_max = 4;
-    rsv_ready_pct = 100;
-    walk_ready_pct = 100;
-    pg_pct = 100;
-    dd_ready_pct = 100;
-    feed_pct = 100;
-    in_order_host = 1;
+    open_knobs(16, 4);
     for (int beat = 0; beat < 2; beat++) begin
       for (int gap = 1; gap <= 4; gap++) begin
         Cmd c = make_cmd(4096, 1, twice ? MODE_DOUBLE : MODE_SINGLE, 0, 0);
@@ -1595,10 +1650,7 @@ module tb_smb_h2d;
       for (int g = 1; g <= 5; g++)
       if (!hits.exists(g))
         fail($sformatf("%s: no poisoned beat %0d cycles after the last beat of page 7", name, g));
-      if ((errors != errors_before) && (pass > 0)) begin
-        pass--;
-        failed++;
-      end
+      retract_pass(errors_before);
     end
     default_knobs();
   endtask
@@ -1754,8 +1806,7 @@ module tb_smb_h2d;
       c.pitype = 1;
       c.reftag = $urandom;
       c.apptag = $urandom;
-      c.inj_slverr = 0;
-      c.inj_beat = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
+      poison_last_beat(c);
       c.tag = -1;
       feed_q.push_back(c);
     end
@@ -1818,8 +1869,7 @@ module tb_smb_h2d;
           0,
           0
       );
-      c.inj_slverr = 0;
-      c.inj_beat = (c.pg_addr[c.inj_page] + c.pg_len[c.inj_page] - 1) & ~64'd63;
+      poison_last_beat(c);
       feed_q.push_back(c);
     end
     finish_phase("pract_clear_last_beat", 400000, pass, failed);
@@ -1890,9 +1940,7 @@ module tb_smb_h2d;
       $display("[%0t] stop_while_draining: %0d stops behind a draining command, %0d aborted",
                $time, overlap_seen, aborted);
       if ((overlap_seen == 0) || (aborted == 0)) begin
-        fail("stop_while_draining: the case was not reached");
-        pass--;
-        failed++;
+        not_reached("stop_while_draining");
       end
     end
     default_knobs();
@@ -1921,9 +1969,7 @@ module tb_smb_h2d;
           "[%0t] stop_mid_transfer: %0d stopped, %0d with part of their data in DRAM, %0d stray stops",
           $time, stopped, stops_mid, stops_stray);
       if ((stopped == 0) || (stops_mid == 0) || (stops_stray == 0)) begin
-        fail("stop_mid_transfer: the case was not reached");
-        pass--;
-        failed++;
+        not_reached("stop_mid_transfer");
       end
     end
     stray_pct = 0;
@@ -1944,9 +1990,7 @@ module tb_smb_h2d;
       $display("[%0t] stop_tag_while_draining: %0d stops behind a draining command, %0d stopped",
                $time, stops_behind, stopped);
       if ((stops_behind == 0) || (stopped == 0)) begin
-        fail("stop_tag_while_draining: the case was not reached");
-        pass--;
-        failed++;
+        not_reached("stop_tag_while_draining");
       end
     end
     default_knobs();
@@ -2028,98 +2072,25 @@ module tb_smb_h2d;
 
     // Throughput: 128 KiB writes at 320 cycles of host latency
     start_phase("throughput");
-    lat_min = 320;
-    lat_max = 320;
-    ar_ready_pct = 100;
-    aw_ready_pct = 100;
-    w_ready_pct = 100;
-    b_lat_max = 1;
-    rsv_ready_pct = 100;
-    walk_ready_pct = 100;
-    pg_pct = 100;
-    dd_ready_pct = 100;
-    feed_pct = 100;
-    in_order_host = 1;
+    open_knobs(320, 1);
     add_cmds(32, MODE_NONE, 1, 1);
-    foreach (feed_q[i]) begin
-      Cmd c;
-      c = feed_q[i];
-      c.pg_addr.delete();
-      c.pg_len.delete();
-      c.pg_off.delete();
-      c.bytes = 131072;
-      for (int p = 0; p < 32; p++) begin
-        longint unsigned a;
-        a = new_frame();
-        c.pg_addr.push_back(a);
-        c.pg_len.push_back(4096);
-        c.pg_off.push_back(4096 * p);
-        by_frame[a>>12] = c;
-      end
-    end
+    foreach (feed_q[i]) set_frames(feed_q[i], 32);
     t_start = cycle;
-    begin
-      longint unsigned t_end;
-      real rate;
-      int pass_before;
-      pass_before = pass;
-      finish_phase("throughput", 400000, pass, failed);
-      t_end = cycle - 50;
-      rate  = 32.0 * 131072.0 / real'(t_end - t_start);
-      $display("[%0t] throughput: %0.1f bytes per cycle over %0d cycles", $time, rate,
-               t_end - t_start);
-      if (rate < 40.0) begin
-        errors++;
-        $error("throughput %0.1f bytes per cycle is below 40", rate);
-        if (pass > pass_before) begin
-          pass--;
-          failed++;
-        end
-      end
-    end
+    finish_throughput("throughput", "throughput", 32);
 
     // Throughput of 128 KiB writes with host metadata checked, at the same host latency
     start_phase("throughput_metadata");
     for (int i = 0; i < 16; i++) begin
       Cmd c;
       c = make_host_cmd(512, 0, 1, MODE_NONE, FAULT_NONE, 0, 0);
-      c.pg_addr.delete();
-      c.pg_len.delete();
-      c.pg_off.delete();
-      c.bytes = 131072;
       c.prchk = 3'b111;
-      for (int p = 0; p < 32; p++) begin
-        longint unsigned a;
-        a = new_frame();
-        c.pg_addr.push_back(a);
-        c.pg_len.push_back(4096);
-        c.pg_off.push_back(4096 * p);
-        by_frame[a>>12] = c;
-      end
+      set_frames(c, 32);
       place_meta(c, 0);
       make_host_tuples(c, FAULT_NONE, 0);
       feed_q.push_back(c);
     end
     t_start = cycle;
-    begin
-      longint unsigned t_end;
-      real rate;
-      int pass_before;
-      pass_before = pass;
-      finish_phase("throughput_metadata", 400000, pass, failed);
-      t_end = cycle - 50;
-      rate  = 16.0 * 131072.0 / real'(t_end - t_start);
-      $display("[%0t] throughput with host metadata: %0.1f bytes per cycle over %0d cycles", $time,
-               rate, t_end - t_start);
-      if (rate < 40.0) begin
-        errors++;
-        $error("throughput with host metadata %0.1f bytes per cycle is below 40", rate);
-        if (pass > pass_before) begin
-          pass--;
-          failed++;
-        end
-      end
-    end
+    finish_throughput("throughput_metadata", "throughput with host metadata", 16);
 
     $display("%0d passed, %0d failed", pass, failed);
     if (failed != 0) $error("h2d unit testbench failed");
