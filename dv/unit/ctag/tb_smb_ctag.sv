@@ -1414,9 +1414,16 @@ module tb_smb_ctag;
       abort_sqid = $urandom_range(1, 128);
       abort_cid  = cid;
     end
+    send_abort(abort_sqid, abort_cid);
+  endtask
+
+  // Raise an Abort request for one key
+  task automatic send_abort(input int sqid, input int cid);
+    abort_sqid = sqid;
+    abort_cid  = cid;
     abr_valid  = 1'b1;
-    abr_sqid   = abort_sqid[7:0];
-    abr_cid    = abort_cid[15:0];
+    abr_sqid   = sqid[7:0];
+    abr_cid    = cid[15:0];
     abort_open = 1'b1;
     abort_sent++;
   endtask
@@ -1556,9 +1563,7 @@ module tb_smb_ctag;
     repeat (10) @(posedge clk);
     if (in_use_count != NTAG) fail($sformatf("only %0d tags in use", in_use_count));
     if (tag_avail != 0) fail($sformatf("tag_avail %0d with the pool full", tag_avail));
-    be_hold = 1'b0;
-    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 200);
-    drain(40000);
+    release_back_end(200, 40000);
     gen_flush_only  = 0;
     gen_invalid_pct = 20;
     gen_drop_pct    = 5;
@@ -1579,18 +1584,10 @@ module tb_smb_ctag;
     gen_flush_only = 0;
     // Writes only, so every record comes from this test
     force_writes = 1;
-    gen_limit = 12;
-    gen_made = 0;
-    gen_on = 1'b1;
-    while (gen_made < 12) @(posedge clk);
-    gen_on = 1'b0;
+    run_traffic_no_drain(12);
     repeat (40) @(posedge clk);
     gen_urgent_pct = 100;
-    gen_limit = 1;
-    gen_made = 0;
-    gen_on = 1'b1;
-    while (gen_made < 1) @(posedge clk);
-    gen_on = 1'b0;
+    run_traffic_no_drain(1);
     repeat (40) @(posedge clk);
     h2dq_hold = 1'b0;
     drain(20000);
@@ -1651,12 +1648,7 @@ module tb_smb_ctag;
     // The open request ends without an answer
     if (!abort_open) fail("no Abort request open at the quiesce");
     abort_open = 1'b0;
-    waited = 0;
-    while (!idle && waited < 100) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!idle) fail("not idle 100 cycles into a quiesce");
+    wait_quiesce_idle(waited);
     // Outputs follow a registered copy of the stop, so they are held from its second cycle
     if (waited == 0) @(posedge clk);
     repeat (5) begin
@@ -1664,11 +1656,7 @@ module tb_smb_ctag;
       if (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid)
         fail("an output is valid during a quiesce");
     end
-    @(negedge clk);
-    qsc_clear = 1'b1;
-    @(negedge clk);
-    qsc_clear = 1'b0;
-    model_reset();
+    clear_quiesce();
     sent_moves.delete();
     be_hold = 1'b0;
     hold_send = 1'b0;
@@ -1677,14 +1665,10 @@ module tb_smb_ctag;
     if (sq_inflight_nz != '0) fail("in-flight counts not zero after clear");
     qsc_stop = 1'b0;
     first_tag_seen = -1;
-    gen_admin_pct = 0;
-    gen_invalid_pct = 0;
-    gen_drop_pct = 0;
+    quiet_traffic();
     run_traffic(200, 30000);
     if (first_tag_seen != 0) fail($sformatf("first tag after clear %0d, not 0", first_tag_seen));
-    gen_admin_pct = 5;
-    gen_invalid_pct = 20;
-    gen_drop_pct = 5;
+    normal_traffic();
     finish_case("quiesce_clear", e0);
   endtask
 
@@ -1747,6 +1731,32 @@ module tb_smb_ctag;
                      abort_sqid, abort_cid, dut.u_cid.ab_state_reg, dut.u_cid.ab_wait_reg));
   endtask
 
+  // Let the held back end answer within the given spread of cycles, then drain
+  task automatic release_back_end(input int spread, input int limit);
+    be_hold = 1'b0;
+    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, spread);
+    drain(limit);
+  endtask
+
+  // Wait for the unit to go idle in a quiesce
+  task automatic wait_quiesce_idle(output int waited);
+    waited = 0;
+    while (!idle && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle) fail("not idle 100 cycles into a quiesce");
+  endtask
+
+  // End a quiesce with a clear pulse, as the register unit does
+  task automatic clear_quiesce();
+    @(negedge clk);
+    qsc_clear = 1'b1;
+    @(negedge clk);
+    qsc_clear = 1'b0;
+    model_reset();
+  endtask
+
   task automatic quiet_traffic();
     gen_invalid_pct = 0;
     gen_admin_pct   = 0;
@@ -1789,9 +1799,7 @@ module tb_smb_ctag;
     $display("[%0d]   %0d stops for %0d held commands found", cycle, stops_seen - stops0,
              stops_required - required0);
     if (stops_required == required0) fail("no held command was found, so no stop was checked");
-    be_hold = 1'b0;
-    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
-    drain(20000);
+    release_back_end(50, 20000);
     normal_traffic();
     finish_case("abort_directed", e0);
   endtask
@@ -1809,13 +1817,7 @@ module tb_smb_ctag;
     if (send_q.size() != 4) fail($sformatf("%0d entries waiting, expected 4", send_q.size()));
     target = send_q[2].sqe[31:16];
     @(negedge clk);
-    abr_valid  = 1'b1;
-    abr_sqid   = 8'd9;
-    abr_cid    = target[15:0];
-    abort_sqid = 9;
-    abort_cid  = target;
-    abort_open = 1'b1;
-    abort_sent++;
+    send_abort(9, target);
     repeat (60) @(posedge clk);
     if (!abort_open) fail("abort answered while its SQ still had entries on the way");
     hold_send = 1'b0;
@@ -1850,18 +1852,14 @@ module tb_smb_ctag;
       fail($sformatf("%0d unindexed events, expected 8", unindexed_events - ev0));
     // The first twelve are indexed, the last eight are not
     @(negedge clk);
-    abr_valid = 1'b1; abr_sqid = 8'd17; abr_cid = same_set[19][15:0];
-    abort_sqid = 17; abort_cid = same_set[19]; abort_open = 1'b1; abort_sent++;
+    send_abort(17, same_set[19]);
     wait_answer();
     if (abort_last_found) fail("an unindexed command was found");
     @(negedge clk);
-    abr_valid = 1'b1; abr_sqid = 8'd17; abr_cid = same_set[10][15:0];
-    abort_sqid = 17; abort_cid = same_set[10]; abort_open = 1'b1; abort_sent++;
+    send_abort(17, same_set[10]);
     wait_answer();
     if (!abort_last_found) fail("a command in the overflow was not found");
-    be_hold = 1'b0;
-    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
-    drain(20000);
+    release_back_end(50, 20000);
     cid_list.delete();
     normal_traffic();
     finish_case("cid_overflow", e0);
@@ -1885,8 +1883,7 @@ module tb_smb_ctag;
     // Abort one command of the SQ first, its answer decides its status
     foreach (cmds[c]) if (aborted < 0 && cmds[c].qid == 21) aborted = c;
     @(negedge clk);
-    abr_valid = 1'b1; abr_sqid = 8'd21; abr_cid = aborted[15:0];
-    abort_sqid = 21; abort_cid = aborted; abort_open = 1'b1; abort_sent++;
+    send_abort(21, aborted);
     wait_answer();
     if (!abort_last_found) fail($sformatf("held cid %0d of SQ 21 not found", aborted));
 
@@ -1901,9 +1898,7 @@ module tb_smb_ctag;
     sq_deleting[21] = 1'b1;
     $display("[%0d]   SQ 21 deleting with %0d commands open", cycle, victims);
     if (victims == 0) fail("no command of SQ 21 was open at the deletion");
-    be_hold = 1'b0;
-    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 50);
-    drain(20000);
+    release_back_end(50, 20000);
     @(negedge clk);
     sq_deleting[21] = 1'b0;
     gen_qid = -1;
@@ -1984,9 +1979,7 @@ module tb_smb_ctag;
     repeat (200) @(posedge clk);
     tmo_pct = 0;
     repeat (4) @(posedge clk);
-    be_hold = 1'b0;
-    foreach (evq[EV_BEC][k]) evq[EV_BEC][k].due = cycle + rand_range(1, 100);
-    drain(20000);
+    release_back_end(100, 20000);
     $display("[%0d]   %0d timeouts, %0d stops", cycle, tmo_sent - sent0, tmo_stops - stops0);
     if (tmo_sent == sent0) fail("no timeout was sent");
     if (tmo_stops - stops0 != tmo_sent - sent0)
@@ -2027,11 +2020,7 @@ module tb_smb_ctag;
       int waited = 0;
       int push_at = -99;
       hold_send = 1'b1;
-      gen_limit = 1;
-      gen_made = 0;
-      gen_on = 1'b1;
-      while (gen_made < 1) @(posedge clk);
-      gen_on = 1'b0;
+      run_traffic_no_drain(1);
       hold_send = 1'b0;
 
       // Raise the stop k cycles after the handshake and watch the mailbox push
@@ -2057,26 +2046,14 @@ module tb_smb_ctag;
       if (push_at > 0) fail($sformatf("mailbox push in quiesce cycle %0d", push_at));
 
       // End the quiesce as the register unit does
-      waited = 0;
-      while (!idle && waited < 100) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (!idle) fail("not idle 100 cycles into a quiesce");
-      @(negedge clk);
-      qsc_clear = 1'b1;
-      @(negedge clk);
-      qsc_clear = 1'b0;
-      model_reset();
+      wait_quiesce_idle(waited);
+      clear_quiesce();
       @(negedge clk);
       qsc_stop = 1'b0;
     end
     if (!hit.exists(0)) fail("no mailbox push met the first quiesce cycle");
     if (!hit.exists(-1)) fail("no mailbox push came just before the quiesce");
-    gen_qid = -1;
-    gen_admin_pct = 5;
-    gen_invalid_pct = 20;
-    gen_drop_pct = 5;
+    normal_traffic();
     finish_case("mailbox_stop_cycles", e0);
   endtask
 
