@@ -9,6 +9,8 @@ list=$1
 known=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+# shellcheck source=dv/results.sh
+. dv/results.sh
 out=build/test
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
@@ -24,35 +26,16 @@ run_one() {
   timeout "${TEST_TIMEOUT:-1200}" "$sim" "$log" "$top" "$seed" $rest
   local rc=$?
   local result=FAIL
-  if [ $rc -eq 0 ] && grep -Eq '^[[:space:]]*[1-9][0-9]* passed, 0 failed[[:space:]]*$' "$log"; then
+  if [ $rc -eq 0 ] && log_passed "$log"; then
     result=PASS
   fi
   echo "$result $name ($((SECONDS - start)) s)" | tee "$out/$name.result"
 }
-export -f run_one
+export -f run_one log_passed
 export out sim
 
 echo "Running $(grep -cvE '^\s*(#|$)' "$list") tests from $list on $jobs jobs"
 grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
-pass=0
-fail=0
-unexpected=0
-while read -r name _; do
-  case "$name" in ''|'#'*) continue ;; esac
-  if grep -q '^PASS' "$out/$name.result" 2>/dev/null; then
-    pass=$((pass + 1))
-  else
-    fail=$((fail + 1))
-    if grep -qE "^$name( |$)" "$known" 2>/dev/null; then
-      echo "known issue: $name (log $out/$name.log)"
-    else
-      echo "FAILED: $name (log $out/$name.log)"
-      tail -n 20 "$out/$name.log" 2>/dev/null | sed 's/^/    /'
-      unexpected=$((unexpected + 1))
-    fi
-  fi
-done <"$list"
-
-echo "$pass passed, $fail failed"
-[ "$unexpected" -eq 0 ]
+# shellcheck disable=SC2046
+report_results "$out" "$known" $(grep -vE '^\s*(#|$)' "$list" | awk '{print $1}')

@@ -16,6 +16,8 @@ list=$(realpath "$1")
 known=$(realpath -m "${2:-/dev/null}")
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
+# shellcheck source=dv/results.sh
+. dv/results.sh
 
 out=build/verilator
 jobs=${JOBS:-$(nproc)}
@@ -80,7 +82,7 @@ run_one() {
   if [ -x "$out/$build/sim" ]; then
     timeout "${TEST_TIMEOUT:-1200}" "$out/$build/sim" "${args[@]}" "${plus[@]}" >"$log" 2>&1
     local rc=$?
-    if [ $rc -eq 0 ] && grep -Eq '^[[:space:]]*[1-9][0-9]* passed, 0 failed[[:space:]]*$' "$log"; then
+    if [ $rc -eq 0 ] && log_passed "$log"; then
       result=PASS
     fi
   else
@@ -88,7 +90,7 @@ run_one() {
   fi
   echo "$result $name ($((SECONDS - start)) s)" | tee "$out/logs/$name.result"
 }
-export -f run_one
+export -f run_one log_passed
 export out
 
 # Run the tests
@@ -96,23 +98,5 @@ echo "running $(wc -l <<<"$tests") tests on $jobs jobs"
 xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <<<"$tests"
 
 # Count the results
-pass=0
-fail=0
-unexpected=0
-while read -r _ name _; do
-  if grep -q '^PASS' "$out/logs/$name.result" 2>/dev/null; then
-    pass=$((pass + 1))
-    continue
-  fi
-  fail=$((fail + 1))
-  if grep -qE "^$name( |$)" "$known" 2>/dev/null; then
-    echo "known issue: $name (log $out/logs/$name.log)"
-  else
-    echo "FAILED: $name (log $out/logs/$name.log)"
-    tail -n 20 "$out/logs/$name.log" 2>/dev/null | sed 's/^/    /'
-    unexpected=$((unexpected + 1))
-  fi
-done <<<"$tests"
-
-echo "$pass passed, $fail failed"
-[ "$unexpected" -eq 0 ]
+# shellcheck disable=SC2046
+report_results "$out/logs" "$known" $(awk '{print $2}' <<<"$tests")
