@@ -4,6 +4,7 @@ dv/checkers/smb_cq_chk.sv
 dv/checkers/smb_ctag_chk.sv
 dv/checkers/smb_d2h_chk.sv
 dv/checkers/smb_dptr_chk.sv
+dv/checkers/smb_dptr_walk_chk.sv
 dv/checkers/smb_err_chk.sv
 dv/checkers/smb_fetch_chk.sv
 dv/checkers/smb_h2d_chk.sv
