@@ -2,8 +2,8 @@
 
 # Read the words of the command line
 set usage "gatesyn tools/synth.tcl top=NAME list=FILE.f sdc=FILE out=DIR\
- \[define=NAME\]... \[keep=MODULE\]... \[threads=N\] \[platform=DIR\]"
-array set option {top "" list "" sdc "" out "" threads 1 platform ""}
+ \[define=NAME\]... \[keep=MODULE\]... \[threads=N\] \[platform=DIR\] \[stages=DIR\]"
+array set option {top "" list "" sdc "" out "" threads 1 platform "" stages ""}
 set defines {}
 set kept {}
 foreach word $argv {
@@ -96,6 +96,15 @@ foreach dir $includes {
 foreach name $defines {
   lappend read_words -define $name
 }
+# Keep every register in its source polarity and the steps as hints when the
+# netlist goes on to an equivalence check
+set synth_words {}
+if {$option(stages) ne ""} {
+  set_design_rules -same_polarity
+  file mkdir $option(stages)
+  lappend synth_words -stages $option(stages)
+}
+
 puts "synth: $top: [llength $sources] sources, defines {$defines}"
 read_rtl {*}$read_words $sources
 
@@ -109,7 +118,7 @@ read_sdc $option(sdc)
 # Synthesize
 set start [clock seconds]
 puts "synth: $top: synthesizing on $option(threads) threads"
-synthesize
+synthesize {*}$synth_words
 puts "synth: $top: done in [expr {[clock seconds] - $start}] s"
 
 # Write the netlist and reports
