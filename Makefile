@@ -17,7 +17,12 @@ LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module 
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 RTL_SOURCES    := $(wildcard rtl/*.v)
 
-.PHONY: all lint elab test coverage formal mutants model synth clean
+PNR_DIR   := build/pnr
+PNR_UNITS ?= smb_be smb_pi smb_arb smb_fetch smb_hif smb_regs smb_cq smb_d2h smb_err \
+             smb_dptr smb_qctx smb_h2d smb_ctag
+PNR_CORES ?= 4
+
+.PHONY: all lint elab test coverage formal mutants model synth pnr pnr-table gls clean
 
 all: lint elab test
 
@@ -65,6 +70,25 @@ model:
 synth:
 	$(SYNTH_CMD) -o $(SYNTH_DIR) -f $(RTL_LIST) -s syn/$(TOP).sdc -t $(TOP) \
 	  $(addprefix -D ,$(SYNTH_DEFINES)) $(SYNTH_UNITS)
+
+# Synthesize, place and route each unit alone, one at a time, and prove each routed
+# netlist equal to its RTL
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  PNR_SYNTH_CMD=$(abspath $(PNR_SYNTH_CMD)) PNR_ROUTER=$(PNR_ROUTER) \
+	  EQUIV_CMD=$(abspath $(EQUIV_CMD)) PNR_ROUTER_VARS="$(PNR_ROUTER_VARS)" NUM_CORES=$(PNR_CORES) \
+	  syn/pnr.sh $$unit $(PNR_DIR)/$$unit; \
+	done
+	syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+# Table of the layouts already run
+pnr-table:
+	syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+# The synthesized whole design runs prp1_rw and leaves reset with its controls known
+gls:
+	$(GLS_CMD) build/gls $(RTL_LIST) $(PNR_CORES)
 
 clean:
 	rm -rf build

@@ -14,6 +14,9 @@ export VERILOG_INCLUDE_DIRS = $(SMB_HOME)/rtl
 export VERILOG_DEFINES = -D SMB_ASAP7_MACROS
 export SDC_FILE = $(SMB_HOME)/syn/smb_top.sdc
 
+# Sign off on the clock's own uncertainty, without the margin kept for synthesis
+export SMB_SYNTH_MARGIN = 0
+
 # Register-file macros behind the RAM wrapper
 SMB_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
@@ -27,6 +30,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold to a margin before routing, because the routed wires of the fast
+# corner took up to 6 ps from paths that had just met
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
@@ -34,3 +41,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SMB_HOME)/syn/time_reset.tcl
+
+# Report both corners, the worst paths and the unrouted nets for the table
+export POST_FINAL_REPORT_TCL = $(SMB_HOME)/syn/final_checks.tcl
