@@ -1,0 +1,1 @@
+dv/gls/tb_reset_x.sv
