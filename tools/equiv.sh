@@ -41,6 +41,9 @@ for name in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT
   libs+=("$lib_dir/asap7sc7p5t_$name")
 done
 macros=(fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64)
+for macro in "${macros[@]}"; do
+  libs+=("$lib_dir/$macro.lib")
+done
 
 # Stage the inputs one folder below the real folder the check runs in
 rm -rf "$out"
