@@ -78,7 +78,7 @@ pnr:
 	@for unit in $(PNR_UNITS); do \
 	  PNR_SYNTH_CMD=$(abspath $(PNR_SYNTH_CMD)) PNR_ROUTER=$(PNR_ROUTER) \
 	  EQUIV_CMD=$(abspath $(EQUIV_CMD)) PNR_ROUTER_VARS="$(PNR_ROUTER_VARS)" NUM_CORES=$(PNR_CORES) \
-	  syn/pnr.sh $$unit $(PNR_DIR)/$$unit; \
+	  syn/pnr.sh $$unit $(PNR_DIR)/$$unit || echo "pnr: $$unit failed"; \
 	done
 	syn/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
 

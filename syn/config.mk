@@ -39,8 +39,14 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Allow a pin on every track of the die edge, because the units with 512-bit
+# buses (smb_hif has 3,387 pins) need more positions than the default spacing of
+# two tracks gives
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SMB_HOME)/syn/time_reset.tcl
+export POST_CTS_TCL = $(SMB_HOME)/syn/repair_hold.tcl
 
 # Report both corners, the worst paths and the unrouted nets for the table
 export POST_FINAL_REPORT_TCL = $(SMB_HOME)/syn/final_checks.tcl
