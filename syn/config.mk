@@ -34,8 +34,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # corner took up to 6 ps from paths that had just met
 export HOLD_SLACK_MARGIN = 20
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan. The units past 40,000 cells carry several 512-bit paths, and at 40 %
+# smb_d2h left over 3,000 violations after six passes of the detailed router, so
+# these get a larger core.
+SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
+export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,40)
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
