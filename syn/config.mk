@@ -34,18 +34,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # corner took up to 6 ps from paths that had just met
 export HOLD_SLACK_MARGIN = 20
 
-# Floorplan. The units past 40,000 cells carry several 512-bit paths, and at 40 %
-# smb_d2h left over 3,000 violations after six passes of the detailed router, so
-# these get a larger core.
+# Floorplan. The units past 40,000 cells carry several 512-bit paths and get a
+# larger core. smb_hif has 3,387 pins, which need 325 um of die edge at the
+# default pin spacing of two tracks. A pin on every track left M4 spacing faults
+# at the die edge that the router could not clear.
 SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
-export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,40)
+SMB_PIN_BOUND_UNITS = smb_hif
+export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),18,40))
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Allow a pin on every track of the die edge, because the units with 512-bit
-# buses (smb_hif has 3,387 pins) need more positions than the default spacing of
-# two tracks gives
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SMB_HOME)/syn/time_reset.tcl
