@@ -160,6 +160,71 @@ Area grew with SGL walking, host metadata and the retiming: `smb_dptr` holds
 per-walker SGL state and a second line memory. `build/synth/report.txt` lists the worst paths of every
 design. Place and route (`make pnr`) is not set up yet.
 
+## Layout
+
+`make pnr` takes each unit alone through synthesis, placement and routing in the
+stock OpenROAD flow on the ASAP7 platform, and proves each routed netlist equal to
+the unit's RTL, with the register-file macros compared at their pins. `make pnr
+PNR_UNITS=smb_be` lays out one unit, and `make pnr-table` prints the table again
+from the reports already in `build/pnr/`. The units are laid out one at a time on
+four cores (`PNR_CORES`).
+
+Every unit uses the settings of `syn/config.mk` and the constraints of
+`syn/smb_top.sdc`. The layout signs off at 2,500 ps with the clock's 50 ps
+uncertainty and without the synthesis margin: setup at the slow corner (WC), hold
+at the fast corner (BC). Every port has a maximum delay of 1,000 ps and a minimum
+delay of 50 ps against a virtual copy of the clock, which follows the arrival of
+the clock tree. The reset is untimed until placement has buffered it and is timed
+from clock tree synthesis on. After the clock tree, hold is repaired to a margin
+of 20 ps with a larger buffer budget than the flow's default, because the 50 ps
+hold uncertainty leaves most registers with an enable short of hold at the fast
+corner.
+
+A unit passes when every net is routed, the router reports no DRC violation,
+neither slack is negative and the equivalence check ends in a proof. A missing
+report fails its row. The table below comes from `make pnr` (`syn/pnr_table.py`).
+Cells exclude fillers, area includes the macros, and time is the wall time of
+synthesis, layout and the equivalence check on four cores of a shared machine.
+
+| Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `smb_regs` | 33,032 | 5,178.2 | 14 | 141.8 | 12.0 | 0 | 0 | proved | 283 | pass |
+| `smb_qctx` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
+| `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 222 | pass |
+| `smb_fetch` | 15,219 | 3,285.1 | 8 | 349.2 | 17.1 | 0 | 0 | proved | 177 | pass |
+| `smb_ctag` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
+| `smb_dptr` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
+| `smb_h2d` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
+| `smb_d2h` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
+| `smb_pi` | 6,778 | 797.6 | 0 | 523.4 | 18.5 | 0 | 0 | proved | 247 | pass |
+| `smb_cq` | 43,099 | 5,278.1 | 0 | 268.2 | 19.2 | 0 | 0 | proved | 367 | pass |
+| `smb_be` | missing | missing | missing | missing | missing | missing | missing | missing | 0 | FAIL |
+| `smb_err` | missing | missing | missing | missing | missing | missing | missing | missing | 31 | FAIL |
+| `smb_hif` | missing | missing | missing | missing | missing | missing | missing | missing | 31 | FAIL |
+
+The table holds the runs made so far, and the settings changed between them:
+`smb_pi` and `smb_arb` were laid out before the hold repair after the clock tree
+was added, and `smb_fetch`, `smb_regs` and `smb_cq` with a pin on every track of
+the die edge, which `syn/config.mk` no longer sets. Their rows stand until the next
+full run. `smb_d2h` did not route: at 40 % and at 30 % utilization the detailed
+router still left over 3,000 and 4,600 violations after six and four passes,
+nearly all fixed-spacing faults on M4 in columns inside the core, and both runs
+were stopped. `smb_err` with a pin on every track ended with 315 M4 faults at the
+die edge, where the pins lie. `smb_be` and the units with no figures have not been
+laid out with the current settings. No unit was taken at reduced size, because the large units take
+their sizes from the shared definitions and not from parameters.
+
+The proofs of `smb_hif` and `smb_regs` let an x of the RTL stand for any value,
+because the reference of each holds an x constant.
+
+`make gls` simulates the synthesized `smb_top` netlist from unknown state with the
+kit's cell models and the register-file models of `dv/models/`. It runs the
+top-level test `prp1_rw` and `dv/gls/tb_reset_x.sv`, which holds the reset for 16
+cycles and checks that every valid, ready and interrupt output is known in reset
+and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
+Both pass. Synthesis of `smb_top` took 818 s on two threads, `prp1_rw` 137 s and
+the reset bench 20 s.
+
 ## Verification
 
 The top-level testbench in `dv/tb/` is class-based SystemVerilog with a host-memory
