@@ -36,8 +36,7 @@ export HOLD_SLACK_MARGIN = 20
 
 # Floorplan. The units past 40,000 cells carry several 512-bit paths and get a
 # larger core. smb_hif has 3,387 pins, which need 325 um of die edge at the
-# default pin spacing of two tracks. A pin on every track left M4 spacing faults
-# at the die edge that the router could not clear.
+# default pin spacing of two tracks.
 SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
 SMB_PIN_BOUND_UNITS = smb_hif
 export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),18,40))
