@@ -209,8 +209,9 @@ the die edge, which `syn/config.mk` no longer sets. Their rows stand until the n
 full run. `smb_d2h` did not route: at 40 % and at 30 % utilization the detailed
 router still left over 3,000 and 4,600 violations after six and four passes,
 nearly all fixed-spacing faults on M4 in columns inside the core, and both runs
-were stopped. `smb_err` with a pin on every track ended with 315 M4 faults at the
-die edge, where the pins lie. `smb_be` and the units with no figures have not been
+were stopped. `smb_err` ended with 315 faults, with a pin on every track and with
+the default spacing alike, all on M4 beside the supply pins of a macro at the left
+edge of the core. `smb_be` and the units with no figures have not been
 laid out with the current settings. No unit was taken at reduced size, because the large units take
 their sizes from the shared definitions and not from parameters.
 
