@@ -39,7 +39,7 @@ export HOLD_SLACK_MARGIN = 20
 # default pin spacing of two tracks.
 SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
 SMB_PIN_BOUND_UNITS = smb_hif
-export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),18,40))
+export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),15,40))
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
