@@ -199,8 +199,8 @@ synthesis, layout and the equivalence check on four cores of a shared machine.
 | `smb_pi` | 6,778 | 797.6 | 0 | 523.4 | 18.5 | 0 | 0 | proved | 247 | pass |
 | `smb_cq` | 43,099 | 5,278.1 | 0 | 268.2 | 19.2 | 0 | 0 | proved | 367 | pass |
 | `smb_be` | missing | missing | missing | missing | missing | missing | missing | missing | 0 | FAIL |
-| `smb_err` | missing | missing | missing | missing | missing | missing | missing | missing | 31 | FAIL |
-| `smb_hif` | missing | missing | missing | missing | missing | missing | missing | missing | 31 | FAIL |
+| `smb_err` | 72,224 | 9,211.9 | 4 | 83.8 | 16.5 | 315 | 0 | proved | 506 | FAIL |
+| `smb_hif` | 20,196 | 2,096.6 | 0 | 249.6 | 18.4 | 0 | 0 | proved | 110 | pass |
 
 The table holds the runs made so far, and the settings changed between them:
 `smb_pi` and `smb_arb` were laid out before the hold repair after the clock tree
@@ -211,9 +211,9 @@ router still left over 3,000 and 4,600 violations after six and four passes,
 nearly all fixed-spacing faults on M4 in columns inside the core, and both runs
 were stopped. `smb_err` ended with 315 faults, with a pin on every track and with
 the default spacing alike, all on M4 beside the supply pins of a macro at the left
-edge of the core. `smb_be` and the units with no figures have not been
-laid out with the current settings. No unit was taken at reduced size, because the large units take
-their sizes from the shared definitions and not from parameters.
+edge of the core. `smb_be` and the units with no figures have not been laid out
+with the current settings. No unit was taken at reduced size, because the large
+units take their sizes from the shared definitions and not from parameters.
 
 The proofs of `smb_hif` and `smb_regs` let an x of the RTL stand for any value,
 because the reference of each holds an x constant.
