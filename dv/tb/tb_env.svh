@@ -1,6 +1,7 @@
 // Test environment
 
 typedef class tb_test;
+typedef class tb_cov;
 
 class tb_env;
   virtual tb_ctl_if ctl;
@@ -13,6 +14,7 @@ class tb_env;
   tb_scoreboard sb;
   tb_host_driver drv;
   tb_fw_model fw;
+  tb_cov cov;
   bit [63:0] next_lba = 64'h1000;
   bit msix_exact = 1;
   int stop_slack = 4;
@@ -41,6 +43,8 @@ class tb_env;
     host.observers.push_back(hw);
     dram.observers.push_back(dw);
     be.observers.push_back(bw);
+    cov = new(this);
+    sb.cov = cov;
     default_namespaces();
   endfunction
 
@@ -102,6 +106,7 @@ class tb_env;
 
   // Hold reset for the given cycles with every agent dropped
   task hw_reset(int cycles = 16);
+    cov.control(2);
     ctl.rst_n <= 1'b0;
     @(posedge ctl.clk);
     sb.hw_reset();

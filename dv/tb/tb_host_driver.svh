@@ -78,6 +78,7 @@ class tb_host_driver;
     bit aw_done = 0;
     bit w_done = 0;
     wlock.get();
+    if (sb.cov != null) sb.cov.bar_write(addr, data);
     bar.awid <= 4'h1;
     bar.awaddr <= addr;
     bar.awlen <= 8'd0;

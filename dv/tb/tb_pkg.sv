@@ -13,6 +13,7 @@ package tb_pkg;
 `include "tb_fw_model.svh"
 `include "tb_env.svh"
 `include "tb_data.svh"
+`include "tb_cov.svh"
 `include "tb_tests.svh"
 `include "tb_tests_recovery.svh"
 `include "tb_tests_data.svh"

@@ -126,6 +126,7 @@ endclass
 // Forward agent events to the scoreboard
 typedef class tb_scoreboard;
 typedef class tb_sb_hook;
+typedef class tb_cov;
 
 class tb_host_watch extends tb_axi_observer;
   tb_scoreboard sb;
@@ -243,6 +244,7 @@ class tb_scoreboard;
   longint msix_total;
   bit check_msix_each = 1;
   tb_sb_hook hook;
+  tb_cov cov;
 
   function new(tb_ref_model ref_model, tb_mem hmem, tb_mem dmem, virtual tb_ctl_if ctl,
                tb_be_agent be);
@@ -503,6 +505,10 @@ class tb_scoreboard;
     c.t_cqe = w.t_aw;
     cqes++;
     status = e[123:113];
+    if (cov != null) begin
+      cov.cq_posted(q, c);
+      cov.completed(c, status);
+    end
     if (c.cqid != qid) tb_log::error($sformatf("%s: CQE on CQ %0d, bound to CQ %0d", c.name(), qid, c.cqid));
     if (!c.status_ok(status) && !flush_error_token(c, status))
       tb_log::error($sformatf("%s: status %03h, expected %s", c.name(), status, c.exp_text()));
@@ -581,6 +587,7 @@ class tb_scoreboard;
       return;
     end
     v = msix_vec[addr];
+    if (cov != null) cov.message(v);
     msix_count[v]++;
     if (coal_vec[v]) begin
       if (pending[v] == 0) tb_log::error($sformatf("vector %0d: message with no CQE since the last one", v));

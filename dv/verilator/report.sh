@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Line and branch coverage of the RTL, per file and per unit
-#   report.sh COVERAGE_INFO COVERAGE_DAT [EXCLUSIONS] [GOAL_PERCENT]
-# Lines come from the lcov file. Branches and cover points come from the merged
-# coverage data, where each point is counted once over all instances and benches.
+#   report.sh COVERAGE_INFO COVERAGE_DAT [EXCLUSIONS] [GOAL_PERCENT] [UNREACHABLE_BINS]
+# Lines come from the lcov file. Branches, cover points and covergroup bins come from
+# the merged coverage data, where each point is counted once over all instances and benches.
 # Verilator files case arms and if-else chains as line points, so a branch here
 # is any point that is not a plain block.
 set -eu
@@ -10,12 +10,15 @@ info=$1
 dat=$2
 exclusions=${3:-/dev/null}
 goal=${4:-90}
+unreachable=${5:-/dev/null}
 
 # Refuse an exclusion without a reason
 awk '!/^[[:space:]]*(#|$)/ && NF < 3 {print FILENAME ":" FNR ": exclusion without a reason" > "/dev/stderr"; bad = 1}
   END {exit bad}' "$exclusions" || exit 1
+awk '!/^[[:space:]]*(#|$)/ && NF < 2 {print FILENAME ":" FNR ": unreachable bin without a reason" > "/dev/stderr"; bad = 1}
+  END {exit bad}' "$unreachable" || exit 1
 
-tr '\001\002' '|=' <"$dat" | awk -v goal="$goal" -v info="$info" -v exclusions="$exclusions" '
+tr '\001\002' '|=' <"$dat" | awk -v goal="$goal" -v info="$info" -v exclusions="$exclusions" -v unreachable="$unreachable" '
 # Name the unit a file belongs to
 function unit_of(path,    name) {
   name = path
@@ -53,6 +56,15 @@ BEGIN {
     excl_last[excl_count] = (span[2] == "") ? span[1] + 0 : span[2] + 0
   }
 
+  # Read the bins that no test can reach
+  while ((getline row < unreachable) > 0) {
+    if (row ~ /^[[:space:]]*(#|$)/) continue
+    split(row, word, " ")
+    reason = row
+    sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+/, "", reason)
+    unreachable_reason[word[1]] = reason
+  }
+
   # Count source lines from the lcov file
   while ((getline row < info) > 0) {
     if (row ~ /^SF:/) {
@@ -73,6 +85,16 @@ BEGIN {
 
 # Merge every point over instances and benches
 /^C / {
+  if (index($0, "|t=covergroup|")) {
+    count = $NF + 0
+    name = $0
+    sub(/^.*\|h=/, "", name)
+    sub(/\047 [0-9]+$/, "", name)
+    sub(/^__vlAnonCG_/, "", name)
+    if (count > 0) bin_hit[name] = 1
+    else if (!(name in bin_hit)) bin_hit[name] = 0
+    next
+  }
   count = $NF + 0
   key = $0
   sub(/^C \047/, "", key)
@@ -158,6 +180,60 @@ END {
   printf "\ncover points: %d of %d hit\n", covers_hit, cover_total
   for (id in cover_hit)
     if (!cover_hit[id]) printf "  never hit: %s\n", cover_name[id]
+
+  # Report each covergroup and its missed bins
+  group_count = 0
+  for (name in bin_hit) {
+    group = name
+    sub(/\..*$/, "", group)
+    if (!(group in group_total)) groups[++group_count] = group
+    group_total[group]++
+    group_hit[group] += bin_hit[name]
+    bins_total++
+    bins_hit += bin_hit[name]
+  }
+  for (i = 2; i <= group_count; i++)
+    for (j = i; j > 1 && groups[j - 1] > groups[j]; j--) {
+      tmp = groups[j]; groups[j] = groups[j - 1]; groups[j - 1] = tmp
+    }
+  printf "\n%-24s %8s %8s\n", "Covergroup", "hit", "bins"
+  for (i = 1; i <= group_count; i++)
+    printf "%-24s %8d %8d\n", groups[i], group_hit[groups[i]], group_total[groups[i]]
+  printf "%-24s %8d %8d\n", "total", bins_hit, bins_total
+  count = 0
+  for (name in bin_hit) if (!bin_hit[name]) missed[++count] = name
+  for (i = 2; i <= count; i++)
+    for (j = i; j > 1 && missed[j - 1] > missed[j]; j--) {
+      tmp = missed[j]; missed[j] = missed[j - 1]; missed[j - 1] = tmp
+    }
+  open_bins = 0
+  for (i = 1; i <= count; i++) {
+    if (missed[i] in unreachable_reason) {
+      printf "  missed, unreachable: %s (%s)\n", missed[i], unreachable_reason[missed[i]]
+    } else {
+      printf "  missed: %s\n", missed[i]
+      open_bins++
+    }
+  }
+  printf "covergroup bins: %d of %d hit, %d missed, %d of them unreachable\n", bins_hit, bins_total,
+    bins_total - bins_hit, bins_total - bins_hit - open_bins
+
+  # A bin listed as unreachable must never be hit
+  wrong = 0
+  for (name in unreachable_reason) {
+    if (name in bin_hit && bin_hit[name]) {
+      printf "listed as unreachable but hit: %s\n", name
+      wrong++
+    } else if (!(name in bin_hit)) {
+      printf "listed as unreachable but not a bin: %s\n", name
+      wrong++
+    }
+  }
+  if (!bins_total) {
+    print "no covergroup bins found"
+    exit 1
+  }
+  if (wrong) exit 1
 
   if (!total_lf || !total_bf) {
     print "no RTL coverage found"

@@ -1,0 +1,551 @@
+// Functional coverage
+
+// Forward agent events to the coverage model
+class tb_cov_host_watch extends tb_axi_observer;
+  tb_cov cov;
+  virtual function void on_ar(string name, tb_rd_req r);
+    cov.host_ar(r);
+  endfunction
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    if (resp != 0 || poison) cov.host_read_error(r, resp, poison);
+  endfunction
+  virtual function void on_bresp(string name, tb_wr_rec w);
+    if (w.resp != 0) cov.host_write_error(w);
+  endfunction
+endclass
+
+class tb_cov_dram_watch extends tb_axi_observer;
+  tb_cov cov;
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    if (resp != 0) cov.dram_error(r.addr + 64 * r.beat, 0);
+  endfunction
+  virtual function void on_bresp(string name, tb_wr_rec w);
+    if (w.resp != 0) cov.dram_error(w.addr, 1);
+  endfunction
+endclass
+
+class tb_cov_be_watch extends tb_be_observer;
+  tb_cov cov;
+  virtual function void on_desc(bit [127:0] desc, longint now);
+    if (desc[`SMB_DESC_TYPE] == `SMB_DT_ABORT_TAG) cov.abort_tag(desc[`SMB_DESC_TAG]);
+  endfunction
+  virtual function void on_cpl(bit [31:0] cpl, longint now);
+    if (!cpl[`SMB_CPL_QUIESCE] && cpl[`SMB_CPL_STATUS] != `SMB_ST_SUCCESS) cov.backend_error(cpl[`SMB_CPL_TAG]);
+  endfunction
+endclass
+
+class tb_cov;
+  // Command states as the testbench sees them
+  localparam int NOT_FETCHED = 0;
+  localparam int FETCH_IN_FLIGHT = 1;
+  localparam int FETCHED = 2;
+  localparam int READ_AT_BACKEND = 3;
+  localparam int READ_MOVING = 4;
+  localparam int WRITE_QUEUED = 5;
+  localparam int WRITE_MOVING = 6;
+  localparam int WRITE_DONE = 7;
+  localparam int COMPLETED = 8;
+  localparam int ADMIN = 9;
+  localparam int OTHER = 15;
+
+  // Host read targets
+  localparam int SQE = 0;
+  localparam int DATA = 1;
+  localparam int LIST = 2;
+  localparam int META = 3;
+  localparam int CQE = 4;
+  localparam int MSIX = 5;
+
+  // Traffic phases
+  localparam int IDLE = 0;
+  localparam int QUEUED = 1;
+  localparam int TO_DEVICE = 2;
+  localparam int TO_HOST = 3;
+  localparam int BOTH = 4;
+
+  tb_env env;
+  tb_scoreboard sb;
+
+  // Sampled values
+  int op;
+  int dptr;
+  int prot;
+  int sector;
+  int length;
+  int offset;
+  int status;
+  int err_kind;
+  int target;
+  int position;
+  int attempt;
+  int state;
+  int backend_state;
+  int dram_read_state;
+  int dram_write_state;
+  int timeout_state;
+  int found;
+  int cause;
+  int qevent;
+  int qsize;
+  int db_kind;
+  int cc_event;
+  int phase;
+  int mask;
+  int coalesce;
+
+  // Bookkeeping of the sampling side
+  longint sqe_ar_t[int];
+  bit write_read_started[int];
+  int abort_state[int];
+  longint err_t[bit [63:0]];
+  bit cc_en;
+  bit msix_held[128];
+
+  // Read and Write shape at the completion
+  covergroup cg_command;
+    cp_op: coverpoint op {bins read = {0}; bins write = {1};}
+    cp_dptr: coverpoint dptr {
+      bins prp1_only = {0};
+      bins prp2 = {1};
+      bins prp_list = {2};
+      bins prp_chained = {3};
+      bins sgl_single = {4};
+      bins sgl_segments = {5};
+      bins bit_bucket = {6};
+    }
+    cp_prot: coverpoint prot {
+      bins none = {0};
+      bins metadata = {1};
+      bins type1_pract = {2};
+      bins type1_checked = {3};
+      bins type2_pract = {4};
+      bins type2_checked = {5};
+      bins type3_pract = {6};
+      bins type3_checked = {7};
+    }
+    cp_sector: coverpoint sector {bins lba512 = {0}; bins lba4k = {1};}
+    cp_length: coverpoint length {
+      bins one_block = {0};
+      bins to_4k = {1};
+      bins to_32k = {2};
+      bins below_128k = {3};
+      bins full_128k = {4};
+    }
+    cp_offset: coverpoint offset {bins zero = {0}; bins nonzero = {1};}
+    op_x_dptr: cross cp_op, cp_dptr;
+    op_x_prot: cross cp_op, cp_prot;
+    op_x_sector: cross cp_op, cp_sector;
+    op_x_length: cross cp_op, cp_length;
+    prot_x_sector: cross cp_prot, cp_sector;
+    dptr_x_offset: cross cp_dptr, cp_offset;
+  endgroup
+
+  // Every completion by opcode and status class
+  covergroup cg_status;
+    cp_op: coverpoint op {bins read = {0}; bins write = {1}; bins flush = {2}; bins admin = {3};}
+    cp_status: coverpoint status {
+      bins success = {0};
+      bins admission = {1};
+      bins data_pointer = {2};
+      bins transfer = {3};
+      bins protection = {4};
+      bins backend = {5};
+      bins aborted = {6};
+    }
+  endgroup
+
+  // Poison, SLVERR and DECERR on host reads, toward the device
+  covergroup cg_host_read_error;
+    cp_kind: coverpoint err_kind {bins poison = {0}; bins slverr = {1}; bins decerr = {2};}
+    cp_target: coverpoint target {bins sqe = {SQE}; bins data = {DATA}; bins list = {LIST}; bins metadata = {META};}
+    cp_position: coverpoint position {bins first_beat = {0}; bins middle_beat = {1}; bins last_beat = {2};}
+    cp_attempt: coverpoint attempt {bins first = {1}; bins second = {2};}
+    kind_x_target: cross cp_kind, cp_target;
+    target_x_attempt: cross cp_target, cp_attempt;
+    kind_x_attempt: cross cp_kind, cp_attempt;
+    position_x_attempt: cross cp_position, cp_attempt;
+  endgroup
+
+  // SLVERR and DECERR on host writes, toward the host
+  covergroup cg_host_write_error;
+    cp_kind: coverpoint err_kind {bins slverr = {1}; bins decerr = {2};}
+    cp_target: coverpoint target {bins data = {DATA}; bins metadata = {META}; bins cqe = {CQE};}
+    kind_x_target: cross cp_kind, cp_target;
+  endgroup
+
+  // Back-end aborts, DRAM errors and command timeouts by command state
+  covergroup cg_backend_error;
+    cp_backend_abort: coverpoint backend_state {
+      bins read_at_backend = {READ_AT_BACKEND};
+      bins write_queued = {WRITE_QUEUED};
+      bins write_moving = {WRITE_MOVING};
+      bins write_done = {WRITE_DONE};
+    }
+    cp_dram_read: coverpoint dram_read_state {bins read_moving = {READ_MOVING};}
+    cp_dram_write: coverpoint dram_write_state {bins write_moving = {WRITE_MOVING}; bins write_done = {WRITE_DONE};}
+    cp_timeout: coverpoint timeout_state {
+      bins read_at_backend = {READ_AT_BACKEND};
+      bins read_moving = {READ_MOVING};
+      bins write_queued = {WRITE_QUEUED};
+      bins write_moving = {WRITE_MOVING};
+      bins write_done = {WRITE_DONE};
+    }
+  endgroup
+
+  // Queue events by queue size
+  covergroup cg_queue;
+    cp_event: coverpoint qevent {bins cq_post = {0}; bins cq_full = {1}; bins cq_wrap = {2}; bins sq_wrap = {3};}
+    cp_size: coverpoint qsize {bins entries_2 = {0}; bins entries_3_to_63 = {1}; bins entries_64_to_16383 = {2}; bins entries_16384 = {3};}
+    event_x_size: cross cp_event, cp_size;
+  endgroup
+
+  // Doorbell writes by the check they fail
+  covergroup cg_doorbell;
+    cp_kind: coverpoint db_kind {
+      bins sq_tail = {0};
+      bins cq_head = {1};
+      bins sq_missing = {2};
+      bins cq_missing = {3};
+      bins sq_above_size = {4};
+      bins cq_above_size = {5};
+      bins cq_past_posted = {6};
+    }
+  endgroup
+
+  // Abort by the state of its command when the request is written
+  covergroup cg_abort;
+    cp_state: coverpoint state {
+      bins not_fetched = {NOT_FETCHED};
+      bins fetch_in_flight = {FETCH_IN_FLIGHT};
+      bins fetched = {FETCHED};
+      bins read_at_backend = {READ_AT_BACKEND};
+      bins read_moving = {READ_MOVING};
+      bins write_queued = {WRITE_QUEUED};
+      bins write_moving = {WRITE_MOVING};
+      bins write_done = {WRITE_DONE};
+      bins completed = {COMPLETED};
+      bins admin = {ADMIN};
+    }
+    cp_answer: coverpoint found {bins not_found = {0}; bins found = {1};}
+  endgroup
+
+  // CC.EN clear, CC.SHN and reset by traffic phase
+  covergroup cg_control;
+    cp_event: coverpoint cc_event {bins cc_en_clear = {0}; bins cc_shn = {1}; bins rst_n = {2};}
+    cp_phase: coverpoint phase {
+      bins idle = {IDLE};
+      bins queued = {QUEUED};
+      bins to_device = {TO_DEVICE};
+      bins to_host = {TO_HOST};
+      bins both = {BOTH};
+    }
+    event_x_phase: cross cp_event, cp_phase;
+  endgroup
+
+  // MSI-X masking and coalescing at each CQE
+  covergroup cg_msix_cqe;
+    cp_mask: coverpoint mask {bins unmasked = {0}; bins vector_masked = {1}; bins function_masked = {2};}
+    cp_coalesce: coverpoint coalesce {bins off = {0}; bins on = {1};}
+    mask_x_coalesce: cross cp_mask, cp_coalesce;
+  endgroup
+
+  // Cause of each MSI-X message
+  covergroup cg_msix_message;
+    cp_cause: coverpoint cause {bins at_cqe = {0}; bins by_count = {1}; bins by_time = {2}; bins after_unmask = {3};}
+  endgroup
+
+  function new(tb_env env);
+    tb_cov_host_watch hw = new();
+    tb_cov_dram_watch dw = new();
+    tb_cov_be_watch bw = new();
+    this.env = env;
+    sb = env.sb;
+    hw.cov = this;
+    dw.cov = this;
+    bw.cov = this;
+    env.host.observers.push_back(hw);
+    env.dram.observers.push_back(dw);
+    env.be.observers.push_back(bw);
+    cg_command = new();
+    cg_status = new();
+    cg_host_read_error = new();
+    cg_host_write_error = new();
+    cg_backend_error = new();
+    cg_queue = new();
+    cg_doorbell = new();
+    cg_abort = new();
+    cg_control = new();
+    cg_msix_cqe = new();
+    cg_msix_message = new();
+  endfunction
+
+  function longint now();
+    return env.ctl.cycle;
+  endfunction
+
+  // State of a command from what the agents have seen of it
+  function int state_of(tb_cmd c, bit before_backend = 0);
+    if (c.admin) return ADMIN;
+    if (c.cqe_seen) return COMPLETED;
+    if (!c.desc_seen) begin
+      int key = c.sqid * 65536 + c.slot;
+      if (sb.fetched_at(c) >= 0) return FETCHED;
+      if (sqe_ar_t.exists(key) && sqe_ar_t[key] >= c.t_submit) return FETCH_IN_FLIGHT;
+      return NOT_FETCHED;
+    end
+    if (c.opc == `SMB_OPC_READ) return (c.bec_seen && !before_backend) ? READ_MOVING : READ_AT_BACKEND;
+    if (c.opc != `SMB_OPC_WRITE) return OTHER;
+    if (c.dd_seen) return WRITE_DONE;
+    if (write_read_started.exists(c.serial)) return WRITE_MOVING;
+    return WRITE_QUEUED;
+  endfunction
+
+  function tb_cmd cmd_of_tag(int tag);
+    return sb.by_tag.exists(tag) ? sb.by_tag[tag] : null;
+  endfunction
+
+  // Host metadata buffer that holds an address, if any
+  function bit in_meta(bit [63:0] a);
+    foreach (sb.live[k]) begin
+      tb_data_cmd d;
+      if (!$cast(d, sb.live[k]) || !d.host_meta) continue;
+      if (a + 64 > d.meta_addr && a < d.meta_addr + 64'(d.meta_len)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Agent events
+  function void host_ar(tb_rd_req r);
+    if (r.id <= 7) begin
+      foreach (sb.ref_model.sq[q]) begin
+        tb_sq_model s = sb.ref_model.sq[q];
+        if (!s.created || r.addr < s.base || r.addr >= s.base + 64 * s.size) continue;
+        for (int k = 0; k < r.len; k++) sqe_ar_t[q*65536+int'((r.addr-s.base)/64)+k] = r.t_ar;
+        return;
+      end
+    end else if (r.id <= 15 && sb.page_any.exists(r.addr >> 12)) begin
+      write_read_started[sb.page_any[r.addr>>12].serial] = 1;
+    end
+  endfunction
+
+  function void host_read_error(tb_rd_req r, bit [1:0] resp, bit poison);
+    bit [63:0] line = {r.addr[63:6], 6'd0} + 64 * r.beat;
+    bit [63:0] key;
+    err_kind = poison ? 0 : (resp == 2'b10) ? 1 : 2;
+    if (r.id <= 7) target = SQE;
+    else if (r.id <= 15) target = in_meta(line) ? META : DATA;
+    else target = LIST;
+    position = (line[11:6] == 0) ? 0 : (line[11:6] == 63) ? 2 : 1;
+
+    // A read issued after an earlier error on the same page or line is its second attempt
+    key = (target == DATA || target == META) ? {line[63:12], 12'd0} : line;
+    key[0] = target[0];
+    key[1] = target[1];
+    attempt = (err_t.exists(key) && r.t_ar > err_t[key]) ? 2 : 1;
+    if (!err_t.exists(key) || attempt == 2) err_t[key] = now();
+    cg_host_read_error.sample();
+  endfunction
+
+  function void host_write_error(tb_wr_rec w);
+    err_kind = (w.resp == 2'b10) ? 1 : 2;
+    if (w.id == `SMB_ID_CQ) begin
+      if (!sb.cq_page.exists(w.addr >> 12)) return;
+      target = CQE;
+    end else if (w.id >= 16 && w.id <= 19) begin
+      target = in_meta(w.addr) ? META : DATA;
+    end else return;
+    cg_host_write_error.sample();
+  endfunction
+
+  function void dram_error(bit [63:0] addr, bit write);
+    bit [63:0] a = addr & 64'hFF_FFFF_FFFF;
+    tb_cmd c;
+    if (a >= env.be.data_base && a < env.be.data_base + (64'd1024 << 17)) c = cmd_of_tag(int'((a - env.be.data_base) >> 17));
+    else if (a >= env.be.meta_base && a < env.be.meta_base + (64'd1024 << 11))
+      c = cmd_of_tag(int'((a - env.be.meta_base) >> 11));
+    if (c == null) return;
+    clear_backend();
+    if (write) dram_write_state = state_of(c);
+    else dram_read_state = state_of(c);
+    cg_backend_error.sample();
+  endfunction
+
+  function void backend_error(int tag);
+    tb_cmd c = cmd_of_tag(tag);
+    if (c == null) return;
+    clear_backend();
+    backend_state = state_of(c, 1);
+    cg_backend_error.sample();
+  endfunction
+
+  function void clear_backend();
+    backend_state = -1;
+    dram_read_state = -1;
+    dram_write_state = -1;
+    timeout_state = -1;
+  endfunction
+
+  // An abort-tag descriptor without an Abort request is a command timeout
+  function void abort_tag(int tag);
+    tb_cmd c = cmd_of_tag(tag);
+    if (c == null || abort_state.exists(c.serial)) return;
+    clear_backend();
+    timeout_state = state_of(c);
+    cg_backend_error.sample();
+  endfunction
+
+  // Stop model
+  function void abort_requested(tb_cmd c);
+    abort_state[c.serial] = state_of(c);
+  endfunction
+
+  function void abort_answered(tb_cmd c, bit is_found);
+    if (!abort_state.exists(c.serial)) return;
+    state = abort_state[c.serial];
+    found = is_found;
+    cg_abort.sample();
+  endfunction
+
+  // Scoreboard
+  function void completed(tb_cmd c, bit [10:0] st);
+    op = c.admin ? 3 : (c.opc == `SMB_OPC_READ) ? 0 : (c.opc == `SMB_OPC_WRITE) ? 1 : 2;
+    status = status_class(c, st);
+    if (op <= 2) cg_status.sample();
+    else if (st == `SMB_ST_SUCCESS || st == `SMB_ST_ABORT_REQUESTED) cg_status.sample();
+    if (c.is_io_data() && c.reaches_be) begin
+      shape(c);
+      cg_command.sample();
+    end
+  endfunction
+
+  function int status_class(tb_cmd c, bit [10:0] st);
+    if (st == `SMB_ST_SUCCESS) return 0;
+    if (st == `SMB_ST_ABORT_REQUESTED || st == `SMB_ST_ABORT_SQ_DELETE) return 6;
+    if (!c.admin && !c.reaches_be) return 1;
+    if (st inside {`SMB_ST_PRP_OFFSET, `SMB_ST_SGL_COUNT, `SMB_ST_SGL_DATA_LEN, `SMB_ST_SGL_META_LEN,
+                   `SMB_ST_SGL_TYPE, `SMB_ST_SGL_OFFSET})
+      return 2;
+    if (st == `SMB_ST_DATA_XFER_ERROR) return 3;
+    if (st inside {`SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR}) return 4;
+    return 5;
+  endfunction
+
+  function void shape(tb_cmd c);
+    tb_data_cmd d;
+    tb_ns_cfg n = sb.ref_model.ns[c.nsid-1];
+    bit [63:0] first = c.prp1;
+    op = (c.opc == `SMB_OPC_READ) ? 0 : 1;
+    if ($cast(d, c) && d.sgl) begin
+      bit bucket = 0;
+      foreach (d.walk[i]) if (!d.walk[i].pointer && d.walk[i].bits[`SMB_SGL_TYPE] == `SMB_SGLT_BUCKET) bucket = 1;
+      dptr = bucket ? 6 : (d.segs.size() > 0) ? 5 : 4;
+      foreach (d.exts[k]) if (!d.exts[k].bucket && d.exts[k].length > 0) begin
+        first = d.exts[k].addr;
+        break;
+      end
+    end else begin
+      dptr = (c.pages.size() <= 1) ? 0 : (c.pages.size() == 2) ? 1 : (c.list_pages.size() > 1) ? 3 : 2;
+    end
+    if (!n.ms8) prot = 0;
+    else if (n.pitype == 0) prot = 1;
+    else prot = 2 * n.pitype + (c.prinfo[3] ? 0 : 1);
+    sector = n.lba4k;
+    if (c.nlb == 0) length = 0;
+    else if (c.bytes <= 4096) length = 1;
+    else if (c.bytes <= 32768) length = 2;
+    else if (c.bytes < 131072) length = 3;
+    else length = 4;
+    offset = first[11:0] != 0;
+  endfunction
+
+  function int size_class(int size);
+    if (size == 2) return 0;
+    if (size < 64) return 1;
+    if (size < 16384) return 2;
+    return 3;
+  endfunction
+
+  // Each CQE against its queues, after the scoreboard has moved the tail
+  function void cq_posted(tb_cq_model q, tb_cmd c);
+    tb_sq_model s = sb.ref_model.sq[c.sqid];
+    qsize = size_class(q.size);
+    qevent = 0;
+    cg_queue.sample();
+    if ((q.tail - q.host_head + q.size) % q.size == q.size - 1) begin
+      qevent = 1;
+      cg_queue.sample();
+    end
+    if (q.tail == 0) begin
+      qevent = 2;
+      cg_queue.sample();
+    end
+    if (s.created && c.slot == s.size - 1) begin
+      qsize = size_class(s.size);
+      qevent = 3;
+      cg_queue.sample();
+    end
+    if (q.ien) begin
+      int v = q.vector;
+      mask = sb.msix_masked[v] ? 1 : (env.ctl.cfg_msix_func_mask || !env.ctl.cfg_msix_enable) ? 2 : 0;
+      coalesce = sb.coal_vec[v];
+      if (mask != 0) msix_held[v] = 1;
+      cg_msix_cqe.sample();
+    end
+  endfunction
+
+  // Each MSI-X message, before the scoreboard clears its count
+  function void message(int v);
+    if (msix_held[v]) cause = 3;
+    else if (!sb.coal_vec[v]) cause = 0;
+    else cause = (sb.pending[v] > sb.coal_thr) ? 1 : 2;
+    msix_held[v] = 0;
+    cg_msix_message.sample();
+  endfunction
+
+  // Host driver
+  function int traffic_phase();
+    bit to_device = 0;
+    bit to_host = 0;
+    foreach (env.host.rd_q[i]) if (env.host.rd_q[i].id >= 8 && env.host.rd_q[i].id <= 15) to_device = 1;
+    foreach (env.host.aw_q[i]) if (env.host.aw_q[i].id >= 16 && env.host.aw_q[i].id <= 19) to_host = 1;
+    foreach (env.host.b_q[i]) if (env.host.b_q[i].id >= 16 && env.host.b_q[i].id <= 19) to_host = 1;
+    if (to_device && to_host) return BOTH;
+    if (to_device) return TO_DEVICE;
+    if (to_host) return TO_HOST;
+    return sb.live.num() > 0 ? QUEUED : IDLE;
+  endfunction
+
+  function void bar_write(bit [15:0] addr, bit [31:0] data);
+    if (addr == 16'(SMB_BAR_CC)) begin
+      bit en = data[0];
+      if (cc_en && !en) control(0);
+      if (data[SMB_CC_SHN_SHIFT+:2] != 0) control(1);
+      cc_en = en;
+    end else if (addr >= 16'(SMB_BAR_DB_BASE) && addr < 16'(SMB_BAR_DB_BASE) + 16'h408) begin
+      doorbell(int'(addr - 16'(SMB_BAR_DB_BASE)) / 8, addr[2], int'(data[15:0]));
+    end
+  endfunction
+
+  function void control(int kind);
+    cc_event = kind;
+    phase = traffic_phase();
+    cg_control.sample();
+    if (kind == 2) cc_en = 0;
+  endfunction
+
+  function void doorbell(int qid, bit head, int value);
+    if (head) begin
+      tb_cq_model q = sb.ref_model.cq[qid];
+      if (!q.created) db_kind = 3;
+      else if (value >= q.size) db_kind = 5;
+      else if ((value - q.host_head + q.size) % q.size > (q.tail - q.host_head + q.size) % q.size) db_kind = 6;
+      else db_kind = 1;
+    end else begin
+      tb_sq_model s = sb.ref_model.sq[qid];
+      if (!s.created) db_kind = 2;
+      else if (value >= s.size) db_kind = 4;
+      else db_kind = 0;
+    end
+    cg_doorbell.sample();
+  endfunction
+endclass
