@@ -47,7 +47,8 @@ coverage:
 	dv/verilator/run.sh $(TEST_LIST) $(KNOWN_LIST)
 	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/cov/*.dat
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
-	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list
+	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list 90 \
+	  dv/verilator/unreachable_bins.list
 
 # Proofs of the staging rollback, the drain and the tag pool, and their assertions in simulation
 formal:
