@@ -1,0 +1,218 @@
+Functional coverage
+===================
+
+The top-level testbench carries covergroups that record which commands, errors and
+events its tests have produced. They are defined in ``dv/tb/tb_cov.svh`` and sampled by
+the agents, the scoreboard and the stop model of the recovery tests, never from RTL
+signals, so a bin counts only what the testbench drove or observed at the ports.
+Every covergroup uses coverpoints with explicit bins and plain crosses, because
+Verilator, which measures the coverage, ignores ``binsof`` and returns 0 from
+``get_coverage()``. The covergroups also compile and run in the simulator of
+``make test``, which does not report them.
+
+``make coverage`` builds the testbench with Verilator's user coverage, runs every test
+of ``dv/tests.list`` and merges the coverage data of all runs. The report lists, after
+the line and branch coverage of the RTL, the hit and total bins of each covergroup and
+every missed bin. A missed bin that no test can reach is listed in
+``dv/verilator/unreachable_bins.list`` with its reason, and the report marks it so.
+The report fails if such a bin is ever hit, or if the coverage data holds no
+covergroup bins.
+
+Covergroups
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``cg_command``
+     - The CQE of every admitted Read and Write
+     - Opcode by data pointer (PRP1 only, PRP2, PRP list, chained PRP list, SGL Data
+       Block in SGL1, SGL segments, SGL with a Bit Bucket), by protection (none,
+       8-byte metadata, types 1 to 3 with PRACT set and clear), by sector size and by
+       length (one block, up to 4 KiB, up to 32 KiB, below 128 KiB, 128 KiB).
+       Protection by sector size, and data pointer by the page offset of the first
+       host byte (zero, nonzero).
+   * - ``cg_status``
+     - Every CQE
+     - Opcode (Read, Write, Flush, admin) and status class (success, admission,
+       data pointer, transfer, protection, back end, aborted)
+   * - ``cg_host_read_error``
+     - Every host read beat with poison, SLVERR or DECERR
+     - Kind by target (SQE, data, PRP list or SGL segment, metadata), target, kind and
+       position in the 4 KiB page (first, middle, last beat) by attempt (first, or a
+       read issued after an earlier error on the same page or line)
+   * - ``cg_host_write_error``
+     - Every host write response with SLVERR or DECERR
+     - Kind by target (Read data, Read metadata, CQE, MSI-X message)
+   * - ``cg_backend_error``
+     - Back-end completions with an error, DRAM error responses, abort-tag
+       descriptors without an Abort request (command timeouts)
+     - The state of the command at the event
+   * - ``cg_queue``
+     - Every CQE
+     - Event (CQE posted, CQ full, CQ wrap with phase flip, SQ wrap) by queue size (2,
+       3 to 63, 64 to 16,383, 16,384 entries)
+   * - ``cg_doorbell``
+     - Every doorbell write, classified by the reference model
+     - Valid SQ tail and CQ head, queue not created, value above the size, CQ head
+       past the posted entries
+   * - ``cg_abort``
+     - Every Abort answer of the recovery tests
+     - The state of the command when the request was made, and the answer
+   * - ``cg_control``
+     - Every CC.EN clear, CC.SHN write and ``rst_n`` of the testbench
+     - Event by traffic phase (idle, commands outstanding with no data moving, host
+       data reads outstanding, host data writes outstanding, both)
+   * - ``cg_msix_cqe``
+     - Every CQE on a CQ with interrupts enabled
+     - Mask (unmasked, vector masked, function masked or MSI-X disabled) by
+       coalescing (off, on)
+   * - ``cg_msix_message``
+     - Every MSI-X message
+     - Cause (per CQE, coalesced by count, coalesced by time, pending bit after an
+       unmask)
+
+The command states are taken from what the agents have seen of the command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - ``not_fetched``
+     - The SQE has not been read
+   * - ``fetch_in_flight``
+     - The SQE read has been issued and its data has not returned
+   * - ``fetched``
+     - The SQE has returned and no command descriptor has been sent
+   * - ``read_at_backend``
+     - A Read whose descriptor has been sent and whose back-end completion has not arrived
+   * - ``read_moving``
+     - A Read whose back-end completion has arrived and whose CQE has not
+   * - ``write_queued``
+     - A Write whose descriptor has been sent and whose data has not been read from the host
+   * - ``write_moving``
+     - A Write whose data reads have started and whose data-done has not been sent
+   * - ``write_done``
+     - A Write whose data-done has been sent and whose CQE has not
+   * - ``completed``
+     - The CQE has been written
+   * - ``admin``
+     - An admin command
+
+Result
+------
+
+The figures below come from the 78 top-level runs of ``dv/tests.list`` in Verilator
+(every ``tb_top`` line except the run with the SRAM macro models, which repeats
+``prp1_rw`` with seed 1), merged, with the covergroups as first committed. All 78 runs
+passed. The unit benches hold no covergroups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Covergroup
+     - Bins
+     - Hit
+     - Missed
+   * - ``cg_command``
+     - 100
+     - 96
+     - 4
+   * - ``cg_status``
+     - 11
+     - 11
+     - 0
+   * - ``cg_host_read_error``
+     - 44
+     - 41
+     - 3
+   * - ``cg_host_write_error``
+     - 11
+     - 3
+     - 8
+   * - ``cg_backend_error``
+     - 12
+     - 9
+     - 3
+   * - ``cg_queue``
+     - 24
+     - 20
+     - 4
+   * - ``cg_doorbell``
+     - 7
+     - 7
+     - 0
+   * - ``cg_abort``
+     - 12
+     - 12
+     - 0
+   * - ``cg_control``
+     - 23
+     - 13
+     - 10
+   * - ``cg_msix_cqe``
+     - 11
+     - 9
+     - 2
+   * - ``cg_msix_message``
+     - 4
+     - 4
+     - 0
+   * - Total
+     - 259
+     - 225
+     - 34
+
+In that run an abort-tag descriptor counted as a command timeout whenever the stop
+model of the recovery tests had not requested an Abort of the command, so the Aborts
+that ``sgl_abort`` and ``reset_each`` write to ABORT_REQ themselves were counted as
+timeouts (the ``read_moving`` and ``write_queued`` bins of ``cp_timeout``).
+
+Missed bins
+-----------
+
+Each missed bin of that run, with its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bins
+     - Reason
+   * - ``cg_backend_error.cp_dram_write.write_done``
+     - Cannot be reached. Data-done is sent only after every DRAM write response of
+       the command (interface specification, Protocol models), so a DRAM write error
+       always finds its Write before its data-done.
+   * - ``cg_backend_error.cp_backend_abort.write_done``,
+       ``cg_backend_error.cp_timeout.write_done``
+     - The back-end agent answers an aborted Write within 150 cycles of its
+       descriptor, before its data-done, and no timeout test holds a Write at the back
+       end after its data-done.
+   * - ``cg_command.prot_x_sector``: ``type2_pract_x_lba4k``,
+       ``type2_checked_x_lba4k``, ``type3_pract_x_lba512``, ``type3_checked_x_lba512``
+     - The namespace table of the firmware model has type 2 only on 512-byte and type 3
+       only on 4 KiB sectors.
+   * - ``cg_control``: ``cp_phase.to_host`` and nine crosses of CC.EN clear, CC.SHN
+       and ``rst_n`` with a phase
+     - Tests that reset in mid-traffic drive ``rst_n`` themselves, which was not
+       sampled, and no test clears CC.EN or writes CC.SHN while only Read data is
+       moving, or while idle.
+   * - ``cg_host_read_error``: ``slverr_x_sqe``, ``decerr_x_sqe``, ``sqe_x_second``
+     - ``sqe_retry`` poisons SQE reads once, and no test fails an SQE read twice.
+   * - ``cg_host_write_error``: ``cp_kind.decerr``, ``cp_target.cqe``,
+       ``cp_target.metadata`` and five crosses
+     - Write errors are injected only as SLVERR on Read data writes.
+   * - ``cg_msix_cqe``: ``vector_masked_x_on``, ``function_masked_x_on``
+     - ``msix_mask`` masks vectors that do not coalesce.
+   * - ``cg_queue.event_x_size``: ``cq_full_x_entries_64_to_16383``,
+       ``cq_full_x_entries_16384``, ``cq_wrap_x_entries_16384``,
+       ``sq_wrap_x_entries_16384``
+     - No test holds a CQ of 64 entries or more full, and the 16,384-entry queues of
+       ``queue_sizes`` take 500 commands.
