@@ -17,7 +17,7 @@ LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module 
 LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
 RTL_SOURCES    := $(wildcard rtl/*.v)
 
-.PHONY: all lint elab test coverage formal mutants model synth clean
+.PHONY: all lint elab test coverage soak formal mutants model synth clean
 
 all: lint elab test
 
@@ -49,6 +49,11 @@ coverage:
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
 	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list 90 \
 	  dv/verilator/unreachable_bins.list
+
+# Random top-level tests on fresh seeds, outside CI
+SOAK_RUNS ?= 200
+soak:
+	SIM_WRAPPER=$(SIM_WRAPPER) dv/soak.sh $(TEST_LIST) $(SOAK_RUNS) $(SOAK_SEED)
 
 # Proofs of the staging rollback, the drain and the tag pool, and their assertions in simulation
 formal:

@@ -216,3 +216,21 @@ Each missed bin of that run, with its reason:
        ``sq_wrap_x_entries_16384``
      - No test holds a CQ of 64 entries or more full, and the 16,384-entry queues of
        ``queue_sizes`` take 500 commands.
+
+Random-seed soak
+----------------
+
+``make soak`` runs the random top-level tests on fresh seeds, outside CI. A test is
+random when ``dv/tests.list`` runs it under two or more seeds. The runs take these
+tests in turn, each on the next seed, 200 runs in all by default, and print each test
+and seed as it finishes. You set the parallel jobs with ``JOBS``, the number of runs
+with ``SOAK_RUNS`` and the first seed with ``SOAK_SEED`` (the time by default). The
+logs are kept in ``build/soak/``, and every failure is listed with its test, seed and
+first error line before the closing ``N passed, N failed``. A failure found this way
+is added to ``dv/tests.list`` as a fixed-seed test, and to ``dv/known_issues.list``
+with its reason until it is fixed.
+
+The first soak, with ``JOBS=3`` on a shared machine, was stopped after 75 of its 200
+runs for lack of time. Those 75 runs took seeds 1797799208 to 1797799282, every one
+of the 20 random tests three or four times, and all passed. The machine finished
+about two runs a minute, so the full 200 runs take close to two hours there.
