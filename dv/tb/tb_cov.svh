@@ -97,6 +97,8 @@ class tb_cov;
   longint sqe_ar_t[int];
   bit write_read_started[int];
   int abort_state[int];
+  int abort_open = -1;
+  int abort_tag_state[int];
   longint err_t[bit [63:0]];
   bit cc_en;
   bit msix_held[128];
@@ -169,7 +171,7 @@ class tb_cov;
   // SLVERR and DECERR on host writes, toward the host
   covergroup cg_host_write_error;
     cp_kind: coverpoint err_kind {bins slverr = {1}; bins decerr = {2};}
-    cp_target: coverpoint target {bins data = {DATA}; bins metadata = {META}; bins cqe = {CQE};}
+    cp_target: coverpoint target {bins data = {DATA}; bins metadata = {META}; bins cqe = {CQE}; bins msix = {MSIX};}
     kind_x_target: cross cp_kind, cp_target;
   endgroup
 
@@ -348,10 +350,8 @@ class tb_cov;
 
   function void host_write_error(tb_wr_rec w);
     err_kind = (w.resp == 2'b10) ? 1 : 2;
-    if (w.id == `SMB_ID_CQ) begin
-      if (!sb.cq_page.exists(w.addr >> 12)) return;
-      target = CQE;
-    end else if (w.id >= 16 && w.id <= 19) begin
+    if (w.id == `SMB_ID_CQ) target = sb.cq_page.exists(w.addr >> 12) ? CQE : MSIX;
+    else if (w.id >= 16 && w.id <= 19) begin
       target = in_meta(w.addr) ? META : DATA;
     end else return;
     cg_host_write_error.sample();
@@ -385,29 +385,64 @@ class tb_cov;
     timeout_state = -1;
   endfunction
 
-  // An abort-tag descriptor without an Abort request is a command timeout
+  // An abort-tag descriptor of a command that was never the subject of an Abort is a timeout
   function void abort_tag(int tag);
     tb_cmd c = cmd_of_tag(tag);
     if (c == null || abort_state.exists(c.serial)) return;
-    clear_backend();
-    timeout_state = state_of(c);
-    cg_backend_error.sample();
+    abort_tag_state[c.serial] = state_of(c);
   endfunction
 
-  // Stop model
-  function void abort_requested(tb_cmd c);
+  // Watch resets, and the firmware's Abort requests and answers
+  task run();
+    bit in_reset = 1;
+    int last_phase = IDLE;
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.rst_n !== 1'b1) begin
+        // Take the phase of the cycle before, since the agents drop their state in reset
+        if (!in_reset) control(2, last_phase);
+        in_reset = 1;
+        abort_open = -1;
+        continue;
+      end
+      in_reset = 0;
+      last_phase = traffic_phase();
+      if (env.fw.apb.psel !== 1'b1 || env.fw.apb.penable !== 1'b1 || env.fw.apb.pready !== 1'b1) continue;
+      if (env.fw.apb.pwrite === 1'b1 && env.fw.apb.paddr == `SMB_APB_ABORT_REQ) begin
+        abort_request(int'(env.fw.apb.pwdata[7:0]), env.fw.apb.pwdata[31:16]);
+      end else if (env.fw.apb.pwrite === 1'b0 && env.fw.apb.paddr == `SMB_APB_ABORT_ANS && env.fw.apb.prdata[31] &&
+                   abort_open >= 0) begin
+        state = abort_state[abort_open];
+        found = env.fw.apb.prdata[0];
+        abort_open = -1;
+        cg_abort.sample();
+      end
+    end
+  endtask
+
+  // The latest command with that SQ ID and CID
+  function void abort_request(int sqid, bit [15:0] cid);
+    tb_cmd c;
+    for (int i = sb.all_cmds.size() - 1; i >= 0; i--) begin
+      if (sb.all_cmds[i].sqid == sqid && sb.all_cmds[i].cid == cid && !sb.all_cmds[i].cancelled) begin
+        c = sb.all_cmds[i];
+        break;
+      end
+    end
+    abort_open = -1;
+    if (c == null) return;
     abort_state[c.serial] = state_of(c);
-  endfunction
-
-  function void abort_answered(tb_cmd c, bit is_found);
-    if (!abort_state.exists(c.serial)) return;
-    state = abort_state[c.serial];
-    found = is_found;
-    cg_abort.sample();
+    abort_open = c.serial;
   endfunction
 
   // Scoreboard
   function void completed(tb_cmd c, bit [10:0] st);
+    if (abort_tag_state.exists(c.serial)) begin
+      clear_backend();
+      if (!abort_state.exists(c.serial)) timeout_state = abort_tag_state[c.serial];
+      abort_tag_state.delete(c.serial);
+      cg_backend_error.sample();
+    end
     op = c.admin ? 3 : (c.opc == `SMB_OPC_READ) ? 0 : (c.opc == `SMB_OPC_WRITE) ? 1 : 2;
     status = status_class(c, st);
     if (op <= 2) cg_status.sample();
@@ -518,17 +553,17 @@ class tb_cov;
   function void bar_write(bit [15:0] addr, bit [31:0] data);
     if (addr == 16'(SMB_BAR_CC)) begin
       bit en = data[0];
-      if (cc_en && !en) control(0);
-      if (data[SMB_CC_SHN_SHIFT+:2] != 0) control(1);
+      if (cc_en && !en) control(0, traffic_phase());
+      if (data[SMB_CC_SHN_SHIFT+:2] != 0) control(1, traffic_phase());
       cc_en = en;
     end else if (addr >= 16'(SMB_BAR_DB_BASE) && addr < 16'(SMB_BAR_DB_BASE) + 16'h408) begin
       doorbell(int'(addr - 16'(SMB_BAR_DB_BASE)) / 8, addr[2], int'(data[15:0]));
     end
   endfunction
 
-  function void control(int kind);
+  function void control(int kind, int now_phase);
     cc_event = kind;
-    phase = traffic_phase();
+    phase = now_phase;
     cg_control.sample();
     if (kind == 2) cc_en = 0;
   endfunction

@@ -101,12 +101,12 @@ class tb_env;
       be.run();
       fw.run();
       drv.cq_service();
+      cov.run();
     join_none
   endtask
 
   // Hold reset for the given cycles with every agent dropped
   task hw_reset(int cycles = 16);
-    cov.control(2);
     ctl.rst_n <= 1'b0;
     @(posedge ctl.clk);
     sb.hw_reset();

@@ -252,14 +252,12 @@ class tb_stop_model;
 
   // Allow Command Abort Requested until the answer is known
   function void requested(tb_cmd c);
-    if (sb.cov != null) sb.cov.abort_requested(c);
     if (!c.status_ok(`SMB_ST_ABORT_REQUESTED)) c.exp_status.push_back(`SMB_ST_ABORT_REQUESTED);
   endfunction
 
   // The answer and the completion must agree
   function void answered(tb_cmd c, bit found, longint t);
     bit [10:0] kept[$];
-    if (sb.cov != null) sb.cov.abort_answered(c, found);
     if (found) begin
       found_count++;
       stop_t[c.serial] = t;
