@@ -3,8 +3,9 @@ Functional coverage
 
 The top-level testbench carries covergroups that record which commands, errors and
 events its tests have produced. They are defined in ``dv/tb/tb_cov.svh`` and sampled by
-the agents, the scoreboard and the stop model of the recovery tests, never from RTL
-signals, so a bin counts only what the testbench drove or observed at the ports.
+the agents, the scoreboard and a watch on ``rst_n`` and on the firmware's Abort
+registers, never from RTL signals, so a bin counts only what the testbench drove or
+observed at the ports.
 Every covergroup uses coverpoints with explicit bins and plain crosses, because
 Verilator, which measures the coverage, ignores ``binsof`` and returns 0 from
 ``get_coverage()``. The covergroups also compile and run in the simulator of
@@ -49,8 +50,9 @@ Covergroups
      - Every host write response with SLVERR or DECERR
      - Kind by target (Read data, Read metadata, CQE, MSI-X message)
    * - ``cg_backend_error``
-     - Back-end completions with an error, DRAM error responses, abort-tag
-       descriptors without an Abort request (command timeouts)
+     - Back-end completions with an error, DRAM error responses, and the CQE of a
+       command that got an abort-tag descriptor without an Abort request and did not
+       complete with Command Abort Requested (a command timeout)
      - The state of the command at the event
    * - ``cg_queue``
      - Every CQE
@@ -61,10 +63,12 @@ Covergroups
      - Valid SQ tail and CQ head, queue not created, value above the size, CQ head
        past the posted entries
    * - ``cg_abort``
-     - Every Abort answer of the recovery tests
-     - The state of the command when the request was made, and the answer
+     - Every answer read from ABORT_ANS
+     - The state of the command when its request was written to ABORT_REQ, and the
+       answer
    * - ``cg_control``
-     - Every CC.EN clear, CC.SHN write and ``rst_n`` of the testbench
+     - Every CC.EN clear and CC.SHN write of the host driver, and every fall of
+       ``rst_n``
      - Event by traffic phase (idle, commands outstanding with no data moving, host
        data reads outstanding, host data writes outstanding, both)
    * - ``cg_msix_cqe``
@@ -76,7 +80,9 @@ Covergroups
      - Cause (per CQE, coalesced by count, coalesced by time, pending bit after an
        unmask)
 
-The command states are taken from what the agents have seen of the command.
+The command states are taken from what the agents have seen of the command. An error
+on a CQE write, an MSI-X message or an SQE read is sampled with ``cg_host_write_error``
+and ``cg_host_read_error`` like any other.
 
 .. list-table::
    :header-rows: 1
@@ -178,44 +184,67 @@ timeouts (the ``read_moving`` and ``write_queued`` bins of ``cp_timeout``).
 Missed bins
 -----------
 
-Each missed bin of that run, with its reason:
+After that run the covergroups were changed in three ways: Aborts are taken from the
+firmware's ABORT_REQ and ABORT_ANS accesses, so every Abort counts and none counts as
+a timeout, resets are taken from ``rst_n`` itself, with the phase of the cycle before,
+and ``cg_host_write_error`` gained the MSI-X target (14 bins). Eight tests were added
+for the missed bins (``dv/tb/tb_tests_cov.svh``). Seven pass in the simulator of
+``make test`` and ``queue_max_wrap`` fails (see below), but they and the
+changed covergroups have not yet been measured with ``make coverage``, so the table
+above remains the last measured result.
+
+Each missed bin of the measured run, with its reason and the test added for it:
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 35 45 20
 
    * - Bins
      - Reason
+     - Test
    * - ``cg_backend_error.cp_dram_write.write_done``
      - Cannot be reached. Data-done is sent only after every DRAM write response of
        the command (interface specification, Protocol models), so a DRAM write error
        always finds its Write before its data-done.
+     - None
    * - ``cg_backend_error.cp_backend_abort.write_done``,
        ``cg_backend_error.cp_timeout.write_done``
      - The back-end agent answers an aborted Write within 150 cycles of its
        descriptor, before its data-done, and no timeout test holds a Write at the back
        end after its data-done.
+     - ``error_states``
    * - ``cg_command.prot_x_sector``: ``type2_pract_x_lba4k``,
        ``type2_checked_x_lba4k``, ``type3_pract_x_lba512``, ``type3_checked_x_lba512``
      - The namespace table of the firmware model has type 2 only on 512-byte and type 3
        only on 4 KiB sectors.
+     - ``pi_formats``
    * - ``cg_control``: ``cp_phase.to_host`` and nine crosses of CC.EN clear, CC.SHN
        and ``rst_n`` with a phase
      - Tests that reset in mid-traffic drive ``rst_n`` themselves, which was not
        sampled, and no test clears CC.EN or writes CC.SHN while only Read data is
        moving, or while idle.
+     - ``control_phases``
    * - ``cg_host_read_error``: ``slverr_x_sqe``, ``decerr_x_sqe``, ``sqe_x_second``
      - ``sqe_retry`` poisons SQE reads once, and no test fails an SQE read twice.
+     - ``sqe_fatal``
    * - ``cg_host_write_error``: ``cp_kind.decerr``, ``cp_target.cqe``,
        ``cp_target.metadata`` and five crosses
      - Write errors are injected only as SLVERR on Read data writes.
+     - ``host_write_errors``
    * - ``cg_msix_cqe``: ``vector_masked_x_on``, ``function_masked_x_on``
      - ``msix_mask`` masks vectors that do not coalesce.
+     - ``msix_coalesce_mask``
    * - ``cg_queue.event_x_size``: ``cq_full_x_entries_64_to_16383``,
        ``cq_full_x_entries_16384``, ``cq_wrap_x_entries_16384``,
        ``sq_wrap_x_entries_16384``
      - No test holds a CQ of 64 entries or more full, and the 16,384-entry queues of
-       ``queue_sizes`` take 500 commands.
+       ``queue_sizes`` take 500 commands. The three bins of 16,384 entries need more
+       than 16,384 commands on one queue pair. ``queue_max_wrap`` holds such a CQ
+       full and wraps both queues, but it fails and is a known issue: once the tag
+       pool runs empty, its scoreboard sees tags handed out again before the CQE of
+       their last command. Whether the design frees a tag before its CQE is written,
+       on which the specification does not rule, or loses CQEs has not been settled.
+     - ``cq_held_full`` (64 entries), ``queue_max_wrap``
 
 Random-seed soak
 ----------------

@@ -17,4 +17,5 @@ package tb_pkg;
 `include "tb_tests.svh"
 `include "tb_tests_recovery.svh"
 `include "tb_tests_data.svh"
+`include "tb_tests_cov.svh"
 endpackage

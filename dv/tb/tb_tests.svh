@@ -1675,6 +1675,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       tb_test t;
       t = tb_create_recovery_test(name, env);
       if (t == null) t = tb_create_data_test(name, env);
+      if (t == null) t = tb_create_cov_test(name, env);
       return t;
     end
   endcase
