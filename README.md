@@ -184,6 +184,15 @@ against a goal of 90%, and every unit meets the goal on its own. The lowest are
 (93.4%, the parity paths). Of the 21 cover points of the checkers, 20 are hit, among
 them a retried SQE read and a stalled SQE release in `smb_fetch`.
 
+The testbench also carries covergroups, sampled by its agents and scoreboard, over
+command shapes, injected errors, back-end errors and timeouts by command state, queue
+events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
+masking and coalescing. `make coverage` reports their bins over all runs. The first
+measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
+its reason and the tests added since for it, which have not been measured yet.
+`make soak`, outside CI, runs the 20 random top-level tests on fresh seeds, 200 runs by
+default. Its first run was stopped after 75 runs for lack of time, and all 75 passed.
+
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
 3 queues, its detach port included (`dv/formal/README.rst`). Proved without a bound:
