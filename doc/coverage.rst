@@ -178,8 +178,8 @@ passed. The unit benches hold no covergroups.
 
 In that run an abort-tag descriptor counted as a command timeout whenever the stop
 model of the recovery tests had not requested an Abort of the command, so the Aborts
-that ``sgl_abort`` and ``reset_each`` write to ABORT_REQ themselves were counted as
-timeouts (the ``read_moving`` and ``write_queued`` bins of ``cp_timeout``).
+that ``sgl_abort`` writes to ABORT_REQ itself were counted as timeouts (the
+``read_moving`` and ``write_queued`` bins of ``cp_timeout``).
 
 Missed bins
 -----------
@@ -189,9 +189,11 @@ firmware's ABORT_REQ and ABORT_ANS accesses, so every Abort counts and none coun
 a timeout, resets are taken from ``rst_n`` itself, with the phase of the cycle before,
 and ``cg_host_write_error`` gained the MSI-X target (14 bins). Eight tests were added
 for the missed bins (``dv/tb/tb_tests_cov.svh``). Seven pass in the simulator of
-``make test`` and ``queue_max_wrap`` fails (see below), but they and the
-changed covergroups have not yet been measured with ``make coverage``, so the table
-above remains the last measured result.
+``make test`` and ``queue_max_wrap`` fails (see below). The seven passing tests were
+also run alone in Verilator with the changed covergroups, and together they hit every
+bin of the table below that has a test, the 16,384-entry bins excepted, and all 15
+crosses of ``cg_control``. A full ``make coverage`` with the changed covergroups has
+not been run yet, so the table above remains the last merged result.
 
 Each missed bin of the measured run, with its reason and the test added for it:
 
