@@ -189,13 +189,18 @@ firmware's ABORT_REQ and ABORT_ANS accesses, so every Abort counts and none coun
 a timeout, resets are taken from ``rst_n`` itself, with the phase of the cycle before,
 and ``cg_host_write_error`` gained the MSI-X target (14 bins). Eight tests were added
 for the missed bins (``dv/tb/tb_tests_cov.svh``). Seven pass in the simulator of
-``make test`` and ``queue_max_wrap`` fails (see below). The seven passing tests were
-also run alone in Verilator with the changed covergroups, and together they hit every
-bin of the table below that has a test, the 16,384-entry bins excepted, and all 15
-crosses of ``cg_control``. A full ``make coverage`` with the changed covergroups has
-not been run yet, so the table above remains the last merged result.
+``make test`` and ``queue_max_wrap`` fails (see below).
 
-Each missed bin of the measured run, with its reason and the test added for it:
+All 86 top-level runs were then repeated in Verilator with the changed covergroups and
+the new tests. 85 passed and ``queue_max_wrap`` failed as its known issue. They hit
+257 of 262 bins, with every bin of ``cg_command``, ``cg_control``,
+``cg_host_write_error`` and ``cg_msix_cqe``. The five missed bins are the unreachable
+``cg_backend_error.cp_dram_write.write_done``, the three bins of 16,384-entry queues
+below, and ``cg_host_read_error.position_x_attempt.first_beat_x_second``, which the
+first run hit and this one did not. That bin is reachable and depends on the random
+choices of the tests, which changed with the testbench.
+
+Each missed bin of the first run, with its reason and the test added for it:
 
 .. list-table::
    :header-rows: 1

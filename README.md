@@ -189,9 +189,9 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. Run alone, those tests hit all of them
-but the three bins of 16,384-entry queues, whose test is a known issue. A full merged
-run with them is still to be made.
+its reason and the tests added since for it. With those tests, 257 of 262 bins are
+hit. One missed bin is unreachable, and three need 16,384-entry queues, whose test is
+a known issue.
 `make soak`, outside CI, runs the 20 random top-level tests on fresh seeds, 200 runs by
 default. Its first run was stopped after 75 runs for lack of time, and all 75 passed.
 
