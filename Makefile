@@ -22,7 +22,7 @@ PNR_UNITS ?= smb_be smb_pi smb_arb smb_fetch smb_hif smb_regs smb_cq smb_d2h smb
              smb_dptr smb_qctx smb_h2d smb_ctag
 PNR_CORES ?= 4
 
-.PHONY: all lint elab test coverage formal mutants model synth pnr pnr-table gls clean
+.PHONY: all lint elab test coverage soak formal mutants model synth pnr pnr-table gls clean
 
 all: lint elab test
 
@@ -52,7 +52,13 @@ coverage:
 	dv/verilator/run.sh $(TEST_LIST) $(KNOWN_LIST)
 	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/cov/*.dat
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
-	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list
+	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list 90 \
+	  dv/verilator/unreachable_bins.list
+
+# Random top-level tests on fresh seeds, outside CI
+SOAK_RUNS ?= 200
+soak:
+	SIM_WRAPPER=$(SIM_WRAPPER) dv/soak.sh $(TEST_LIST) $(SOAK_RUNS) $(SOAK_SEED)
 
 # Proofs of the staging rollback, the drain and the tag pool, and their assertions in simulation
 formal:

@@ -1,6 +1,7 @@
 // Test environment
 
 typedef class tb_test;
+typedef class tb_cov;
 
 class tb_env;
   virtual tb_ctl_if ctl;
@@ -13,6 +14,7 @@ class tb_env;
   tb_scoreboard sb;
   tb_host_driver drv;
   tb_fw_model fw;
+  tb_cov cov;
   bit [63:0] next_lba = 64'h1000;
   bit msix_exact = 1;
   int stop_slack = 4;
@@ -41,6 +43,8 @@ class tb_env;
     host.observers.push_back(hw);
     dram.observers.push_back(dw);
     be.observers.push_back(bw);
+    cov = new(this);
+    sb.cov = cov;
     default_namespaces();
   endfunction
 
@@ -97,6 +101,7 @@ class tb_env;
       be.run();
       fw.run();
       drv.cq_service();
+      cov.run();
     join_none
   endtask
 
