@@ -196,13 +196,15 @@ module smb_regs_chk (
   a_rid :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rid == r_id);
 
-  // APB reads never wait and errors are never signaled
+  // APB reads never wait and errors are never signaled. An access held through a reset
+  // sees pready low in the cycle the reset ends, so the sampled reset is in each
+  // antecedent as well as in the disable.
   a_apb_read_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
+    rst_n && s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
   a_apb_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready == !(
+    rst_n && s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready == !(
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_MOVE_CMD) && fwm_valid) ||
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_CPL_STATUS) && fwc_valid) ||
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_ABORT_REQ) && abr_valid)));
