@@ -92,15 +92,19 @@ make coverage  # the same benches in Verilator, line and branch coverage of the 
 make mutants   # the mutant table of deliberate faults, each on a copy of the design
 make formal    # proofs of the staging rollback, the drain and the tag pool
 make synth     # synthesis of the whole design and each unit at the slow corner
-make model     # protocol models (not part of CI)
+make pnr       # each unit synthesized, placed, routed and proved equal to its RTL
+make gls       # the synthesized netlist in simulation, from unknown state
+make soak      # the random top-level tests on fresh seeds
+make model     # protocol models
 ```
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal` and `make mutants`, in about 40 minutes on
-8 cores. The regression prints `N passed, N failed` and fails on any failing test that
-is not listed in `dv/known_issues.list`, which is empty. `make formal` likewise fails
-on any proof that does not pass and is not listed in `dv/formal/known_issues.list`.
-`make synth` and `make model` run outside CI.
+`make test`, `make coverage`, `make formal` and `make mutants`. The regression prints
+`N passed, N failed` and fails on any failing test that is not listed in
+`dv/known_issues.list`. `make formal` likewise fails on any proof that does not pass
+and is not listed in `dv/formal/known_issues.list`. `make lint` also fails on any RTL
+file that the formatter (Verible, default settings) would change. `make synth`,
+`make pnr`, `make gls`, `make soak` and `make model` run outside CI.
 
 ## Measured results
 
@@ -116,7 +120,7 @@ once):
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
 | PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 376 | `perf_urgent` |
-| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 369 | `perf_disable` |
+| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 372 | `perf_disable` |
 
 No host write follows CSTS.RDY falling in `perf_disable`. The urgent bound is derived
 stage by stage in `doc/urgent_bound.rst`, after the worst-case delay reasoning of the
@@ -128,41 +132,38 @@ Figures from `make synth` (ASAP7 slow corner, one 400 MHz clock, the SRAM arrays
 mapped to the platform's register-file macros). The constraints ask synthesis for a
 setup margin of 250 ps beyond the clock's 50 ps uncertainty, kept free for the wires
 and clock tree of the layout, so the slack below is what remains after that margin.
-Slack is synthesis's estimate with wires, clock tree and port buffers. Every unit is
-also synthesized alone under the same constraints, where a port path carries the full
-port delay of 1,000 ps at each end:
+Slack is synthesis's estimate with wires, clock tree and port buffers. The ports are
+timed against a virtual copy of the clock, so a port path gets no credit for the depth
+of the clock tree. Every unit is also synthesized alone under the same constraints,
+where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 689,174 | 136,294 | 235 | +64.2 |
-| `smb_regs` | 13,071 | 3,067 | 14 | +26.6 |
-| `smb_qctx` | 97,333 | 20,836 | 4 | +13.2 |
-| `smb_arb` | 10,953 | 1,048 | 0 | +70.6 |
-| `smb_fetch` | 5,689 | 1,030 | 8 | +0.1 |
-| `smb_ctag` | 190,451 | 27,706 | 107 | +17.7 |
-| `smb_dptr` | 89,638 | 21,878 | 24 | +31.3 |
-| `smb_h2d` | 131,549 | 31,747 | 34 | +5.5 |
-| `smb_d2h` | 43,989 | 9,776 | 40 | +15.6 |
-| `smb_pi` | 3,749 | 605 | 0 | +68.7 |
-| `smb_cq` | 27,783 | 5,953 | 0 | +30.3 |
-| `smb_be` | 1,542 | 431 | 0 | +76.1 |
-| `smb_err` | 52,597 | 8,058 | 4 | +20.0 |
-| `smb_hif` | 8,110 | 2,084 | 0 | +3.3 |
+| `smb_top` | 683,072 | 134,762 | 235 | -51.9 |
+| `smb_regs` | 12,989 | 3,067 | 14 | +38.3 |
+| `smb_qctx` | 97,682 | 20,836 | 4 | +32.8 |
+| `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
+| `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
+| `smb_ctag` | 192,726 | 27,706 | 107 | -89.3 |
+| `smb_dptr` | 90,060 | 21,878 | 24 | +39.5 |
+| `smb_h2d` | 132,432 | 31,747 | 34 | +51.9 |
+| `smb_d2h` | 43,196 | 9,776 | 40 | +3.1 |
+| `smb_pi` | 3,775 | 605 | 0 | +47.2 |
+| `smb_cq` | 27,758 | 5,953 | 0 | +40.1 |
+| `smb_be` | 1,542 | 431 | 0 | +63.3 |
+| `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
+| `smb_hif` | 8,111 | 2,084 | 0 | +6.6 |
 
-Every design keeps the full 250 ps. The thinnest are `smb_fetch` and `smb_hif`, whose
-worst paths run from the quiesce stop input through one gate to a read address valid
-and a write grant, and the staging drain of `smb_h2d`, from a drain pointer to the
-DRAM write address. The worst path of the whole design runs from the quiesce stop
-register of `smb_err` to the completion pick of `smb_ctag`. The rows of `smb_top`,
-`smb_h2d` and `smb_hif` come from runs of those designs after the last changes to
-`smb_h2d_stream` and `smb_hif`, and the others from the full `make synth` run before
-them, except `smb_dptr`. Its row comes from a run after its list and segment reads were
-moved into one line fetcher, which saved 1,532 flops and cost 12 ps on its worst path,
-from a room bit through the page pick to the first page stage. The `smb_top` row
-predates that change.
-Area grew with SGL walking, host metadata and the retiming: `smb_dptr` holds
-per-walker SGL state and a second line memory. `build/synth/report.txt` lists the worst paths of every
-design. Place and route (`make pnr`) is not set up yet.
+Two designs use part of the margin, and every slack is positive without it. The worst
+path of the whole design runs from the `cfg_msix_enable` input through the blocked-vector
+logic of `smb_cq_irq` into its 128 pending bits. The worst path of `smb_ctag` alone runs
+from its `qsc_stop` input into the stop bits of the 1,024 tags in `smb_ctag_join`,
+which in the whole design start from a register of `smb_err` and are not critical.
+Its worst path between registers, from the first admission stage's SQE to the LBA end
+of the second, is 25.6 ps short of the margin. Under the earlier constraints, which
+timed the ports against the real clock and so credited port paths with the clock
+tree, the same `smb_ctag` RTL kept the margin with +35.5 ps. `build/synth/report.txt`
+lists the worst paths of every design.
 
 ## Layout
 
