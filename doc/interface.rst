@@ -918,6 +918,12 @@ is not withdrawn. The back end can therefore receive an abort-tag for a command 
 just completed, and it must ignore it. Such a descriptor still precedes any new
 command descriptor on that tag.
 
+A tag is freed when the CQE write of its command is issued, that is, queued by the
+host port (see Abort). The next command descriptor on that tag can therefore reach the
+back end before the CQE has reached host memory, but never before an event that the
+CQE waits for, such as the command's completion from the back end, the data-done
+descriptor of a Write or the write response of one of its host data writes.
+
 Completions
 ~~~~~~~~~~~
 
