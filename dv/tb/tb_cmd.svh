@@ -82,6 +82,7 @@ class tb_cmd;
   longint t_doorbell;
   longint t_desc;
   longint t_cqe;
+  longint t_tag_reuse;
   bit done;
 
   function new();
@@ -89,6 +90,7 @@ class tb_cmd;
     tag = -1;
     fail_page = -1;
     last_b = -1;
+    t_tag_reuse = -1;
   endfunction
 
   function string name();

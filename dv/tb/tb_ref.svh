@@ -527,6 +527,9 @@ class tb_scoreboard;
     // Data of the command must be complete and acknowledged
     if (c.open_bursts != 0)
       tb_log::error($sformatf("%s: CQE with %0d data writes unacknowledged", c.name(), c.open_bursts));
+    if (c.t_tag_reuse >= 0 && w.t_issue > c.t_tag_reuse)
+      tb_log::error($sformatf("%s: CQE write issued at cycle %0d, after its tag carried a new command at cycle %0d",
+                              c.name(), w.t_issue, c.t_tag_reuse));
     if (c.last_b >= 0 && c.last_b >= w.t_aw)
       tb_log::error($sformatf("%s: CQE AW at cycle %0d, last data B at %0d", c.name(), w.t_aw, c.last_b));
     if (status == `SMB_ST_SUCCESS && ((c.opc == `SMB_OPC_READ && !c.admin) || (c.admin && c.to_host)) &&
@@ -615,6 +618,7 @@ class tb_scoreboard;
     case (dtype)
       `SMB_DT_CMD: begin
         tb_cmd c;
+        string owner;
         bit [7:0] opc = d[`SMB_DESC_OPC];
         if (opc == `SMB_OPC_FLUSH) begin
           // Flushes carry no LBA, so a descriptor is matched to one at its CQE
@@ -624,9 +628,9 @@ class tb_scoreboard;
           if (open <= (flush_descs.exists(nsidx) ? flush_descs[nsidx] : 0))
             tb_log::error($sformatf("Flush descriptor for namespace %0d with no Flush outstanding", nsidx + 1));
           flush_descs[nsidx] = (flush_descs.exists(nsidx) ? flush_descs[nsidx] : 0) + 1;
+          owner = tag_owner(tag, t);
+          if (owner != "") tb_log::error($sformatf("Flush descriptor: tag %0d still in use by %s", tag, owner));
           flush_tags[tag] = nsidx;
-          if (by_tag.exists(tag))
-            tb_log::error($sformatf("Flush descriptor: tag %0d still in use by %s", tag, by_tag[tag].name()));
           return;
         end else if (by_slba.exists(d[`SMB_DESC_SLBA])) begin
           c = by_slba[d[`SMB_DESC_SLBA]];
@@ -636,8 +640,8 @@ class tb_scoreboard;
           tb_log::error($sformatf("command descriptor matches no command: %h", d));
           return;
         end
-        if (by_tag.exists(tag))
-          tb_log::error($sformatf("%s: tag %0d still in use by %s", c.name(), tag, by_tag[tag].name()));
+        owner = tag_owner(tag, t);
+        if (owner != "") tb_log::error($sformatf("%s: tag %0d still in use by %s", c.name(), tag, owner));
         c.tag = tag;
         c.desc_seen = 1;
         c.t_desc = t;
@@ -661,6 +665,19 @@ class tb_scoreboard;
       end
       default: tb_log::error($sformatf("descriptor of unknown type %0d", dtype));
     endcase
+  endfunction
+
+  // A tag is freed once its CQE write has been issued, so its next command may reach the
+  // back end before that CQE reaches host memory. Every other event of the command must be in.
+  function string tag_owner(int tag, longint t);
+    tb_cmd p;
+    if (flush_tags.exists(tag)) return $sformatf("a Flush of namespace %0d", flush_tags[tag] + 1);
+    if (!by_tag.exists(tag)) return "";
+    p = by_tag[tag];
+    if (!p.bec_seen || p.open_bursts != 0 || (p.opc == `SMB_OPC_WRITE && !p.dd_seen)) return p.name();
+    p.t_tag_reuse = t;
+    by_tag.delete(tag);
+    return "";
   endfunction
 
   function void check_cmd_desc(tb_cmd c, bit [127:0] d);
