@@ -188,8 +188,8 @@ After that run the covergroups were changed in three ways: Aborts are taken from
 firmware's ABORT_REQ and ABORT_ANS accesses, so every Abort counts and none counts as
 a timeout, resets are taken from ``rst_n`` itself, with the phase of the cycle before,
 and ``cg_host_write_error`` gained the MSI-X target (14 bins). Eight tests were added
-for the missed bins (``dv/tb/tb_tests_cov.svh``). Seven pass in the simulator of
-``make test`` and ``queue_max_wrap`` fails (see below).
+for the missed bins (``dv/tb/tb_tests_cov.svh``). Seven passed in the simulator of
+``make test`` and ``queue_max_wrap`` failed (see below).
 
 All 86 top-level runs were then repeated in Verilator with the changed covergroups and
 the new tests. 85 passed and ``queue_max_wrap`` failed as its known issue. They hit
@@ -247,10 +247,13 @@ Each missed bin of the first run, with its reason and the test added for it:
      - No test holds a CQ of 64 entries or more full, and the 16,384-entry queues of
        ``queue_sizes`` take 500 commands. The three bins of 16,384 entries need more
        than 16,384 commands on one queue pair. ``queue_max_wrap`` holds such a CQ
-       full and wraps both queues, but it fails and is a known issue: once the tag
-       pool runs empty, its scoreboard sees tags handed out again before the CQE of
-       their last command. Whether the design frees a tag before its CQE is written,
-       on which the specification does not rule, or loses CQEs has not been settled.
+       full and wraps both queues. It failed in the run above because its scoreboard
+       kept a tag in use until the CQE of its command reached host memory. The design
+       frees the tag when the CQE write is issued, and the CQE data can still wait
+       behind a Read data burst on ``m_axi``, so once the tag pool ran empty the tag
+       carried a new command first. The interface specification now states this
+       order, the scoreboard follows it, and the test passes in the simulator. The
+       Verilator coverage run has not been repeated since.
      - ``cq_held_full`` (64 entries), ``queue_max_wrap``
 
 Random-seed soak

@@ -260,8 +260,9 @@ events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MS
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
 its reason and the tests added since for it. With those tests, 257 of 262 bins are
-hit. One missed bin is unreachable, and three need 16,384-entry queues, whose test is
-a known issue.
+hit. One missed bin is unreachable, and three need 16,384-entry queues, whose test
+failed in that run and has passed since its scoreboard was corrected. The coverage
+run has not been repeated.
 `make soak`, outside CI, runs the 20 random top-level tests on fresh seeds, 200 runs by
 default. Its first run was stopped after 75 runs for lack of time, and all 75 passed.
 
