@@ -200,6 +200,12 @@ below, and ``cg_host_read_error.position_x_attempt.first_beat_x_second``, which 
 first run hit and this one did not. That bin is reachable and depends on the random
 choices of the tests, which changed with the testbench.
 
+The scoreboard of ``queue_max_wrap`` was then corrected (a tag may carry a new command
+once its CQE write is issued), and the test passed. Its run in Verilator, merged with
+a full ``make coverage`` run of the other tests, hits 260 of 262 bins, every bin of
+``cg_queue`` included. The two missed bins are the unreachable DRAM write error after
+data-done and the second-attempt poison on a first beat.
+
 Each missed bin of the first run, with its reason and the test added for it:
 
 .. list-table::

@@ -240,32 +240,44 @@ lays out SGLs and host metadata buffers and predicts where a failing command's d
 stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
-`dv/checkers/`. `make test` runs 86 simulations, three of them from a random initial
-state, and all pass. Among them are random SGL shapes, every SGL error, PRACT clear
-with each check and its escape values, plain metadata, Abort in every state of a
-command and racing its fetch, strided CIDs that fill a set of the CID table, SQ
-deletion and re-creation with a fetch read outstanding, each reset alone in mid-traffic
-with an access on every port in the first cycle after it, and CC.EN cleared at every
-phase of a host write burst.
+`dv/checkers/`. `make test` runs 106 simulations, three of them from a random initial
+state. Among them are random SGL shapes, every SGL error, PRACT clear with each check
+and its escape values, plain metadata, Abort in every state of a command and racing
+its fetch, strided CIDs that fill a set of the CID table, SQ deletion and re-creation
+with a fetch read outstanding, each reset alone in mid-traffic with an access on every
+port in the first cycle after it, CC.EN cleared at every phase of a host write burst,
+16,384-entry queues held full and wrapped, and the cases of the design review's later
+round (`doc/design_review.rst`, L1 to L5): a 128 KiB Write failing at its fifth page
+by each cause and followed on the same stream, Writes stopped while they wait for a
+stream, a queue deletion running when CC.EN clears, admin commands arriving in the
+first quiesce cycles, and a page commit meeting a poisoned beat of the next page.
 
-Coverage from `make coverage` (the 86 runs in Verilator, one exclusion with its reason
-in `dv/verilator/exclusions.list`): 99.2% of lines and 96.9% of branches over the RTL,
-against a goal of 90%, and every unit meets the goal on its own. The lowest are
-`smb_regs` (90.4% of branches, FIXED bursts and rare register paths) and `smb_err`
-(93.4%, the parity paths). Of the 21 cover points of the checkers, 20 are hit, among
-them a retried SQE read and a stalled SQE release in `smb_fetch`.
+Coverage from `make coverage` (every run of `make test` in Verilator, one exclusion
+with its reason in `dv/verilator/exclusions.list`): 99.2% of lines and 97.1% of
+branches over the RTL, against a goal of 90%, and every unit meets the goal on its
+own. The lowest are `smb_regs` (90.2% of branches, FIXED bursts and rare register
+paths) and `smb_err` (94.3%, the parity paths). All 21 cover points of the checkers
+are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
+Read stop that withdraws a host write address the host port has not taken.
 
 The testbench also carries covergroups, sampled by its agents and scoreboard, over
 command shapes, injected errors, back-end errors and timeouts by command state, queue
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. With those tests, 257 of 262 bins are
-hit. One missed bin is unreachable, and three need 16,384-entry queues, whose test
-failed in that run and has passed since its scoreboard was corrected. The coverage
-run has not been repeated.
-`make soak`, outside CI, runs the 20 random top-level tests on fresh seeds, 200 runs by
-default. Its first run was stopped after 75 runs for lack of time, and all 75 passed.
+its reason and the tests added since for it. With those tests, 260 of 262 bins are
+hit. One missed bin is unreachable (a DRAM write error after data-done, which waits
+for every DRAM write response). The other, poison on the first beat of a host data
+read on its second attempt, was hit in an earlier run and depends on the random
+choices of the tests. This figure merges the runs of `make coverage` with a later
+run of `queue_max_wrap`, after its scoreboard was corrected.
+`make soak`, outside CI, runs the random top-level tests (those that `dv/tests.list`
+runs under two or more seeds, 23 of them) on fresh seeds, 200 runs by default, and
+prints each failure with its test and seed. Its run on the RTL of this release, with
+two jobs, gave 200 passed and 0 failed, on seeds 1797803949 to 1797804148. While it
+ran, the scoreboard's rule for tag reuse and the reset term of two APB assertions
+changed, so the later runs used the testbench as it stands now and the earlier ones
+the testbench before those two changes.
 
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
@@ -304,12 +316,11 @@ finish with no error, each in under a minute.
 `make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
 across the twelve units, each to a copy of the design, runs the test named for it, and
 repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
-(proofs in `dv/mutants/equiv/`). After the SGL, metadata and recovery changes, 23 rows
-were moved to the new line of the same text, M01, M06 and M09 left the table because
-their text is gone, and three control rows, M31 to M33, were drawn in their place. The
-table's runs give 22 killed, 6 proved equivalent and 2 waived. M23 is proved by
-induction on the mutated copy: the live flag of the Abort lookup, which the mutant sets
-early, agrees with the design's value whenever the lookup reads it. The waived
+(proofs in `dv/mutants/equiv/`). When the large modules were split, each row followed
+its line, with the same text, into the module that now holds it, and no row left the
+table. The table's runs give 22 killed, 6 proved equivalent and 2 waived. M23 is proved
+by induction on the mutated copy: the live flag of the Abort lookup, which the mutant
+sets early, agrees with the design's value whenever the lookup reads it. The waived
 mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see before
 they are overwritten: the medium-class bit of an SQ is read only once the SQ is
 created, and the admin CQ size only once the admin queue is loaded.
@@ -327,16 +338,19 @@ Work on the block may land with known issues. These are the ones open now:
   only fresh entries, are proved only to 16 cycles at full size. The proof with an
   8-entry segment, whose bound of 20 cycles covers a full turn of the segment with a
   rollback and a drop count in flight, does not decide step 14 within its 600-second
-  limit, and its inductive form is undecided (`dv/formal/known_issues.list`).
-- One cover point of the checkers is never hit: a Read stop that withdraws a host
-  write address that the host port has not yet taken (`smb_d2h`).
-- The changes of this release that touch the architecture have not had a design
-  review of their own: the page commit that waits two cycles for its tuple checks,
-  the tag unit's reaction to a quiesce one cycle late (so an intake can be taken in
-  the first quiesce cycle and is dropped by the clear), and the repeated stop of a
-  Write that a stream takes after its Abort. The protocol model of the two-cycle
-  commit leaves out metadata reads, pages that end inside an entry, and credit.
-- `smb_qctx` (97,000 cells), `smb_dptr` (96,000), `smb_h2d` (130,000) and `smb_ctag`
-  (190,000) are larger than one layout run takes, so `make pnr` will need them at
-  reduced sizes. Place and route, equivalence checking and a netlist simulation from
-  unknown state have not been run.
+  limit, and its inductive form and PDR stay undecided after two attempts
+  (`dv/formal/known_issues.list`).
+- The protocol model of the two-cycle commit leaves out metadata reads, pages that end
+  inside an entry, and credit.
+- Synthesis leaves `smb_top` 51.9 ps and `smb_ctag` 89.3 ps short of the 250 ps setup
+  margin on input paths, and `smb_ctag` 25.6 ps short on its admission path between
+  registers (see the synthesis table). The slack without the margin is positive.
+- Two walker assertions of the dptr checker, `a_walk_closed` and `a_walk_hold`, have
+  not been shown to fire on a planted fault.
+- A stopped Read may present one host write address that was queued at the host port
+  before its stop. The testbench infers "queued" from the address appearing in the
+  cycle after the previous handshake, so a burst taken after the stop and shown in
+  that cycle would not be flagged.
+- A CQE write error (event 30h) logs the tag of the command, which may already carry a
+  new command, because a tag is freed once its CQE write is issued. The error also
+  sets CSTS.CFS.
