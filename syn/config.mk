@@ -41,12 +41,18 @@ SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
 SMB_PIN_BOUND_UNITS = smb_hif
 export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),15,40))
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Give each macro 5 um beside its pin face, where a 128x64 register file has a
+# signal pin on every third M4 track, so the wires that leave a face have room
+# before the next macro. At 2 um the macro columns of smb_d2h stood 2.7 um apart.
+export MACRO_PLACE_HALO = 5 2
 
 
 # Time the reset from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(SMB_HOME)/syn/time_reset.tcl
 export POST_CTS_TCL = $(SMB_HOME)/syn/repair_hold.tcl
+
+# Enter the macros' pins from outside their faces
+export PRE_GLOBAL_ROUTE_TCL = $(SMB_HOME)/syn/macro_pin_keepout.tcl
 
 # Report both corners, the worst paths and the unrouted nets for the table
 export POST_FINAL_REPORT_TCL = $(SMB_HOME)/syn/final_checks.tcl
