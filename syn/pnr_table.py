@@ -40,12 +40,15 @@ def read_metric(path, key):
 
 
 def worst_slack(path):
-    """Return the first slack of an endpoint report, the worst."""
+    """Return the worst slack of an endpoint report over all its path groups."""
+    slacks = []
     for line in read_text(path).splitlines():
         match = re.search(r"(-?\d+\.\d+)\s+\((MET|VIOLATED)\)\s*$", line)
         if match:
-            return float(match.group(1))
-    raise Missing(f"no path in {path.name}")
+            slacks.append(float(match.group(1)))
+    if not slacks:
+        raise Missing(f"no path in {path.name}")
+    return min(slacks)
 
 
 def failing_paths(path):
