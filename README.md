@@ -184,40 +184,77 @@ of 20 ps with a larger buffer budget than the flow's default, because the 50 ps
 hold uncertainty leaves most registers with an enable short of hold at the fast
 corner.
 
+Each macro keeps a halo of 5 um beside its pin face and 2 um elsewhere. Before
+global routing, `syn/macro_pin_keepout.tcl` keeps vias from M3 and M5 off a 48 nm
+strip along every pin face, so the router enters each pin along M4 from outside
+the macro. The 128x64 register file has its M4 supply stripes 24 nm behind its
+signal pins, and a via dropped into a pin left spacing faults against them.
+
 A unit passes when every net is routed, the router reports no DRC violation,
-neither slack is negative and the equivalence check ends in a proof. A missing
-report fails its row. The table below comes from `make pnr` (`syn/pnr_table.py`).
-Cells exclude fillers, area includes the macros, and time is the wall time of
-synthesis, layout and the equivalence check on four cores of a shared machine.
+neither slack is negative in either path group (the clock's and the port
+clock's) and the equivalence check ends in a proof. A missing report fails its
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). Cells exclude
+fillers, area includes the macros, and time is the wall time of synthesis, layout
+and the equivalence check on four cores of a shared machine.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `smb_regs` | 33,032 | 5,178.2 | 14 | 141.8 | 12.0 | 0 | 0 | proved | 283 | pass |
-| `smb_qctx` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
-| `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 222 | pass |
-| `smb_fetch` | 15,219 | 3,285.1 | 8 | 349.2 | 17.1 | 0 | 0 | proved | 177 | pass |
-| `smb_ctag` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
-| `smb_dptr` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
-| `smb_h2d` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
-| `smb_d2h` | missing | missing | missing | missing | missing | missing | missing | missing | missing | FAIL |
-| `smb_pi` | 6,778 | 797.6 | 0 | 523.4 | 18.5 | 0 | 0 | proved | 247 | pass |
-| `smb_cq` | 43,099 | 5,278.1 | 0 | 268.2 | 19.2 | 0 | 0 | proved | 367 | pass |
-| `smb_be` | missing | missing | missing | missing | missing | missing | missing | missing | 0 | FAIL |
-| `smb_err` | 72,224 | 9,211.9 | 4 | 83.8 | 16.5 | 315 | 0 | proved | 506 | FAIL |
-| `smb_hif` | 20,196 | 2,096.6 | 0 | 249.6 | 18.4 | 0 | 0 | proved | 110 | pass |
+| `smb_be` | 3,127 | 351.2 | 0 | 260.1 | 19.4 | 0 | 0 | proved | 70 | pass |
+| `smb_pi` | 6,724 | 793.4 | 0 | 525.3 | 18.0 | 0 | 0 | proved | 66 | pass |
+| `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 83 | pass |
+| `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 80 | pass |
+| `smb_hif` | 20,196 | 2,096.6 | 0 | 104.1 | 18.4 | 0 | 0 | proved | 87 | pass |
+| `smb_regs` | 34,385 | 5,197.8 | 14 | 29.6 | 18.8 | 0 | 0 | proved | 128 | pass |
+| `smb_cq` | 42,531 | 5,246.0 | 0 | 86.8 | 16.4 | 0 | 0 | proved | 129 | pass |
+| `smb_d2h` | 109,858 | 22,459.8 | 40 | 34.2 | -102.8 | 0 | 0 | proved | 359 | FAIL |
+| `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 298 | pass |
+| `smb_dptr` | 158,181 | 20,850.9 | 24 | 14.4 | 10.6 | 0 | 0 | proved | 415 | pass |
+| `smb_qctx` | 143,606 | 18,706.6 | 4 | 27.2 | -24.5 | 0 | 0 | proved | 433 | FAIL |
+| `smb_h2d` | 235,632 | 37,259.7 | 34 | 36.1 | -43.0 | 0 | 0 | proved | 646 | FAIL |
+| `smb_ctag` | 332,569 | 64,271.1 | 107 | -147.9 | -130.3 | 0 | 0 | proved | 1,363 | FAIL |
 
-The table holds the runs made so far, and the settings changed between them:
-`smb_pi` and `smb_arb` were laid out before the hold repair after the clock tree
-was added, and `smb_fetch`, `smb_regs` and `smb_cq` with a pin on every track of
-the die edge, which `syn/config.mk` no longer sets. Their rows stand until the next
-full run. `smb_d2h` did not route: at 40 % and at 30 % utilization the detailed
-router still left over 3,000 and 4,600 violations after six and four passes,
-nearly all fixed-spacing faults on M4 in columns inside the core, and both runs
-were stopped. `smb_err` ended with 315 faults, with a pin on every track and with
-the default spacing alike, all on M4 beside the supply pins of a macro at the left
-edge of the core. `smb_be` and the units with no figures have not been laid out
-with the current settings. No unit was taken at reduced size, because the large
-units take their sizes from the shared definitions and not from parameters.
+Every unit routed with no DRC violation and was proved equal to its RTL, at full
+size. Every register-to-register path meets setup and hold. The failures are all
+on paths from an input port straight to an output port, most of them from `rst_n`.
+The virtual port clock takes the earliest arrival of the clock tree at the
+launching port and the latest at the capturing one, so such a path must be longer
+than the spread of the tree at the fast corner and shorter than the port budget
+less that spread at the slow corner. In `smb_d2h` the hold repair took back the
+buffers it tried on 12 such ends because they cost setup. Neither the clock nor the port
+delays were relaxed, and these misses are open.
+
+`smb_d2h` (40 macros) was laid out twice. The first run, with the 2 um halo and a
+pin on every track of the die edge, left 3,129 router violations at 40 %
+utilization after six passes and 4,964 at 30 % after four, and was stopped. The
+second, with the current settings, routed clean and was proved, with 34.2 ps of
+setup slack and a hold miss of -102.8 ps at BC from `rst_n` to `pg_ready[2]`,
+where the port clock arrives at 162 ps at launch and 389 ps at capture.
+
+`smb_qctx` was laid out once. Hold misses by -24.5 ps at BC from
+`aer_rsv_valid` to `aer_rsv_grant`, a path with 40.2 ps of setup slack at WC,
+and by -23.8 ps from `rst_n` to `qop_ready`.
+
+`smb_h2d` (34 macros) was laid out once. Hold misses by -43.0 ps at BC from
+`rst_n` to `m_dram_bready`, and by -32.4 ps to `h2dq_ready`.
+
+`smb_ctag` (107 macros) was laid out once, in 1,363 s. Synthesis, which keeps a
+250 ps setup margin, ended 47.6 ps short of it. Setup misses by -147.9 ps at WC
+from `rst_n` to `sqe_ready` and by -139.5 ps from `fwm_dir` to `fwm_ready`, where
+the port clock arrives at 511 ps at launch and 210 ps at capture. Hold misses by -130.3 ps at BC from `fwm_dir` to
+`fwm_ready`. Its register paths keep 3.6 ps of setup and 5.7 ps of hold slack.
+
+`smb_err` passes on its third layout. The first, with the 2 um halo, left 315
+violations on M4 at the pin face of one macro. The second, with the 5 um halo
+alone, left 672, 89 of them shorts, spread over the pin faces of all four macros,
+and the flow stopped at its final report because extraction refused the shorts.
+The via keep-out cleared them all.
+
+The earlier table took the first slack of each report, which is the clock's
+group, and so missed the port clock's group. The rows above take the worst of
+both.
+
+No unit was taken at reduced size, because the large units take their sizes from
+the shared definitions and not from parameters.
 
 The proofs of `smb_hif` and `smb_regs` let an x of the RTL stand for any value,
 because the reference of each holds an x constant.
