@@ -250,10 +250,6 @@ alone, left 672, 89 of them shorts, spread over the pin faces of all four macros
 and the flow stopped at its final report because extraction refused the shorts.
 The via keep-out cleared them all.
 
-The earlier table took the first slack of each report, which is the clock's
-group, and so missed the port clock's group. The rows above take the worst of
-both.
-
 No unit was taken at reduced size, because the large units take their sizes from
 the shared definitions and not from parameters.
 
@@ -391,3 +387,10 @@ Work on the block may land with known issues. These are the ones open now:
 - A CQE write error (event 30h) logs the tag of the command, which may already carry a
   new command, because a tag is freed once its CQE write is issued. The error also
   sets CSTS.CFS.
+- Layout sign-off is not met for four units, all on paths from an input port straight
+  to an output port, most of them from `rst_n` (Layout). `smb_d2h` misses hold by
+  102.8 ps after two attempts. `smb_qctx` (hold -24.5 ps), `smb_h2d` (hold -43.0 ps)
+  and `smb_ctag` (setup -147.9 ps, hold -130.3 ps) have had one attempt each. Every
+  register-to-register path of every unit meets setup and hold, every unit routes
+  without a DRC violation, and every routed netlist is proved equal to its RTL.
+  Until these are closed the block is not signed off for release.
