@@ -108,7 +108,7 @@ values, keeps the per-queue "has work" vector for the arbiter, and reserves CQ e
 and tags for each fetch. The admin pair and every pointer that must be seen every
 cycle (tail, fetch head, reported SQ head, CQ head, posted and reserved counts) are in
 flops. The unit has about 20,800 flops, most of them these pointers, so it
-synthesizes to about 98,000 cells and is placed and routed at reduced size.
+synthesizes to about 98,000 cells and is placed and routed at full size.
 
 .. list-table:: Memories of ``smb_qctx``
    :header-rows: 1
