@@ -162,7 +162,9 @@ which in the whole design start from a register of `smb_err` and are not critica
 Its worst path between registers, from the first admission stage's SQE to the LBA end
 of the second, is 25.6 ps short of the margin. Under the earlier constraints, which
 timed the ports against the real clock and so credited port paths with the clock
-tree, the same `smb_ctag` RTL kept the margin with +35.5 ps. `build/synth/report.txt`
+tree, every design of the same RTL keeps the margin: the whole design with +77.4 ps,
+`smb_ctag` with +35.5 ps, and the thinnest, `smb_fetch` and `smb_hif`, with +0.1 ps
+and +3.3 ps. `build/synth/report.txt`
 lists the worst paths of every design.
 
 ## Layout
