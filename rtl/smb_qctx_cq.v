@@ -192,22 +192,33 @@ module smb_qctx_cq (
 
   // Reserve an admin CQ entry for a completed Asynchronous Event Request
   // The admin SQ is held from the arbiter for eight cycles first, so that no pick
-  // in flight can reserve the same entry.
+  // in flight can reserve the same entry. The entry is taken off the free count
+  // at once, and the grant leaves from a register in the next cycle, while
+  // smb_ctag still holds its request.
   localparam [3:0] AER_SETTLE = 4'd8;
 
   reg [3:0] aer_settle_reg;
-  wire aer_grant = aer_rsv_valid && (aer_settle_reg == AER_SETTLE) && !qsc_stop &&
+  reg aer_grant_reg;
+  wire aer_take = aer_rsv_valid && (aer_settle_reg == AER_SETTLE) && !qsc_stop &&
       (cq_free_reg[0] != {SW{1'b0}}) && !(fr_valid && (fr_cqid == {QW{1'b0}}));
 
   always @(posedge clk) begin
-    if (!rst_n || qsc_clear || !aer_rsv_valid || aer_grant) begin
+    if (!rst_n || qsc_clear || !aer_rsv_valid || aer_take) begin
       aer_settle_reg <= 4'd0;
     end else if (aer_settle_reg != AER_SETTLE) begin
       aer_settle_reg <= aer_settle_reg + 4'd1;
     end
   end
 
-  assign aer_rsv_grant = aer_grant;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aer_grant_reg <= 1'b0;
+    end else begin
+      aer_grant_reg <= aer_take;
+    end
+  end
+
+  assign aer_rsv_grant = aer_grant_reg;
 
   // Count CQ room and posted entries. The doorbell's CQ takes its posted count
   // from the doorbell pipeline, so the check only selects it.
@@ -224,7 +235,7 @@ module smb_qctx_cq (
       wire [SW-1:0] posted_base = cq_posted_reg[gq] + {{(SW - 1) {1'b0}}, post_hot[gq]};
 
       wire aer_return_hit = aer_return_valid && (gq == 0);
-      wire aer_grant_hit = aer_grant && (gq == 0);
+      wire aer_grant_hit = aer_take && (gq == 0);
 
       assign cq_free_next[gq*SW+:SW] = cq_free_reg[gq] + free_room -
           (fetch_hit ? {{(SW - CW) {1'b0}}, fr_count} : {SW{1'b0}}) +

@@ -360,10 +360,23 @@ module smb_qctx_sq (
     end
   end
 
+  // Hold the admin SQ back while an event request waits for its entry. The
+  // request is registered first, so the admin SQ can still be picked in the
+  // request's first cycle. That pick reaches its fetch request six cycles
+  // later, ahead of the eighth cycle of the reservation's settle.
+  reg aer_hold_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aer_hold_reg <= 1'b0;
+    end else begin
+      aer_hold_reg <= aer_rsv_valid;
+    end
+  end
+
   wire [NQ-1:0] sq_ready = sq_created_reg & ~sq_deleting_reg & sq_has_work & ~sq_masked_reg &
       ~sq_blocked_reg & {NQ{!halt}};
 
-  assign sq_eligible     = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok_reg && !aer_rsv_valid};
+  assign sq_eligible     = {sq_ready[NQ-1:1], sq_ready[0] && admin_room_ok_reg && !aer_hold_reg};
   assign sq_urgent       = sq_urgent_reg;
   assign sq_high         = sq_high_reg;
   assign sq_medium       = sq_medium_reg;

@@ -9,6 +9,7 @@ module smb_qctx_chk (
     input logic                    qsc_clear,
     input logic                    admin_load,
     input logic                    aer_return_valid,
+    input logic                    aer_rsv_valid,
     input logic                    aer_rsv_grant,
     input logic [            11:0] aqa_asqs,
     input logic [            11:0] aqa_acqs,
@@ -213,9 +214,28 @@ module smb_qctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     db_cq_apply |-> (cq_used[db2_qid] >= int'(db2_step)));
 
+  // The entry leaves the free count a cycle ahead of the grant, so a fetch
+  // request for the admin CQ in the grant's cycle was sized without it
   a_aer_grant_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    aer_rsv_grant |-> (cq_used[0] + 1 <= cq_entries[0] - 1) && !fr_valid);
+    aer_rsv_grant |-> (cq_used[0] + 1 <= cq_entries[0] - 1) && !(fr_valid && (fr_cqid == '0)));
+
+  // The grant is registered, so smb_ctag must still hold the request in its
+  // cycle. It drops the request only after a grant or a stop.
+  a_aer_grant_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aer_rsv_grant |-> $past(aer_rsv_valid) && !$past(qsc_stop));
+
+  a_aer_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) aer_rsv_grant |=> !aer_rsv_grant);
+
+  // Hold the admin SQ back from the cycle after an event request, because the
+  // hold is registered and the settle must cover the pick of the first cycle
+  a_aer_hold_admin :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(aer_rsv_valid) |-> !sq_eligible[0]);
+
+  a_aer_grant_in_reset :
+  assert property (@(posedge clk) !$past(rst_n) |-> !aer_rsv_grant);
 
     // Queue operations
   a_qop_one_open :
