@@ -130,6 +130,7 @@ module tb_smb_qctx_aer;
   longint cycle = 0;
   bit     pick_open = 1'b0;
   bit     run = 1'b0;
+  bit     sweep = 1'b0;
   longint last_db = 0;
   int     freed = 0;
 
@@ -146,7 +147,7 @@ module tb_smb_qctx_aer;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at %0d cycles", cycle);
-    if (rst_n) monitor();
+    if (rst_n && !sweep) monitor();
   end
 
   task automatic monitor();
@@ -273,6 +274,92 @@ module tb_smb_qctx_aer;
     admin_inflight = 11'(inflight);
   endtask
 
+  // Put a reset or a quiesce stop into cycle k of one event request. The
+  // request is held as smb_ctag holds it: until the cycle after a grant, a
+  // stop or a reset edge. The settle ends in cycle 8 of the request and the
+  // grant follows in cycle 9, so a stop from cycle 9 or a reset from cycle 10
+  // leaves exactly one grant, and an earlier one leaves none.
+  localparam int GRANT_CYCLE = 9;
+
+  task automatic sweep_trial(input bit use_stop, input int k);
+    bit low_before = 1'b0;
+    bit stop_before = 1'b0;
+    bit granted = 1'b0;
+    bit ready_seen = 1'b0;
+    int grant_count = 0;
+    int grant_cycle = -1;
+    int expected;
+    string name = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
+
+    // Reset and load the admin queue
+    rst_n = 1'b0;
+    qsc_stop = 1'b0;
+    aer_rsv_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    admin_load = 1'b1;
+    @(negedge clk);
+    admin_load = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Raise the request, counting its cycles from 0
+    aer_rsv_valid = 1'b1;
+    if (k == 0) begin
+      if (use_stop) qsc_stop = 1'b1;
+      else rst_n = 1'b0;
+    end
+    for (int i = 0; i < 20; i++) begin
+      @(posedge clk);
+      if (aer_rsv_grant && !aer_rsv_valid) fail({name, ": grant with no request"});
+      if (aer_rsv_grant && low_before) fail({name, ": grant after a reset edge"});
+      if (qop_ready && low_before) fail({name, ": qop_ready after a reset edge"});
+      if (aer_rsv_grant && stop_before) fail({name, ": grant after a stop"});
+      if (aer_rsv_grant && rst_n) begin
+        grant_count++;
+        grant_cycle = i;
+      end
+      if (qop_ready && i > k + 2) ready_seen = 1'b1;
+      low_before  = !rst_n;
+      stop_before = qsc_stop;
+      granted     = aer_rsv_grant && rst_n;
+
+      // Drop the request as smb_ctag does, and place the reset or stop
+      @(negedge clk);
+      if (granted || stop_before || low_before) aer_rsv_valid = 1'b0;
+      if (i + 1 == k) begin
+        if (use_stop) qsc_stop = 1'b1;
+        else rst_n = 1'b0;
+      end
+      if (!use_stop && i + 1 == k + 2) rst_n = 1'b1;
+    end
+
+    // Compare with the documented timing
+    expected = (k >= (use_stop ? GRANT_CYCLE : GRANT_CYCLE + 1)) ? 1 : 0;
+    if (grant_count != expected)
+      fail($sformatf("%s: %0d grants, expected %0d", name, grant_count, expected));
+    if (expected == 1 && grant_cycle != GRANT_CYCLE)
+      fail($sformatf("%s: grant in cycle %0d of the request", name, grant_cycle));
+    if (!use_stop && !ready_seen) fail({name, ": qop_ready never returned"});
+  endtask
+
+  task automatic sweep_all();
+    $display("[%0d] sweeping a reset and a stop across an event request", cycle);
+    run = 1'b0;
+    @(negedge clk);
+    sweep            = 1'b1;
+    pick_valid       = 1'b0;
+    db_valid         = 1'b0;
+    aer_return_valid = 1'b0;
+    cq_post_valid    = 1'b0;
+    admin_inflight   = '0;
+    for (int k = 0; k <= GRANT_CYCLE + 3; k++) begin
+      sweep_trial(1'b0, k);
+      sweep_trial(1'b1, k);
+    end
+    $display("[%0d] sweep done, %0d errors so far", cycle, errors);
+  endtask
+
   initial begin
     $display("tb_smb_qctx_aer: start");
     repeat (4) @(posedge clk);
@@ -297,6 +384,7 @@ module tb_smb_qctx_aer;
     if (fetched_total != target) fail($sformatf("%0d of %0d entries fetched", fetched_total, target));
     if (grants != aer_total) fail($sformatf("%0d grants for %0d event requests", grants, aer_total));
     if (peak != ACQS) fail("the admin CQ never filled, so the limit was not tested");
+    sweep_all();
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     if (errors != 0) $fatal(1, "tb_smb_qctx_aer failed");
