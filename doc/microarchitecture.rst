@@ -190,6 +190,22 @@ flops. Fetching is stopped during the clear, and the admin registers are static 
 the controller is enabled. Context parity is worked out when a queue operation is
 accepted, ahead of the RAM writes.
 
+Every output of ``smb_qctx`` is driven from a register, so no input port reaches an
+output in the same cycle. ``qop_ready`` is gated by a run flop that is cleared in
+reset and set in the first cycle after it, so it stays low from the second cycle of a
+reset through the first cycle after it.
+
+An admin CQ entry for an Asynchronous Event Request is reserved in two steps. A
+registered copy of ``aer_rsv_valid`` takes the admin SQ out of the eligible vector
+from the cycle after the request rises. A settle count starts in the request's first
+cycle, and once it reaches eight, with ``qsc_stop`` low, a free admin CQ entry and no
+fetch request for the admin CQ in that cycle, the entry is taken off the free count.
+``aer_rsv_grant`` pulses from a register in the next cycle, while ``smb_ctag`` still
+holds its request, because it drops the request only after a grant or one cycle after
+``qsc_stop`` rises. An admin pick offered in the request's first cycle reaches the
+arbiter's output three cycles later and its fetch request three cycles after that,
+two cycles before the settle can end, so no pick in flight can reserve the same entry.
+
 A queue deletion marks the SQ deleting and waits seven cycles before it samples the
 in-flight count and the mask, so that picks already in the arbiter and reservations
 not yet counted by ``smb_ctag`` have settled, and frees the SQ in the next cycle. A
