@@ -48,7 +48,6 @@ module smb_d2h (
     input  wire [             1:0] m_dram_rresp,
     input  wire                    m_dram_rlast,
     input  wire                    m_dram_rvalid,
-    output wire                    m_dram_rready,
 
     // Host writes
     output wire                    aw_valid,
@@ -114,6 +113,17 @@ module smb_d2h (
 
   genvar g;
 
+  // Hold the readies low until the first cycle after a reset
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Intake and context choice
   // ---------------------------------------------------------------------
@@ -134,6 +144,7 @@ module smb_d2h (
   ) u_intake (
       .clk          (clk),
       .rst_n        (rst_n),
+      .run          (run_reg),
       .qsc_stop     (qsc_stop),
       .qsc_clear    (qsc_clear),
       .urgent_active(urgent_active),
@@ -252,7 +263,6 @@ module smb_d2h (
       .m_dram_rresp (m_dram_rresp),
       .m_dram_rlast (m_dram_rlast),
       .m_dram_rvalid(m_dram_rvalid),
-      .m_dram_rready(m_dram_rready),
       .r_take       (r_take),
       .r_meta       (r_meta),
       .r_ctx        (r_ctx),
@@ -305,6 +315,7 @@ module smb_d2h (
   ) u_burst (
       .clk             (clk),
       .rst_n           (rst_n),
+      .run             (run_reg),
       .qsc_stop        (qsc_stop),
       .qsc_clear       (qsc_clear),
       .pg_room         (pg_room),

@@ -9,6 +9,7 @@ module smb_d2h_burst #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire run,
     input wire qsc_stop,
     input wire qsc_clear,
 
@@ -95,7 +96,8 @@ module smb_d2h_burst #(
   wire [NCTX-1:0] head_bucket;
   wire [NCTX-1:0] head_meta;
 
-  assign pg_ready = {NCTX{rst_n}} & pf_in_ready;
+  // Offer the page queues from registers, and only once out of reset
+  assign pg_ready = {NCTX{run}} & pf_in_ready;
 
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_page
@@ -103,7 +105,7 @@ module smb_d2h_burst #(
           .clk            (clk),
           .rst_n          (rst_n),
           .clear          (qsc_clear),
-          .in_valid       (pg_valid && (pg_ctx == g)),
+          .in_valid       (run && pg_valid && (pg_ctx == g)),
           .in_ready       (pf_in_ready[g]),
           .in_page        (pg_data),
           .room           (pg_room[g]),
@@ -198,9 +200,9 @@ module smb_d2h_burst #(
     end
   end
 
-  // Withdraw an unsent address while quiescing or once its Read is stopped, since its burst
-  // has not started
-  assign aw_valid = rst_n && aw_valid_reg && !qsc_stop && !stop[aw_ctx_reg];
+  // Withdraw an unsent address once its Read is stopped, since its burst has not started.
+  // A quiesce leaves the address up, because the host port takes none while it lasts.
+  assign aw_valid = aw_valid_reg && !stop[aw_ctx_reg];
   assign aw_id = `SMB_ID_D2H0 + {3'b000, aw_ctx_reg};
   assign aw_addr = aw_addr_reg;
   assign aw_len = aw_len_reg;

@@ -164,7 +164,7 @@ module smb_d2h_dram #(
     end
   end
 
-  assign m_dram_arvalid = rst_n && dar_valid_reg;
+  assign m_dram_arvalid = dar_valid_reg;
   assign m_dram_arid = dar_id_reg;
   assign m_dram_araddr = dar_addr_reg;
   assign m_dram_arlen = dar_len_reg;

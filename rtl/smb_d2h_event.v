@@ -116,7 +116,7 @@ module smb_d2h_event (
     end
   end
 
-  assign ev_valid = rst_n && ev_valid_reg;
+  assign ev_valid = ev_valid_reg;
   assign ev_data  = ev_data_reg;
 
 endmodule

@@ -7,6 +7,7 @@ module smb_d2h_intake #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire run,
     input wire qsc_stop,
     input wire qsc_clear,
 
@@ -63,14 +64,37 @@ module smb_d2h_intake #(
 
   // Keep the last context for urgent work while an urgent queue exists
   wire [NCTX-1:0] normal_ok = urgent_active_reg ? {1'b0, free_ctx[2:0]} : free_ctx;
+  wire normal_room = |normal_ok;
+  wire urgent_room = free_ctx[`SMB_CTX_URGENT];
+
+  // Remember an urgent record left waiting
+  // The requester holds an offered record until it is taken, so the urgent bit of the
+  // cycle before tells which room the record needs and keeps the port off the ready.
+  reg held_urgent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      held_urgent_reg <= 1'b0;
+    end else begin
+      held_urgent_reg <= d2hq_valid && in_urgent && !d2hq_ready;
+    end
+  end
+
+  // Offer the intake from registers alone
+  // A normal context fits every record. The reserved context is offered only to a record
+  // already seen as urgent, so an urgent record waits one cycle when it is the only room.
+  assign d2hq_ready = run && !walk_valid_reg && (normal_room || (held_urgent_reg && urgent_room));
+  assign accept = d2hq_valid && d2hq_ready;
+
+  // Pick a free context of the right kind
+  // A normal record falls back to the reserved context rather than a busy one. That can
+  // happen only if the requester changes a record it has offered.
   reg [`SMB_CTX_W-1:0] pick_ctx_mux;
   always @(*) begin
-    pick_ctx_mux = 2'd0;
-    if (in_urgent && free_ctx[`SMB_CTX_URGENT]) begin
-      pick_ctx_mux = `SMB_CTX_URGENT;
-    end else begin
+    pick_ctx_mux = `SMB_CTX_URGENT;
+    if (!(in_urgent && urgent_room)) begin
       for (i = NCTX - 1; i >= 0; i = i - 1) begin
-        if (in_urgent ? free_ctx[i] : normal_ok[i]) begin
+        if (normal_ok[i]) begin
           pick_ctx_mux = i[`SMB_CTX_W-1:0];
         end
       end
@@ -78,14 +102,6 @@ module smb_d2h_intake #(
   end
 
   assign pick_ctx = pick_ctx_mux;
-
-  // Offer the intake from registers and the urgent bit alone
-  // The requester holds its valid low in a stop, so the stop is left out of the
-  // ready to keep it off the port-to-port path.
-  wire normal_room = |normal_ok;
-  wire urgent_room = free_ctx[`SMB_CTX_URGENT];
-  assign d2hq_ready = rst_n && !walk_valid_reg && (normal_room || (in_urgent && urgent_room));
-  assign accept = d2hq_valid && d2hq_ready;
 
   wire [`SMB_BYTES_W-1:0] in_bytes = d2hq_xfer[`SMB_XF_BYTES];
   wire [`SMB_BYTES_W-1:0] in_offset = d2hq_xfer[`SMB_XF_OFFSET];
@@ -106,13 +122,27 @@ module smb_d2h_intake #(
   assign in_meta_last = in_sectors_m1[7:3];
 
   // Send the record to the walker
+  wire walk_take = walk_valid && walk_ready[walk_ctx_reg];
+  wire walk_next = accept || (walk_valid_reg && !walk_take);
+
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       walk_valid_reg <= 1'b0;
-    end else if (accept) begin
-      walk_valid_reg <= 1'b1;
-    end else if (walk_valid && walk_ready[walk_ctx_reg]) begin
-      walk_valid_reg <= 1'b0;
+    end else begin
+      walk_valid_reg <= walk_next;
+    end
+  end
+
+  // Offer the walk from a register that drops it from the second cycle of a stop
+  // A walk taken in the first cycle of a stop is as harmless as one taken just before it,
+  // because the walker reads no PRP list while stopped and the clear drops the record.
+  reg walk_offer_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      walk_offer_reg <= 1'b0;
+    end else begin
+      walk_offer_reg <= walk_next && !qsc_stop;
     end
   end
 
@@ -123,7 +153,7 @@ module smb_d2h_intake #(
     end
   end
 
-  assign walk_valid = rst_n && walk_valid_reg && !qsc_stop;
+  assign walk_valid = walk_offer_reg;
   assign walk_ctx   = walk_ctx_reg;
   assign walk_xfer  = walk_xfer_reg;
   assign walk_held  = walk_valid_reg;

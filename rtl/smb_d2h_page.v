@@ -79,6 +79,7 @@ module smb_d2h_page (
   reg  [`SMB_BYTES_W-1:0] split_offset_reg;
 
   wire                    fifo_in_ready;
+  wire [             2:0] count;
   wire                    take = in_valid && in_ready;
 
   // Cut a metadata page at the host page boundary
@@ -108,7 +109,8 @@ module smb_d2h_page (
     end
   end
 
-  assign in_ready = fifo_in_ready && !split_valid_reg;
+  // Find room from the count, to keep the reset off the ready
+  assign in_ready = (count != 3'd4) && !split_valid_reg;
 
   // Work out the fields of the whole page, of its piece up to the host page boundary and of
   // a waiting second piece side by side, so the cut decision only selects among them. The
@@ -127,7 +129,6 @@ module smb_d2h_page (
   wire [ENTRY_W-1:0] entry = split_valid_reg ? split_entry : (in_cross ? cut_entry : whole_entry);
 
   wire [ENTRY_W-1:0] head;
-  wire [2:0] count;
 
   smb_fifo #(
       .WIDTH(ENTRY_W),

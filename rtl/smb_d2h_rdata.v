@@ -22,12 +22,11 @@ module smb_d2h_rdata #(
     input wire [     6*`SMB_NCTX-1:0] meta_rx,
 
     // Buffer DRAM read data
-    input  wire [ `SMB_DID_W-1:0] m_dram_rid,
-    input  wire [`SMB_DATA_W-1:0] m_dram_rdata,
-    input  wire [            1:0] m_dram_rresp,
-    input  wire                   m_dram_rlast,
-    input  wire                   m_dram_rvalid,
-    output wire                   m_dram_rready,
+    input wire [ `SMB_DID_W-1:0] m_dram_rid,
+    input wire [`SMB_DATA_W-1:0] m_dram_rdata,
+    input wire [            1:0] m_dram_rresp,
+    input wire                   m_dram_rlast,
+    input wire                   m_dram_rvalid,
 
     // Beat taken
     output wire                  r_take,
@@ -76,12 +75,14 @@ module smb_d2h_rdata #(
     end
   endgenerate
 
-  assign m_dram_rready = rst_n;
-
-  assign r_take = m_dram_rvalid && m_dram_rready;
+  // Take every beat on its valid
+  // The top level drives the ready from the reset. A beat seen in reset moves only
+  // registers that the reset clears and metadata words that are written again before
+  // they are read.
+  assign r_take = m_dram_rvalid;
   assign r_meta = m_dram_rid[2];
-  assign r_ctx = m_dram_rid[`SMB_CTX_W-1:0];
-  assign r_err = m_dram_rresp[1];
+  assign r_ctx  = m_dram_rid[`SMB_CTX_W-1:0];
+  assign r_err  = m_dram_rresp[1];
   wire [BEAT_W-1:0] r_beat = rx_beat_ctx[r_ctx];
   wire [4:0] r_meta_beat = lba4k[r_ctx] ? {2'b00, r_beat[11:9]} : r_beat[10:6];
   wire r_lba4k = lba4k[r_ctx];

@@ -176,7 +176,7 @@ module smb_d2h_resp #(
     end
   end
 
-  assign done_valid = rst_n && done_valid_reg;
+  assign done_valid = done_valid_reg;
   assign done_tag = done_tag_reg;
   assign done_status = done_status_reg;
   assign done_move = done_move_reg;

@@ -191,7 +191,7 @@ module smb_d2h_wseq (
       .count    (out_count)
   );
 
-  assign w_valid = rst_n && out_fifo_out_valid;
+  assign w_valid = out_fifo_out_valid;
   assign {w_data, w_strb, w_last} = out_fifo_out_data;
   assign busy = active_reg || s1_out_reg || s1_read_reg || out_fifo_out_valid;
 

@@ -336,6 +336,7 @@ module smb_top (
   wire [         `SMB_TAG_W-1:0] d2h_done_tag;
   wire [      `SMB_STATUS_W-1:0] d2h_done_status;
   wire                           d2h_done_move;
+  wire                           d2h_dram_arvalid;
 
   // Completions
   wire                           cpl_valid;
@@ -937,14 +938,13 @@ module smb_top (
       .m_dram_arlen  (m_dram_arlen),
       .m_dram_arsize (m_dram_arsize),
       .m_dram_arburst(m_dram_arburst),
-      .m_dram_arvalid(m_dram_arvalid),
+      .m_dram_arvalid(d2h_dram_arvalid),
       .m_dram_arready(m_dram_arready),
       .m_dram_rid    (m_dram_rid),
       .m_dram_rdata  (m_dram_rdata),
       .m_dram_rresp  (m_dram_rresp),
       .m_dram_rlast  (m_dram_rlast),
       .m_dram_rvalid (m_dram_rvalid),
-      .m_dram_rready (m_dram_rready),
       .aw_valid      (d_aw_valid),
       .aw_ready      (d_aw_ready),
       .aw_id         (d_aw_id),
@@ -966,6 +966,10 @@ module smb_top (
       .ev_data       (ev_data[`SMB_SRC_D2H*`SMB_EV_W+:`SMB_EV_W]),
       .idle          (unit_idle[`SMB_SRC_D2H])
   );
+
+  // Gate the buffer-DRAM read handshakes in reset
+  assign m_dram_arvalid = rst_n && d2h_dram_arvalid;
+  assign m_dram_rready  = rst_n;
 
   // Completions and interrupts
   smb_cq u_cq (

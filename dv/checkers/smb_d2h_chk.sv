@@ -48,7 +48,6 @@ module smb_d2h_chk (
     input wire [             1:0] m_dram_rresp,
     input wire                    m_dram_rlast,
     input wire                    m_dram_rvalid,
-    input wire                    m_dram_rready,
 
     // Host writes
     input wire                    aw_valid,
@@ -139,13 +138,19 @@ module smb_d2h_chk (
     aw_valid |-> (aw_addr[5:0] == 6'd0) && (({2'b00, aw_addr[11:6]} + aw_len) <= 8'd63) &&
       (aw_id[4:2] == 3'b100));
 
-  // Nothing new starts while quiescing
+  // Nothing new starts while quiescing. A waiting address stays up through a quiesce, and
+  // the host port must refuse it.
   a_stop_no_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !aw_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !(aw_valid && aw_ready));
 
+  a_stop_no_new_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_valid && !$past(aw_valid) |-> !$past(qsc_stop));
+
+  // The walk request is registered, so it drops from the second cycle of a quiesce
   a_stop_no_intake :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qsc_stop |-> !walk_valid);
+    qsc_stop && $past(qsc_stop) |-> !walk_valid);
 
   a_stop_no_new_dram_read :
   assert property (@(posedge clk) disable iff (!rst_n) m_dram_arvalid && !$past(
@@ -159,7 +164,16 @@ module smb_d2h_chk (
   a_intake_stop :
   assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !d2hq_valid);
 
-  // The urgent context stays free for urgent records
+  // A record is placed in a free context only, and the reserved context stays free for
+  // urgent records
+  a_intake_free_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !busy_reg[pick_ctx]);
+
+  a_intake_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && $past(urgent_active) && (pick_ctx == `SMB_CTX_URGENT) |->
+      d2hq_xfer[`SMB_XF_URGENT]);
+
   a_urgent_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_valid && walk_take && urgent_active && (walk_ctx == `SMB_CTX_URGENT) |->
@@ -204,12 +218,19 @@ module smb_d2h_chk (
   c_stop :
   cover property (@(posedge clk) disable iff (!rst_n) |stop_hit);
 
-  // Readies are low in reset
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_reset_ready : assert (!d2hq_ready && (pg_ready == '0) && !m_dram_rready);
-    end
-  end
+  // Valids and readies are low from the second cycle of a reset through the first cycle
+  // after it. The first edge of a run has no sampled reset before it and is skipped.
+  bit edge_seen;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
+  a_reset_ready :
+  assert property (@(posedge clk) edge_seen && !$past(rst_n) |-> !d2hq_ready && (pg_ready == '0));
+
+  a_reset_valid :
+  assert property (@(posedge clk)
+    edge_seen && !$past(rst_n) |-> !walk_valid && !m_dram_arvalid && !aw_valid && !w_valid &&
+      !done_valid && !ev_valid);
 
   // W beats per burst follow AWLEN, and strobes cover exactly the bytes of the page piece
   typedef struct {
