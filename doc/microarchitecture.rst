@@ -753,9 +753,28 @@ finished command to the response tracker and the idle flag.
      - 128 x 512 bits
      - 32 beats per context, the whole metadata of a 128 KiB command
 
-``d2hq_ready`` depends only on registers and the urgent bit of the offered record. It
-leaves out the quiesce stop, because the tag unit holds ``d2hq_valid`` low during a
-stop, and it uses a copy of ``urgent_active`` registered one cycle late.
+Every output of ``smb_d2h`` comes from its own registers, and no input reaches an
+output in the same cycle. A run register, cleared by the reset, holds ``d2hq_ready``
+and ``pg_ready`` low from the second cycle of a reset through the first cycle after
+it. The valids come from registers that the reset clears.
+
+``d2hq_ready`` is high while the walk register is empty and a context of the right
+kind is free. A normal context takes any record. The reserved urgent context is
+offered only to a record that was already offered as urgent in the cycle before,
+because the tag unit holds an offered record until it is taken. An urgent record that
+finds only the urgent context free therefore waits one cycle. The ready leaves out
+the quiesce stop, because the tag unit holds ``d2hq_valid`` low from the second cycle
+of a stop, and it uses a copy of ``urgent_active`` registered one cycle late.
+
+``walk_valid`` is registered and drops from the second cycle of a quiesce. A walk
+taken in its first cycle does no harm, because the walker reads no PRP list while
+``qsc_stop`` is high and ``qsc_clear`` drops the record. A record taken by the intake
+in the first cycle of a quiesce never reaches the walker.
+
+``smb_top`` gates ``m_dram_arvalid`` with the reset and drives ``m_dram_rready`` from
+the reset. The unit takes a read beat on ``m_dram_rvalid`` alone. A beat seen in reset
+moves only registers that the reset clears and metadata buffer words that are written
+again before they are read.
 
 A context needs the metadata slot when its namespace has a PI type other than 0, so
 that the tuples are checked, or when the command has host metadata (8-byte metadata
@@ -809,7 +828,9 @@ A context stops on an error page, on the deletion of its SQ, and on a stop from
 host write address, withdraws one not yet taken by ``smb_hif``, issues no DRAM read and
 drops the remaining pages as they arrive. DRAM reads already issued and bursts already
 taken complete, and the command then waits for its write responses as usual. Stops for
-moves, for tags in no context and while ``qsc_stop`` is high are ignored.
+moves, for tags in no context and while ``qsc_stop`` is high are ignored. A quiesce
+does not withdraw a host write address. It stays up until ``qsc_clear``, and
+``smb_hif`` takes none while ``qsc_stop`` is high.
 
 smb_pi
 ------
