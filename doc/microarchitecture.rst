@@ -464,7 +464,8 @@ selects the bit of its own registered index.
    * - ``h2d_walk_ready``, ``d2h_walk_ready``
      - ``smb_dptr``
      - Register, set in the cycle after its walker is idle and cleared in the cycle
-       after a walk is taken, so a walker is offered one cycle after it goes idle
+       after a walk is taken, so a walker is offered one cycle after it goes idle.
+       Cleared by reset and ``qsc_clear``.
    * - ``h2d_pg_ready``
      - ``smb_h2d``
      - The room bits of the streams
@@ -472,7 +473,11 @@ selects the bit of its own registered index.
      - ``smb_d2h``
      - The intake readies of the page queues of the contexts
 
-Every walker is offered in the first cycle after reset.
+Every output of ``smb_dptr`` comes from its own registers, and none depends on an
+input in the same cycle, ``rst_n`` included. No walker is offered in the first cycle
+after reset or ``qsc_clear``, and every walker is offered from the second. A walk taken
+in the first cycle of a reset is lost with the reset, and the walker fields that it
+loads are loaded again by the next walk of that walker before they are read.
 
 Within a group, the PRP walker and the SGL decoder fetch their lines through one line
 fetcher, ``smb_dptr_line``. Every walker has two line slots, which hold list lines

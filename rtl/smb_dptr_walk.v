@@ -130,22 +130,20 @@ module smb_dptr_walk #(
 
   // Offer each walker from a register
   // A walker taken this cycle is held busy in the register, because its own busy
-  // flags only rise a cycle later. Every walker is idle out of reset, so all are
-  // offered in the first cycle after it.
+  // flags only rise a cycle later. The register clears in reset, so no walker is
+  // offered in the first cycle after it and the ready never follows rst_n.
   reg  [N-1:0] free_reg;
   wire [N-1:0] walk_pick;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      free_reg <= {N{1'b1}};
-    end else if (qsc_clear) begin
+    if (!rst_n || qsc_clear) begin
       free_reg <= {N{1'b0}};
     end else begin
       free_reg <= ~busy & ~walk_pick;
     end
   end
 
-  assign walk_ready = {N{rst_n}} & free_reg;
+  assign walk_ready = free_reg;
   assign pending = |line_pending;
 
   wire walk_fire = walk_valid && walk_ready[walk_idx];

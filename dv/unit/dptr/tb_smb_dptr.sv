@@ -935,11 +935,11 @@ module tb_smb_dptr;
   logic rst_n_last = 1'b1;
   always @(posedge clk) begin
     rst_n_last <= rst_n;
+    if (!rst_n_last && ((h2d_walk_free != '0) || (d2h_walk_free != '0))) begin
+      $error("walker offered in the cycle after a reset edge");
+      failed++;
+    end
     if (!rst_n) begin
-      if ((h2d_walk_free != '0) || (d2h_walk_free != '0)) begin
-        $error("walk taken during reset");
-        failed++;
-      end
       if (!rst_n_last && (h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid)) begin
         $error("output valid during reset");
         failed++;
@@ -1273,7 +1273,7 @@ module tb_smb_dptr;
     wait_done();
   endtask
 
-  // Reset in the middle of walks, then walk at once
+  // Reset in the middle of walks, then walk as soon as a walker is offered
   task automatic reset_mid_walk();
     for (int n = 0; n < 24; n++) begin
       int w = $urandom_range(0, NumWalker - 1);
@@ -1287,7 +1287,7 @@ module tb_smb_dptr;
       queued[w].delete();
       credit[w] = 0;
     end
-    // Queue before release, so a walk is offered in the first cycle out of reset
+    // Present a walk in the first cycle out of reset, where it must wait one cycle
     enqueue(build(0, 65536, 1024, 500, 0, 0));
     enqueue(build(8, 16384, 0, 0, 0, 0));
     #1;
@@ -1297,8 +1297,14 @@ module tb_smb_dptr;
     rst_n = 1'b1;
     @(posedge clk);
     #1;
+    if (current[0] != null) begin
+      $error("walk taken in the first cycle after reset");
+      failed++;
+    end
+    @(posedge clk);
+    #1;
     if (current[0] == null) begin
-      $error("walk refused in the first cycle after reset");
+      $error("walk refused in the second cycle after reset");
       failed++;
     end
     wait_done();
