@@ -861,11 +861,17 @@ vectors that do not coalesce. The other picks vectors that are pending, due and
 unmasked, from a registered eligible set. The coalescing tick is a parameter
 (``COAL_TICK``, default 40,000 cycles).
 
+MSI-X Enable and Function Mask are registered where they enter ``smb_cq``, because the
+pending-bit update behind them is too long for a path from the port. In the rest of
+this section the MSI-X state is that registered copy, one cycle behind the port.
+
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
 is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A read started
-in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+mask or state also blocks it, and waits a cycle while the two disagree. A message read
+can therefore still start in the cycle after MSI-X Enable falls or Function Mask rises
+at the port, and that message is sent. A read started in the first cycle of a quiesce
+is dropped before its write and clears no PBA bit.
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it

@@ -87,6 +87,10 @@ module smb_cq #(
   integer                     tq;
   integer                     rq;
 
+  // Sampled settings
+  reg                         msix_enable_reg;
+  reg                         msix_func_mask_reg;
+
   // Intake and context stage
   reg                         s1_valid_reg;
   reg     [   `SMB_TAG_W-1:0] s1_tag_reg;
@@ -153,6 +157,19 @@ module smb_cq #(
   reg     [   `SMB_QID_W-1:0] cq_post_qid_reg;
   reg                         ev_valid_reg;
   reg     [    `SMB_EV_W-1:0] ev_data_reg;
+
+  // Register the MSI-X capability bits
+  // The pending-bit update behind them leaves no room for a path from the port, so a
+  // change is acted on one cycle late.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msix_enable_reg    <= 1'b0;
+      msix_func_mask_reg <= 1'b1;
+    end else begin
+      msix_enable_reg    <= cfg_msix_enable;
+      msix_func_mask_reg <= cfg_msix_func_mask;
+    end
+  end
 
   // Accept one completion while the context stage is empty
   assign cpl_fire  = cpl_valid && cpl_ready;
@@ -382,8 +399,8 @@ module smb_cq #(
       .rst_n             (rst_n),
       .qsc_stop          (qsc_stop),
       .qsc_clear         (qsc_clear),
-      .cfg_msix_enable   (cfg_msix_enable),
-      .cfg_msix_func_mask(cfg_msix_func_mask),
+      .cfg_msix_enable   (msix_enable_reg),
+      .cfg_msix_func_mask(msix_func_mask_reg),
       .coal_threshold    (coal_threshold),
       .coal_time         (coal_time),
       .coal_disable      (coal_disable),

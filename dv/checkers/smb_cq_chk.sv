@@ -89,6 +89,7 @@ module smb_cq_chk (
   logic        [`SMB_QID_W-1:0] ctx_qid_past;
   logic                         aw_held;
   logic        [ `SMB_NVEC-1:0] mask_past;
+  logic                         sendable_last;
   logic                         sendable_past;
   logic                         w_held;
 
@@ -118,7 +119,9 @@ module smb_cq_chk (
       if (qsc_clear) owed <= '{default: 0};
       aw_held <= aw_valid && !aw_ready;
       mask_past <= msix_mask;
-      sendable_past <= cfg_msix_enable && !cfg_msix_func_mask;
+      // The unit registers the MSI-X bits on entry, so its send decision is two cycles behind
+      sendable_last <= cfg_msix_enable && !cfg_msix_func_mask;
+      sendable_past <= sendable_last;
       w_held <= w_valid && !w_ready;
     end
   end
