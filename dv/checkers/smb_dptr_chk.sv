@@ -73,8 +73,10 @@ module smb_dptr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> track_out_valid);
 
   // Quiet after a reset edge
+  // Check from the reset edge on, because the first edge of a run from random state
+  // follows no reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !$past(rst_n) |-> !(|h2d_walk_ready || |d2h_walk_ready));
+  assert property (@(posedge clk) !rst_n |=> !(|h2d_walk_ready || |d2h_walk_ready));
   a_reset_no_pages :
   assert property (@(posedge clk) !rst_n |=> !(h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid));
 
