@@ -480,7 +480,8 @@ selects the bit of its own registered index.
    * - ``h2d_walk_ready``, ``d2h_walk_ready``
      - ``smb_dptr``
      - Register, set in the cycle after its walker is idle and cleared in the cycle
-       after a walk is taken, so a walker is offered one cycle after it goes idle
+       after a walk is taken, so a walker is offered one cycle after it goes idle.
+       Cleared by reset and ``qsc_clear``.
    * - ``h2d_pg_ready``
      - ``smb_h2d``
      - The room bits of the streams
@@ -488,7 +489,11 @@ selects the bit of its own registered index.
      - ``smb_d2h``
      - The intake readies of the page queues of the contexts
 
-Every walker is offered in the first cycle after reset.
+Every output of ``smb_dptr`` comes from its own registers, and none depends on an
+input in the same cycle, ``rst_n`` included. No walker is offered in the first cycle
+after reset or ``qsc_clear``, and every walker is offered from the second. A walk taken
+in the first cycle of a reset is lost with the reset, and the walker fields that it
+loads are loaded again by the next walk of that walker before they are read.
 
 Within a group, the PRP walker and the SGL decoder fetch their lines through one line
 fetcher, ``smb_dptr_line``. Every walker has two line slots, which hold list lines
@@ -893,11 +898,17 @@ vectors that do not coalesce. The other picks vectors that are pending, due and
 unmasked, from a registered eligible set. The coalescing tick is a parameter
 (``COAL_TICK``, default 40,000 cycles).
 
+MSI-X Enable and Function Mask are registered where they enter ``smb_cq``, because the
+pending-bit update behind them is too long for a path from the port. In the rest of
+this section the MSI-X state is that registered copy, one cycle behind the port.
+
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
 is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A read started
-in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+mask or state also blocks it, and waits a cycle while the two disagree. A message read
+can therefore still start in the cycle after MSI-X Enable falls or Function Mask rises
+at the port, and that message is sent. A read started in the first cycle of a quiesce
+is dropped before its write and clears no PBA bit.
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
