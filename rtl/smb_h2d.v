@@ -64,7 +64,6 @@ module smb_h2d (
     input  wire [  `SMB_DID_W-1:0] m_dram_bid,
     input  wire [             1:0] m_dram_bresp,
     input  wire                    m_dram_bvalid,
-    output wire                    m_dram_bready,
 
     // Credit
     output wire                  crd_rsv_valid,
@@ -536,7 +535,6 @@ module smb_h2d (
       .m_dram_bid    (m_dram_bid),
       .m_dram_bresp  (m_dram_bresp),
       .m_dram_bvalid (m_dram_bvalid),
-      .m_dram_bready (m_dram_bready),
       .idle          (drain_idle)
   );
 

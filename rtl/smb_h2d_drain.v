@@ -71,7 +71,6 @@ module smb_h2d_drain (
     input  wire [  `SMB_DID_W-1:0] m_dram_bid,
     input  wire [             1:0] m_dram_bresp,
     input  wire                    m_dram_bvalid,
-    output wire                    m_dram_bready,
 
     output wire idle
 );
@@ -205,6 +204,8 @@ module smb_h2d_drain (
   );
 
   // Slots waiting for a write response, in AW order
+  // Take a response on its valid alone, because its ready is rst_n, driven at the
+  // top. In reset the synchronous reset overrides the take.
   wire       resp_out_valid;
   wire [4:0] resp_out_data;
   wire       b_take = m_dram_bvalid && (m_dram_bid == `SMB_DID_WRITE);
@@ -251,7 +252,6 @@ module smb_h2d_drain (
   assign ret_valid = (b_take && resp_out_valid) || (bm_take && meta_resp_out_valid);
   assign ret_slot = bm_take ? meta_resp_out_data : resp_out_data;
   assign ret_err = m_dram_bresp[1];
-  assign m_dram_bready = rst_n;
 
   // AW register
   always @(posedge clk) begin

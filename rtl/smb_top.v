@@ -332,6 +332,8 @@ module smb_top (
   wire [         `SMB_TAG_W-1:0] h2d_done_tag;
   wire [      `SMB_STATUS_W-1:0] h2d_done_status;
   wire                           h2d_done_move;
+  wire                           h2d_dram_awvalid;
+  wire                           h2d_dram_wvalid;
   wire                           d2h_done_valid;
   wire [         `SMB_TAG_W-1:0] d2h_done_tag;
   wire [      `SMB_STATUS_W-1:0] d2h_done_status;
@@ -835,6 +837,11 @@ module smb_top (
       .idle           (unit_idle[`SMB_SRC_DPTR])
   );
 
+  // Gate the buffer-DRAM handshakes in reset
+  assign m_dram_awvalid = h2d_dram_awvalid && rst_n;
+  assign m_dram_wvalid  = h2d_dram_wvalid && rst_n;
+  assign m_dram_bready  = rst_n;
+
   // Host-to-device data
   smb_h2d u_h2d (
       .clk            (clk),
@@ -876,17 +883,16 @@ module smb_top (
       .m_dram_awlen   (m_dram_awlen),
       .m_dram_awsize  (m_dram_awsize),
       .m_dram_awburst (m_dram_awburst),
-      .m_dram_awvalid (m_dram_awvalid),
+      .m_dram_awvalid (h2d_dram_awvalid),
       .m_dram_awready (m_dram_awready),
       .m_dram_wdata   (m_dram_wdata),
       .m_dram_wstrb   (m_dram_wstrb),
       .m_dram_wlast   (m_dram_wlast),
-      .m_dram_wvalid  (m_dram_wvalid),
+      .m_dram_wvalid  (h2d_dram_wvalid),
       .m_dram_wready  (m_dram_wready),
       .m_dram_bid     (m_dram_bid),
       .m_dram_bresp   (m_dram_bresp),
       .m_dram_bvalid  (m_dram_bvalid),
-      .m_dram_bready  (m_dram_bready),
       .crd_rsv_valid  (crd_rsv_valid),
       .crd_rsv_ready  (crd_rsv_ready),
       .crd_rsv_blocks (crd_rsv_blocks),

@@ -17,7 +17,6 @@ module smb_h2d_chk (
     input logic                    h2dq_valid,
     input logic                    h2dq_ready,
     input logic [`SMB_NSTREAM-1:0] pg_ready,
-    input logic                    m_dram_bready,
     input logic [  `SMB_DID_W-1:0] m_dram_awid,
     input logic [`SMB_DADDR_W-1:0] m_dram_awaddr,
     input logic [  `SMB_LEN_W-1:0] m_dram_awlen,
@@ -72,7 +71,7 @@ module smb_h2d_chk (
 
   // Nothing accepted in reset
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && (pg_ready == '0) && !m_dram_bready);
+  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && (pg_ready == '0));
 
   // AR handshake
   a_ar_hold :

@@ -144,7 +144,6 @@ module drain_harness (
       .m_dram_bid    (`SMB_DID_WRITE),
       .m_dram_bresp  ({b_error, 1'b0}),
       .m_dram_bvalid (bvalid),
-      .m_dram_bready (),
       .idle          (idle)
   );
 

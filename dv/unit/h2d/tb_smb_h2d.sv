@@ -146,7 +146,7 @@ module tb_smb_h2d;
   logic m_dram_wlast, m_dram_wvalid, m_dram_wready;
   logic [`SMB_DID_W-1:0] m_dram_bid;
   logic [1:0] m_dram_bresp;
-  logic m_dram_bvalid, m_dram_bready;
+  logic m_dram_bvalid;
   logic crd_rsv_valid, crd_rsv_ready;
   logic [`SMB_BLK_W-1:0] crd_rsv_blocks;
   logic crd_use_valid, crd_free_valid;
@@ -213,7 +213,6 @@ module tb_smb_h2d;
       .m_dram_bid     (m_dram_bid),
       .m_dram_bresp   (m_dram_bresp),
       .m_dram_bvalid  (m_dram_bvalid),
-      .m_dram_bready  (m_dram_bready),
       .crd_rsv_valid  (crd_rsv_valid),
       .crd_rsv_ready  (crd_rsv_ready),
       .crd_rsv_blocks (crd_rsv_blocks),
@@ -966,8 +965,8 @@ module tb_smb_h2d;
     m_dram_awready <= ($urandom_range(0, 99) < aw_ready_pct);
     m_dram_wready  <= ($urandom_range(0, 99) < w_ready_pct);
 
+    // The unit takes a response on its valid, because smb_top drives its ready as rst_n
     if (m_dram_bvalid) begin
-      if (!m_dram_bready) fail("B not accepted");
       void'(b_q.pop_front());
       void'(b_id_q.pop_front());
     end
