@@ -120,7 +120,7 @@ module smb_h2d_intake (
     end else begin
       case (in_state_reg)
         IN_EMPTY: begin
-          if (h2dq_valid) begin
+          if (h2dq_valid && h2dq_ready) begin
             in_state_reg <= IN_HELD;
           end
         end
@@ -180,10 +180,21 @@ module smb_h2d_intake (
     end
   end
 
-  // Offer the intake from the state alone
-  // The requester holds its valid low in a stop, so the stop is left out of the
-  // ready to keep it off the port-to-port path.
-  assign h2dq_ready     = rst_n && (in_state_reg == IN_EMPTY);
+  // Hold the intake closed until the first cycle after reset
+  // The ready is a function of registers alone, so rst_n has no path to it. The
+  // requester holds its valid low in a stop, so the stop is left out as well.
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  // Offer the intake from registers alone
+  assign h2dq_ready     = run_reg && (in_state_reg == IN_EMPTY);
   assign crd_rsv_valid  = (in_state_reg == IN_RESERVE);
   assign crd_rsv_blocks = in_blocks;
   assign walk_valid     = (in_state_reg == IN_WALK);

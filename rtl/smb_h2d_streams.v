@@ -80,7 +80,8 @@ module smb_h2d_streams (
   wire [  `SMB_NSTREAM*`SMB_LEN_W-1:0] s_request_len;
   wire [             `SMB_NSTREAM-1:0] s_issue;
 
-  assign pg_ready = {`SMB_NSTREAM{rst_n}} & pg_room;
+  // Offer pages on the room bits, which are low after reset
+  assign pg_ready = pg_room;
 
   genvar g;
   generate

@@ -69,9 +69,9 @@ module smb_h2d_chk (
     input logic [             2:0] commit_stream
 );
 
-  // Nothing accepted in reset
+  // Nothing accepted in the cycle after a reset edge
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && (pg_ready == '0));
+  assert property (@(posedge clk) !$past(rst_n) |-> !h2dq_ready && (pg_ready == '0));
 
   // AR handshake
   a_ar_hold :

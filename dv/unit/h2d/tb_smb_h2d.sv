@@ -1994,7 +1994,7 @@ module tb_smb_h2d;
     end
     default_knobs();
 
-    // Reset in the middle of traffic, then use the unit in the first cycle after it
+    // Reset in the middle of traffic, then offer a record in the first cycle after it
     start_phase("reset_mid_traffic");
     add_cmds(12, MODE_NONE, 32, 0);
     add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 0);
@@ -2010,7 +2010,9 @@ module tb_smb_h2d;
       h2dq_xfer = xfer_of(c);
       h2dq_valid = 1'b1;
       #0.1;
-      if (!h2dq_ready) fail("record not accepted in the first cycle after reset");
+      if (h2dq_ready) fail("intake open in the first cycle after reset");
+      @(negedge clk);
+      if (!h2dq_ready) fail("record not accepted in the second cycle after reset");
       feed_q.push_back(c);
       models_on = 1;
     end
