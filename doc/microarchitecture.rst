@@ -626,10 +626,17 @@ and takes a new command only once the previous command's last page has committed
 its beats in flight have returned. Urgent records take the highest free stream and
 normal records the lowest. A record first reserves its credit, then starts its walk.
 
-``h2dq_ready`` comes from the intake state alone. It leaves out the quiesce stop,
-because the tag unit holds ``h2dq_valid`` low during a stop. The unit uses a copy of
-``data_base`` registered one cycle late, which is safe because firmware sets it before
-the controller is enabled.
+No output of ``smb_h2d`` depends combinationally on an input, ``rst_n`` included.
+``h2dq_ready`` comes from the intake state and a run register, which is cleared in
+reset and set at the end of the first cycle after it, so the intake is first offered
+in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
+``h2dq_valid`` low during a stop. ``pg_ready`` is the room bit of each stream, which
+is low after reset because every stream is idle. The buffer-DRAM write channels carry
+no reset term in the unit. ``smb_top`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
+with ``rst_n`` and drives ``m_dram_bready`` as ``rst_n``, and the drain takes a write
+response on ``m_dram_bvalid`` alone. The unit uses a copy of ``data_base`` registered
+one cycle late, which is safe because firmware sets it before the controller is
+enabled.
 The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
 yet committed. Once a command has failed for good (a second failure, a tuple check
 that fails twice, a stop by Abort, timeout or SQ deletion), room is high until its
