@@ -70,8 +70,10 @@ module smb_h2d_chk (
 );
 
   // Nothing accepted in the cycle after a reset edge
+  // The form with |=> leaves out the first edge of a run, where $past has no sample and a
+  // random start state may hold a ready high.
   a_ready_in_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !h2dq_ready && (pg_ready == '0));
+  assert property (@(posedge clk) !rst_n |=> !h2dq_ready && (pg_ready == '0));
 
   // AR handshake
   a_ar_hold :
