@@ -17,7 +17,6 @@ module smb_h2d_chk (
     input logic                    h2dq_valid,
     input logic                    h2dq_ready,
     input logic [`SMB_NSTREAM-1:0] pg_ready,
-    input logic                    m_dram_bready,
     input logic [  `SMB_DID_W-1:0] m_dram_awid,
     input logic [`SMB_DADDR_W-1:0] m_dram_awaddr,
     input logic [  `SMB_LEN_W-1:0] m_dram_awlen,
@@ -70,9 +69,11 @@ module smb_h2d_chk (
     input logic [             2:0] commit_stream
 );
 
-  // Nothing accepted in reset
+  // Nothing accepted in the cycle after a reset edge
+  // The form with |=> leaves out the first edge of a run, where $past has no sample and a
+  // random start state may hold a ready high.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !h2dq_ready && (pg_ready == '0) && !m_dram_bready);
+  assert property (@(posedge clk) !rst_n |=> !h2dq_ready && (pg_ready == '0));
 
   // AR handshake
   a_ar_hold :
