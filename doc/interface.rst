@@ -311,6 +311,10 @@ its PBA bit set, and MSI-X is enabled and the function unmasked, the message is 
 and the PBA bit clears. A message is a 4-byte write of the message data to the
 message address.
 
+The block samples ``cfg_msix_enable`` and ``cfg_msix_func_mask`` into registers, so a
+change of either takes effect two cycles after it appears at the port. A message that
+has already been issued on ``m_axi`` is still sent.
+
 Firmware registers (APB)
 ------------------------
 
