@@ -653,7 +653,7 @@ reset and set at the end of the first cycle after it, so the intake is first off
 in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
 ``h2dq_valid`` low during a stop. ``pg_ready`` is the room bit of each stream, which
 is low after reset because every stream is idle. The buffer-DRAM write channels carry
-no reset term in the unit. ``smb_top`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
+no reset term in the unit. ``smb_hif`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
 with ``rst_n`` and drives ``m_dram_bready`` as ``rst_n``, and the drain takes a write
 response on ``m_dram_bvalid`` alone. The unit uses a copy of ``data_base`` registered
 one cycle late, which is safe because firmware sets it before the controller is
@@ -799,7 +799,7 @@ taken in its first cycle does no harm, because the walker reads no PRP list whil
 ``qsc_stop`` is high and ``qsc_clear`` drops the record. A record taken by the intake
 in the first cycle of a quiesce never reaches the walker.
 
-``smb_top`` gates ``m_dram_arvalid`` with the reset and drives ``m_dram_rready`` from
+``smb_hif`` gates ``m_dram_arvalid`` with the reset and drives ``m_dram_rready`` from
 the reset. The unit takes a read beat on ``m_dram_rvalid`` alone. A beat seen in reset
 moves only registers that the reset clears and metadata buffer words that are written
 again before they are read.
@@ -1006,3 +1006,9 @@ one cycle after its write. Two write clients
 small FIFO of granted clients keeps the data beats in address order. Read data and
 write responses are registered once and routed by ID. ``idle`` is high when no read
 and no write is outstanding.
+
+``smb_hif`` also holds the reset gates of the buffer-DRAM port. ``smb_h2d`` and
+``smb_d2h`` drive their DRAM valids from registers, and ``smb_hif`` passes each one
+through an AND with ``rst_n`` and drives ``m_dram_rready`` and ``m_dram_bready`` as
+``rst_n``. The gates sit in this small unit because the large units are laid out with
+no path from an input straight to an output.

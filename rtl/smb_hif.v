@@ -105,6 +105,16 @@ module smb_hif (
     input  wire                    m_axi_rvalid,
     output wire                    m_axi_rready,
 
+    // Buffer-DRAM handshakes
+    input  wire h2d_dram_awvalid,
+    input  wire h2d_dram_wvalid,
+    input  wire d2h_dram_arvalid,
+    output wire m_dram_awvalid,
+    output wire m_dram_wvalid,
+    output wire m_dram_bready,
+    output wire m_dram_arvalid,
+    output wire m_dram_rready,
+
     // Status
     output wire idle
 );
@@ -525,6 +535,15 @@ module smb_hif (
       endcase
     end
   end
+
+  // Gate the buffer-DRAM handshakes in reset
+  // The DRAM units drive these from registers alone, so that their own layouts carry no
+  // path from an input to an output. The reset gates sit here, with those of m_axi.
+  assign m_dram_awvalid = rst_n && h2d_dram_awvalid;
+  assign m_dram_wvalid = rst_n && h2d_dram_wvalid;
+  assign m_dram_bready = rst_n;
+  assign m_dram_arvalid = rst_n && d2h_dram_arvalid;
+  assign m_dram_rready = rst_n;
 
   assign idle = (reads_out_reg == {OUT_W{1'b0}}) && (writes_out_reg == {OUT_W{1'b0}}) &&
       !r_valid_reg && !b_valid_reg && !w_fifo_out_valid;

@@ -838,11 +838,6 @@ module smb_top (
       .idle           (unit_idle[`SMB_SRC_DPTR])
   );
 
-  // Gate the buffer-DRAM handshakes in reset
-  assign m_dram_awvalid = h2d_dram_awvalid && rst_n;
-  assign m_dram_wvalid  = h2d_dram_wvalid && rst_n;
-  assign m_dram_bready  = rst_n;
-
   // Host-to-device data
   smb_h2d u_h2d (
       .clk            (clk),
@@ -972,10 +967,6 @@ module smb_top (
       .ev_data       (ev_data[`SMB_SRC_D2H*`SMB_EV_W+:`SMB_EV_W]),
       .idle          (unit_idle[`SMB_SRC_D2H])
   );
-
-  // Gate the buffer-DRAM read handshakes in reset
-  assign m_dram_arvalid = rst_n && d2h_dram_arvalid;
-  assign m_dram_rready  = rst_n;
 
   // Completions and interrupts
   smb_cq u_cq (
@@ -1207,6 +1198,14 @@ module smb_top (
       .m_axi_ruser      (m_axi_ruser),
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
+      .h2d_dram_awvalid (h2d_dram_awvalid),
+      .h2d_dram_wvalid  (h2d_dram_wvalid),
+      .d2h_dram_arvalid (d2h_dram_arvalid),
+      .m_dram_awvalid   (m_dram_awvalid),
+      .m_dram_wvalid    (m_dram_wvalid),
+      .m_dram_bready    (m_dram_bready),
+      .m_dram_arvalid   (m_dram_arvalid),
+      .m_dram_rready    (m_dram_rready),
       .idle             (unit_idle[`SMB_SRC_HIF])
   );
 

@@ -105,6 +105,16 @@ module smb_hif_chk (
     input wire                    m_axi_rvalid,
     input wire                    m_axi_rready,
 
+    // Buffer-DRAM handshakes
+    input wire h2d_dram_awvalid,
+    input wire h2d_dram_wvalid,
+    input wire d2h_dram_arvalid,
+    input wire m_dram_awvalid,
+    input wire m_dram_wvalid,
+    input wire m_dram_bready,
+    input wire m_dram_arvalid,
+    input wire m_dram_rready,
+
     // Status
     input wire idle
 );
@@ -194,6 +204,12 @@ module smb_hif_chk (
   ) && !$past(
       h_ar_ready
   ));
+
+  // Buffer-DRAM handshakes pass outside reset only
+  a_dram_gate :
+  assert property (@(posedge clk) (m_dram_awvalid == (rst_n && h2d_dram_awvalid)) &&
+      (m_dram_wvalid == (rst_n && h2d_dram_wvalid)) && (m_dram_arvalid == (rst_n && d2h_dram_arvalid)) &&
+      (m_dram_bready == rst_n) && (m_dram_rready == rst_n));
 
   // Readies to the host
   a_r_ready :
