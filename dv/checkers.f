@@ -13,3 +13,4 @@ dv/checkers/smb_pi_chk.sv
 dv/checkers/smb_qctx_chk.sv
 dv/checkers/smb_qctx_doorbell_chk.sv
 dv/checkers/smb_regs_chk.sv
+dv/checkers/smb_top_chk.sv

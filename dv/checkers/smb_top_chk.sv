@@ -1,0 +1,120 @@
+// smb_top reset assertions
+
+module smb_top_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire s_axi_awready,
+    input wire s_axi_wready,
+    input wire s_axi_bvalid,
+    input wire s_axi_arready,
+    input wire s_axi_rvalid,
+
+    input wire m_axi_awvalid,
+    input wire m_axi_wvalid,
+    input wire m_axi_bready,
+    input wire m_axi_arvalid,
+    input wire m_axi_rready,
+
+    input wire s_apb_pready,
+
+    input wire m_desc_valid,
+    input wire s_cpl_ready,
+
+    input wire m_dram_awvalid,
+    input wire m_dram_wvalid,
+    input wire m_dram_bready,
+    input wire m_dram_arvalid,
+    input wire m_dram_rready
+);
+
+  localparam int GROUP_MAX = 5;
+  localparam string SAxiNames[GROUP_MAX] = '{
+      "s_axi_awready",
+      "s_axi_wready",
+      "s_axi_bvalid",
+      "s_axi_arready",
+      "s_axi_rvalid"
+  };
+  localparam string MAxiNames[GROUP_MAX] = '{
+      "m_axi_awvalid",
+      "m_axi_wvalid",
+      "m_axi_bready",
+      "m_axi_arvalid",
+      "m_axi_rready"
+  };
+  localparam string ApbNames[GROUP_MAX] = '{"s_apb_pready", "", "", "", ""};
+  localparam string BackEndNames[GROUP_MAX] = '{"m_desc_valid", "s_cpl_ready", "", "", ""};
+  localparam string DramNames[GROUP_MAX] = '{
+      "m_dram_awvalid",
+      "m_dram_wvalid",
+      "m_dram_bready",
+      "m_dram_arvalid",
+      "m_dram_rready"
+  };
+
+  // Gather each group, first port in bit 0
+  wire [GROUP_MAX-1:0] s_axi_handshakes = {
+    s_axi_rvalid, s_axi_arready, s_axi_bvalid, s_axi_wready, s_axi_awready
+  };
+  wire [GROUP_MAX-1:0] m_axi_handshakes = {
+    m_axi_rready, m_axi_arvalid, m_axi_bready, m_axi_wvalid, m_axi_awvalid
+  };
+  wire [GROUP_MAX-1:0] apb_handshakes = {4'b0000, s_apb_pready};
+  wire [GROUP_MAX-1:0] back_end_handshakes = {3'b000, s_cpl_ready, m_desc_valid};
+  wire [GROUP_MAX-1:0] dram_handshakes = {
+    m_dram_rready, m_dram_arvalid, m_dram_bready, m_dram_wvalid, m_dram_awvalid
+  };
+
+  // Mark every edge after the first of the simulation
+  bit started;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // A port is low in reset. At the first edge of the simulation no register has been
+  // clocked yet, so an unknown value is left to the random start-state tests there and
+  // only a 1 fails.
+  function automatic bit quiet(input logic [GROUP_MAX-1:0] values, input bit settled);
+    for (int i = 0; i < GROUP_MAX; i++) begin
+      if (settled ? values[i] !== 1'b0 : values[i] === 1'b1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Name the ports of a group that are not low
+  function automatic string not_low(input logic [GROUP_MAX-1:0] values,
+                                    input string names[GROUP_MAX]);
+    string text = "";
+    for (int i = 0; i < GROUP_MAX; i++) begin
+      if (names[i] != "" && values[i] !== 1'b0) begin
+        text = {text, (text == "") ? "" : ", ", names[i], $sformatf(" = %b", values[i])};
+      end
+    end
+    return text;
+  endfunction
+
+  // The first edge of every reset counts, so a registered valid or ready must be
+  // gated by rst_n itself
+  a_reset_s_axi :
+  assert property (@(posedge clk) !rst_n |-> quiet(s_axi_handshakes, started))
+  else $error("reset: %s while rst_n is low", not_low($sampled(s_axi_handshakes), SAxiNames));
+
+  a_reset_m_axi :
+  assert property (@(posedge clk) !rst_n |-> quiet(m_axi_handshakes, started))
+  else $error("reset: %s while rst_n is low", not_low($sampled(m_axi_handshakes), MAxiNames));
+
+  a_reset_apb :
+  assert property (@(posedge clk) !rst_n |-> quiet(apb_handshakes, started))
+  else $error("reset: %s while rst_n is low", not_low($sampled(apb_handshakes), ApbNames));
+
+  a_reset_back_end :
+  assert property (@(posedge clk) !rst_n |-> quiet(back_end_handshakes, started))
+  else $error("reset: %s while rst_n is low", not_low($sampled(back_end_handshakes), BackEndNames));
+
+  a_reset_dram :
+  assert property (@(posedge clk) !rst_n |-> quiet(dram_handshakes, started))
+  else $error("reset: %s while rst_n is low", not_low($sampled(dram_handshakes), DramNames));
+
+endmodule
+
+bind smb_top smb_top_chk u_top_chk (.*);
