@@ -1045,7 +1045,7 @@ class tb_data_model;
   endtask
 
   function bit ctl_down();
-    return env.ctl.rst_n !== 1'b1;
+    return env.fw.reset_since(env.fw.work_mark);
   endfunction
 
   // Admin command with an SGL or PRP buffer, moved by firmware

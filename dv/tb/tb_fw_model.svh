@@ -23,6 +23,8 @@ class tb_fw_model;
   longint move_poll_count;
   bit [31:0] coal_disable[4];
   longint last_qop_t;
+  longint work_mark;
+  process run_process;
   tb_fw_hook hook;
 
   function new(virtual tb_apb_if apb, virtual tb_ctl_if ctl, tb_be_agent be, tb_mem dmem);
@@ -31,6 +33,11 @@ class tb_fw_model;
     this.be = be;
     this.dmem = dmem;
     lock = new(1);
+  endfunction
+
+  // A reset as short as one cycle can fall between two polls, so count its edges
+  function bit reset_since(longint mark);
+    return ctl.rst_n !== 1'b1 || ctl.reset_edges != mark;
   endfunction
 
   function void idle_bus();
@@ -42,6 +49,13 @@ class tb_fw_model;
   task apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata);
     int waited = 0;
     lock.get();
+
+    // Drop the rest of the interrupt service once a reset has come, so no stale request follows it
+    if (run_process != null && process::self() == run_process && reset_since(work_mark)) begin
+      rdata = 0;
+      lock.put();
+      return;
+    end
     apb.psel <= 1'b1;
     apb.penable <= 1'b0;
     apb.pwrite <= write;
@@ -94,10 +108,12 @@ class tb_fw_model;
 
   virtual task run();
     running = 1;
+    run_process = process::self();
     forever begin
       bit [31:0] status;
       @(posedge apb.clk);
       if (ctl.rst_n !== 1'b1 || ctl.fw_irq !== 1'b1) continue;
+      work_mark = ctl.reset_edges;
       read(16'(SMB_APB_IRQ_STATUS), status);
       if (status & SMB_IRQ_CC_CHANGE_MASK) write(16'(SMB_APB_IRQ_STATUS), SMB_IRQ_CC_CHANGE_MASK);
       if (status & SMB_IRQ_ELOG_MASK) drain_log();
@@ -159,7 +175,7 @@ class tb_fw_model;
       read(16'(SMB_APB_MBX_TAG), tag);
       for (int i = 0; i < 16; i++) read(16'(SMB_APB_MBX_SQE + 4 * i), dw[i]);
       write(16'(SMB_APB_MBX_POP), 0);
-      if (ctl.rst_n !== 1'b1) return;
+      if (reset_since(work_mark)) return;
       handle(tag & SMB_MBX_TAG_MASK, dw);
       handled++;
     end
@@ -181,6 +197,7 @@ class tb_fw_model;
   task queue_op(int op, int qid, bit [63:0] base, int size, bit [31:0] attr, output bit [10:0] st);
     bit [31:0] value;
     int waited = 0;
+    longint mark = ctl.reset_edges;
     write(16'(SMB_APB_QOP_BASE_LO), base[31:0]);
     write(16'(SMB_APB_QOP_BASE_HI), base[63:32]);
     write(16'(SMB_APB_QOP_SIZE), 32'(size));
@@ -190,8 +207,8 @@ class tb_fw_model;
     forever begin
       read(16'(SMB_APB_QOP_STATUS), value);
       if (value & SMB_QOP_STATUS_DONE_MASK) break;
-      if (ctl.rst_n !== 1'b1 || waited > qop_wait_max) begin
-        if (ctl.rst_n === 1'b1) tb_log::error($sformatf("queue operation %0d on %0d never finished", op, qid));
+      if (reset_since(mark) || waited > qop_wait_max) begin
+        if (!reset_since(mark)) tb_log::error($sformatf("queue operation %0d on %0d never finished", op, qid));
         st = 11'h006;
         return;
       end
@@ -210,6 +227,7 @@ class tb_fw_model;
   task move(bit from_host, int tag, int offset, int len, output bit [10:0] st);
     bit [31:0] value;
     int waited = 0;
+    longint mark = ctl.reset_edges;
     write(16'(SMB_APB_MOVE_TAG), 32'(tag));
     write(16'(SMB_APB_MOVE_OFFSET), 32'(offset));
     write(16'(SMB_APB_MOVE_LEN), 32'(len));
@@ -218,8 +236,8 @@ class tb_fw_model;
       read(16'(SMB_APB_MOVE_DONE), value);
       move_poll_count++;
       if (value & SMB_MOVE_DONE_VALID_MASK) break;
-      if (ctl.rst_n !== 1'b1 || waited > 200000) begin
-        if (ctl.rst_n === 1'b1) tb_log::error($sformatf("move of tag %0d never finished", tag));
+      if (reset_since(mark) || waited > 200000) begin
+        if (!reset_since(mark)) tb_log::error($sformatf("move of tag %0d never finished", tag));
         st = 11'h006;
         return;
       end
@@ -249,7 +267,7 @@ class tb_fw_model;
     bit [10:0] st = 0;
     if (hook != null && hook.claims(opc, dw)) begin
       hook.handle(tag, dw, st);
-      if (ctl.rst_n === 1'b1) complete(tag, 0, st);
+      if (!reset_since(work_mark)) complete(tag, 0, st);
       return;
     end
     case (opc)
@@ -311,7 +329,7 @@ class tb_fw_model;
       end
       default: st = 11'h001;
     endcase
-    if (ctl.rst_n !== 1'b1) return;
+    if (reset_since(work_mark)) return;
     complete(tag, 0, st);
   endtask
 endclass

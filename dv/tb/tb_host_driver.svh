@@ -77,7 +77,14 @@ class tb_host_driver;
   task bar_write(bit [15:0] addr, bit [31:0] data);
     bit aw_done = 0;
     bit w_done = 0;
+    longint mark = ctl.reset_edges;
     wlock.get();
+
+    // Drop a write that waited through a reset, since what it rings is gone
+    if (ctl.reset_edges != mark) begin
+      wlock.put();
+      return;
+    end
     if (sb.cov != null) sb.cov.bar_write(addr, data);
     bar.awid <= 4'h1;
     bar.awaddr <= addr;
@@ -354,6 +361,7 @@ class tb_host_driver;
   task consume(int qid);
     tb_host_cq q = cqs[qid];
     int taken = 0;
+    longint mark = ctl.reset_edges;
     if (!q.created || q.hold) return;
     forever begin
       bit [127:0] e;
@@ -370,6 +378,9 @@ class tb_host_driver;
     end
     if (taken > 0) begin
       if (cq_db_delay_max > 0) wait_cycles(tb_urand_range(0, cq_db_delay_max));
+
+      // A reset during the wait has removed the queue, so its head is not rung
+      if (ctl.rst_n !== 1'b1 || ctl.reset_edges != mark) return;
       ref_model.cq[qid].host_head = q.head;
       bar_write(16'(SMB_BAR_DB_BASE + 8 * qid + 4), 32'(q.head));
     end

@@ -5,6 +5,7 @@ interface tb_ctl_if (
 );
   logic        rst_n;
   longint      cycle = 0;
+  longint      reset_edges = 0;
   logic        cfg_bus_master_en;
   logic        cfg_msix_enable;
   logic        cfg_msix_func_mask;

@@ -52,6 +52,7 @@ class tb_fw_recovery extends tb_fw_model;
       bit [31:0] status;
       @(posedge apb.clk);
       if (ctl.rst_n !== 1'b1 || ctl.fw_irq !== 1'b1) continue;
+      work_mark = ctl.reset_edges;
       read(16'(SMB_APB_IRQ_STATUS), status);
       if (status & SMB_IRQ_CC_CHANGE_MASK) begin
         write(16'(SMB_APB_IRQ_STATUS), SMB_IRQ_CC_CHANGE_MASK);

@@ -17,8 +17,11 @@ module tb_top;
   tb_apb_if apb (.clk(clk));
   tb_be_if be (.clk(clk));
 
-  // Count cycles for every timestamp
-  always @(posedge clk) ctl.cycle <= ctl.cycle + 1;
+  // Count cycles for every timestamp, and the edges that sample reset
+  always @(posedge clk) begin
+    ctl.cycle <= ctl.cycle + 1;
+    if (ctl.rst_n !== 1'b1) ctl.reset_edges <= ctl.reset_edges + 1;
+  end
 
   smb_top dut (
       .clk  (clk),
