@@ -19,4 +19,5 @@ package tb_pkg;
 `include "tb_tests_data.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
+`include "tb_tests_reset.svh"
 endpackage

@@ -1677,6 +1677,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_data_test(name, env);
       if (t == null) t = tb_create_review_test(name, env);
       if (t == null) t = tb_create_cov_test(name, env);
+      if (t == null) t = tb_create_reset_test(name, env);
       return t;
     end
   endcase
