@@ -275,17 +275,20 @@ lays out SGLs and host metadata buffers and predicts where a failing command's d
 stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
-`dv/checkers/`. `make test` runs 106 simulations, three of them from a random initial
-state. Among them are random SGL shapes, every SGL error, PRACT clear with each check
-and its escape values, plain metadata, Abort in every state of a command and racing
-its fetch, strided CIDs that fill a set of the CID table, SQ deletion and re-creation
-with a fetch read outstanding, each reset alone in mid-traffic with an access on every
-port in the first cycle after it, CC.EN cleared at every phase of a host write burst,
-16,384-entry queues held full and wrapped, and the cases of the design review's later
-round (`doc/design_review.rst`, L1 to L5): a 128 KiB Write failing at its fifth page
-by each cause and followed on the same stream, Writes stopped while they wait for a
-stream, a queue deletion running when CC.EN clears, admin commands arriving in the
-first quiesce cycles, and a page commit meeting a poisoned beat of the next page.
+`dv/checkers/`, as does `smb_top` for the reset rule at its ports. `make test` runs
+107 simulations, three of them from a random initial state. Among them are random SGL
+shapes, every SGL error, PRACT clear with each check and its escape values, plain
+metadata, Abort in every state of a command and racing its fetch, strided CIDs that
+fill a set of the CID table, SQ deletion and re-creation with a fetch read
+outstanding, each reset alone in mid-traffic with an access on every port in the first
+cycle after it, 24 resets of one cycle and longer at random moments in mid-traffic
+with a BAR0 and an APB access in the first cycle after each, CC.EN cleared at every
+phase of a host write burst, 16,384-entry queues held full and wrapped, and the cases
+of the design review's later round (`doc/design_review.rst`, L1 to L5): a 128 KiB
+Write failing at its fifth page by each cause and followed on the same stream, Writes
+stopped while they wait for a stream, a queue deletion running when CC.EN clears,
+admin commands arriving in the first quiesce cycles, and a page commit meeting a
+poisoned beat of the next page.
 
 Coverage from `make coverage` (every run of `make test` in Verilator, one exclusion
 with its reason in `dv/verilator/exclusions.list`): 99.2% of lines and 97.1% of
@@ -396,3 +399,17 @@ Work on the block may land with known issues. These are the ones open now:
   register-to-register path of every unit meets setup and hold, every unit routes
   without a DRC violation, and every routed netlist is proved equal to its RTL.
   Until these are closed the block is not signed off for release.
+- The reset rule of the interface specification (Clock and reset) is broken at the
+  first edge of a reset. In mid-traffic, `m_dram_awvalid`, `m_dram_wvalid`,
+  `m_desc_valid`, `s_axi_bvalid` and `s_axi_rvalid` can still be high in the first
+  reset cycle. In four-state simulation the same five outputs are unknown at the
+  first edge of the power-up reset, and from the random start state of seed 7
+  `s_axi_bvalid` is 1 there. `reset_random`, `hw_reset` on seeds 1 and 3 and the three
+  tests from a random start state fail on this (`dv/known_issues.list`).
+- A doorbell write to a queue that does not exist logs code 01h with only bits 13:0 of
+  the value written, where the interface specification gives the value written.
+- The unit checkers take `disable iff` on the current value of `rst_n`. A one-cycle
+  reset released at the clock edge therefore leaves their attempts of that edge
+  running on values sampled in reset, and nine of their assertions then fail although
+  the block behaves as specified. `reset_random` releases `rst_n` half a cycle after
+  its last edge, which the block cannot tell from a release at the edge.
