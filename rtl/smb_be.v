@@ -144,7 +144,8 @@ module smb_be (
     end
   end
 
-  assign m_desc_valid = desc_valid_reg;
+  // Offer nothing in the first cycle of a reset
+  assign m_desc_valid = rst_n && desc_valid_reg;
   assign m_desc_data  = desc_data_reg;
 
   // Choose the next offer in priority order, while the skid register will be empty

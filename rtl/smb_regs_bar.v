@@ -258,7 +258,8 @@ module smb_regs_bar (
     end
   end
 
-  assign s_axi_bvalid = bvalid_reg;
+  // Show no response in the first cycle of a reset
+  assign s_axi_bvalid = rst_n && bvalid_reg;
   assign s_axi_bresp  = bresp_reg;
   assign s_axi_bid    = bid_reg;
 
@@ -439,7 +440,7 @@ module smb_regs_bar (
     end
   end
 
-  assign s_axi_rvalid = rvalid_reg;
+  assign s_axi_rvalid = rst_n && rvalid_reg;
   assign s_axi_rdata  = rdata_reg;
   assign s_axi_rresp  = rresp_reg;
   assign s_axi_rlast  = rlast_reg;

@@ -66,17 +66,10 @@ module smb_top_chk (
     m_dram_rready, m_dram_arvalid, m_dram_bready, m_dram_wvalid, m_dram_awvalid
   };
 
-  // Mark every edge after the first of the simulation
-  bit started;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  // A port is low in reset. At the first edge of the simulation no register has been
-  // clocked yet, so an unknown value is left to the random start-state tests there and
-  // only a 1 fails.
-  function automatic bit quiet(input logic [GROUP_MAX-1:0] values, input bit settled);
+  // A port is low in reset, from the first edge of the simulation on
+  function automatic bit quiet(input logic [GROUP_MAX-1:0] values);
     for (int i = 0; i < GROUP_MAX; i++) begin
-      if (settled ? values[i] !== 1'b0 : values[i] === 1'b1) return 1'b0;
+      if (values[i] !== 1'b0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -96,23 +89,23 @@ module smb_top_chk (
   // The first edge of every reset counts, so a registered valid or ready must be
   // gated by rst_n itself
   a_reset_s_axi :
-  assert property (@(posedge clk) !rst_n |-> quiet(s_axi_handshakes, started))
+  assert property (@(posedge clk) !rst_n |-> quiet(s_axi_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(s_axi_handshakes), SAxiNames));
 
   a_reset_m_axi :
-  assert property (@(posedge clk) !rst_n |-> quiet(m_axi_handshakes, started))
+  assert property (@(posedge clk) !rst_n |-> quiet(m_axi_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(m_axi_handshakes), MAxiNames));
 
   a_reset_apb :
-  assert property (@(posedge clk) !rst_n |-> quiet(apb_handshakes, started))
+  assert property (@(posedge clk) !rst_n |-> quiet(apb_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(apb_handshakes), ApbNames));
 
   a_reset_back_end :
-  assert property (@(posedge clk) !rst_n |-> quiet(back_end_handshakes, started))
+  assert property (@(posedge clk) !rst_n |-> quiet(back_end_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(back_end_handshakes), BackEndNames));
 
   a_reset_dram :
-  assert property (@(posedge clk) !rst_n |-> quiet(dram_handshakes, started))
+  assert property (@(posedge clk) !rst_n |-> quiet(dram_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(dram_handshakes), DramNames));
 
 endmodule
