@@ -195,6 +195,7 @@ module smb_qctx (
   wire                   db_event;
   wire [            7:0] db_event_code;
   wire [         QW-1:0] db2_event_qid;
+  wire [           15:0] db2_event_value;
   wire                   db2_found;
   wire                   db2_parity;
 
@@ -397,6 +398,7 @@ module smb_qctx (
       .db_event       (db_event),
       .db_event_code  (db_event_code),
       .db2_event_qid  (db2_event_qid),
+      .db2_event_value(db2_event_value),
       .db2_found      (db2_found),
       .db2_parity     (db2_parity)
   );
@@ -543,7 +545,9 @@ module smb_qctx (
   wire [NEV*EW-1:0] ev_src_data;
 
   assign ev_src_valid[EV_DB] = db_event;
-  assign ev_src_data[EV_DB*EW+:EW] = event_record(db_event_code, db2_event_qid, {18'd0, db2_value});
+  assign ev_src_data[EV_DB*EW+:EW] = event_record(
+      db_event_code, db2_event_qid, {16'd0, db2_event_value}
+  );
   assign ev_src_valid[EV_PICK] = pick_parity;
   assign ev_src_data[EV_PICK*EW+:EW] = event_record(`SMB_EVC_PARITY, check_qid, EV_PICK);
   assign ev_src_valid[EV_SQHD] = sqhd_parity;

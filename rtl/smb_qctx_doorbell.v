@@ -50,6 +50,7 @@ module smb_qctx_doorbell (
     output wire                  db_event,
     output wire [           7:0] db_event_code,
     output wire [`SMB_QID_W-1:0] db2_event_qid,
+    output wire [          15:0] db2_event_value,
     output wire                  db2_found,
     output wire                  db2_parity
 );
@@ -73,6 +74,7 @@ module smb_qctx_doorbell (
   reg                      db2_cq_reg;
   reg     [        QW-1:0] db2_qid_reg;
   reg     [        PW-1:0] db2_value_reg;
+  reg     [         15:PW] db2_value_high_reg;
   reg                      db2_qid_ok_reg;
   reg                      db2_created_reg;
   reg                      db2_in_range_reg;
@@ -261,6 +263,7 @@ module smb_qctx_doorbell (
       db2_qid_reg <= db1_row;
       db2_event_qid_reg <= db1_qid_reg;
       db2_value_reg <= db1_value;
+      db2_value_high_reg <= db1_value_reg[15:PW];
       db2_qid_ok_reg <= db1_qid_ok;
       db2_created_reg <= db1_created;
       db2_in_range_reg <= db1_in_range;
@@ -309,6 +312,7 @@ module smb_qctx_doorbell (
   assign db2_value = db2_value_reg;
   assign db2_row_hot = db2_row_hot_reg;
   assign db2_event_qid = db2_event_qid_reg;
+  assign db2_event_value = {db2_value_high_reg, db2_value_reg};
   assign db2_parity = db2_parity_reg;
 
 endmodule
