@@ -399,15 +399,6 @@ Work on the block may land with known issues. These are the ones open now:
   register-to-register path of every unit meets setup and hold, every unit routes
   without a DRC violation, and every routed netlist is proved equal to its RTL.
   Until these are closed the block is not signed off for release.
-- The reset rule of the interface specification (Clock and reset) is broken at the
-  first edge of a reset. In mid-traffic, `m_dram_awvalid`, `m_dram_wvalid`,
-  `m_desc_valid`, `s_axi_bvalid` and `s_axi_rvalid` can still be high in the first
-  reset cycle. In four-state simulation the same five outputs are unknown at the
-  first edge of the power-up reset, and from the random start state of seed 7
-  `s_axi_bvalid` is 1 there. `reset_random`, `hw_reset` on seeds 1 and 3 and the three
-  tests from a random start state fail on this (`dv/known_issues.list`).
-- A doorbell write to a queue that does not exist logs code 01h with only bits 13:0 of
-  the value written, where the interface specification gives the value written.
 - The unit checkers take `disable iff` on the current value of `rst_n`. A one-cycle
   reset released at the clock edge therefore leaves their attempts of that edge
   running on values sampled in reset, and nine of their assertions then fail although
