@@ -101,6 +101,7 @@ class tb_env;
       be.run();
       fw.run();
       drv.cq_service();
+      sb.watch_msix_port();
       cov.run();
     join_none
   endtask

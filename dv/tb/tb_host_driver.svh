@@ -237,7 +237,9 @@ class tb_host_driver;
     end
     // Clear the model's mask first, since the pending message may follow the write at once
     if (!masked) sb.msix_masked[v] = 0;
+    sb.mask_write_start(v, masked);
     bar_write(16'(SMB_BAR_MSIX_TABLE + 16 * v + 12), {31'd0, masked});
+    sb.mask_write_done(v);
   endtask
 
   // Enable the controller with admin queues of the given sizes

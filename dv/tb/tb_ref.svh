@@ -220,6 +220,31 @@ class tb_scoreboard;
   longint last_cqe_t[128];
   longint last_msix_t[128];
 
+  // MSI-X Enable and Function Mask at each edge where the block saw them change
+  longint port_edge[$];
+  bit port_blocked[$];
+
+  // Vector mask writes through the table, oldest first
+  bit mask_value[128][$];
+  longint mask_start[128][$];
+  longint mask_done[128][$];
+
+  // CQEs of each vector since its last message, those of them posted while it was open,
+  // and the issue cycle of the first
+  int unannounced[128];
+  int open_unannounced[128];
+  longint first_unannounced_t[128];
+  int coal_time;
+
+  // Vectors last seen pending in the PBA, with their message count at that read
+  bit pba_seen[128];
+  longint pba_seen_t[128];
+  int pba_seen_count[128];
+
+  // Messages issued 0, 1 and 2 cycles after their vector was masked or disabled
+  int port_grace[3];
+  int table_grace;
+
   // DRAM accounting
   int dram_lines[int][int];
   int meta_lines[int][int];
@@ -245,6 +270,9 @@ class tb_scoreboard;
   bit check_msix_each = 1;
   tb_sb_hook hook;
   tb_cov cov;
+
+  localparam longint COAL_UNIT = 40000;
+  localparam longint COAL_SLACK = 1000;
 
   function new(tb_ref_model ref_model, tb_mem hmem, tb_mem dmem, virtual tb_ctl_if ctl,
                tb_be_agent be);
@@ -300,6 +328,161 @@ class tb_scoreboard;
   function void set_msix(int v, bit [63:0] addr, bit [31:0] data);
     msix_vec[addr] = v;
     msix_data[v] = data;
+  endfunction
+
+  // Record MSI-X Enable and Function Mask as the block samples them at each edge
+  task watch_msix_port();
+    forever begin
+      bit blocked;
+      @(posedge ctl.clk);
+      blocked = ctl.cfg_msix_func_mask !== 1'b0 || ctl.cfg_msix_enable !== 1'b1;
+      if (port_blocked.size() == 0 || port_blocked[$] != blocked) begin
+        port_edge.push_back(ctl.cycle);
+        port_blocked.push_back(blocked);
+      end
+    end
+  endtask
+
+  function bit port_blocked_at(longint t);
+    for (int i = port_edge.size() - 1; i >= 0; i--) if (port_edge[i] <= t) return port_blocked[i];
+    return 0;
+  endfunction
+
+  // Edges are counted as the agents sample them. A port change first sampled at edge m
+  // takes effect two cycles later, so a message whose address is issued at edge m + 1 or
+  // m + 2 may still follow the old value and one issued from m + 3 on may not.
+  // Returns 1 masked or disabled, 0 open, -1 changing.
+  function int port_state(longint t);
+    bit older = port_blocked_at(t - 3);
+    bit newer = port_blocked_at(t - 2);
+    if (older && newer) return 1;
+    if (!older && !newer) return 0;
+    return -1;
+  endfunction
+
+  // Note a write of a vector's mask bit before it starts and once its response is in
+  function void mask_write_start(int v, bit masked);
+    mask_value[v].push_back(masked);
+    mask_start[v].push_back(now());
+    mask_done[v].push_back(-1);
+    if (mask_value[v].size() > 16) begin
+      void'(mask_value[v].pop_front());
+      void'(mask_start[v].pop_front());
+      void'(mask_done[v].pop_front());
+    end
+  endfunction
+
+  function void mask_write_done(int v);
+    if (mask_done[v].size() != 0) mask_done[v][$] = now();
+  endfunction
+
+  // A table write is applied before its response, and is given the same two cycles from
+  // that response. Returns 1 masked, 0 unmasked, -1 changing.
+  function int vector_mask_state(int v, longint t);
+    for (int i = mask_value[v].size() - 1; i >= 0; i--) begin
+      if (mask_start[v][i] > t) continue;
+      if (mask_done[v][i] < 0 || t <= mask_done[v][i] + 2) return -1;
+      return mask_value[v][i];
+    end
+    return 1;
+  endfunction
+
+  // Vector v at edge t: 1 masked or disabled, 0 enabled and unmasked, -1 changing
+  function int vector_state(int v, longint t);
+    int port = port_state(t);
+    int own = vector_mask_state(v, t);
+    if (port == 1 || own == 1) return 1;
+    if (port == 0 && own == 0) return 0;
+    return -1;
+  endfunction
+
+  // A message breaks the rule when its vector was masked or disabled at every cycle from
+  // the earliest to the latest that its address may have been issued in
+  function bit sent_blocked(int v, tb_wr_rec w);
+    for (longint t = w.t_issue; t <= w.t_aw_valid; t++) if (vector_state(v, t) != 1) return 0;
+    return 1;
+  endfunction
+
+  // Describe the last port changes and table write before edge t
+  function string mask_history(int v, longint t);
+    string text = "port";
+    int shown = 0;
+    for (int i = port_edge.size() - 1; i >= 0 && shown < 3; i--) begin
+      if (port_edge[i] > t) continue;
+      text = $sformatf("%s%s %s from cycle %0d", text, shown ? "," : "", port_blocked[i] ? "closed" : "open",
+                       port_edge[i]);
+      shown++;
+    end
+    if (shown == 0) text = "port open from reset";
+    for (int i = mask_value[v].size() - 1; i >= 0; i--) begin
+      if (mask_start[v][i] > t) continue;
+      return $sformatf("%s, vector %s by the write of cycles %0d to %0d", text, mask_value[v][i] ? "masked" : "unmasked",
+                       mask_start[v][i], mask_done[v][i]);
+    end
+    return {text, ", vector masked from reset"};
+  endfunction
+
+  // Count messages issued inside the two cycles after a masking change
+  function void note_grace(int v, longint t);
+    for (int i = port_edge.size() - 1; i >= 0; i--) begin
+      if (port_edge[i] > t) continue;
+      if (port_blocked[i] && t - port_edge[i] <= 2) port_grace[t-port_edge[i]]++;
+      break;
+    end
+    for (int i = mask_value[v].size() - 1; i >= 0; i--) begin
+      if (mask_start[v][i] > t) continue;
+      if (mask_value[v][i] && (mask_done[v][i] < 0 || t <= mask_done[v][i] + 2)) table_grace++;
+      break;
+    end
+  endfunction
+
+  // Expected PBA bit of vector v in a settled state: 0, 1, or -1 while the coalescing
+  // timer may or may not have run out
+  function int expected_pba(int v, bit blocked);
+    longint elapsed;
+    if (!blocked || unannounced[v] == 0) return 0;
+    if (!coal_vec[v] || unannounced[v] > coal_thr) return 1;
+    if (coal_time == 0) return -1;
+    elapsed = now() - first_unannounced_t[v];
+    if (elapsed < COAL_UNIT * (coal_time - 1) - COAL_SLACK) return 0;
+    if (elapsed > COAL_UNIT * coal_time + COAL_SLACK) return 1;
+    return -1;
+  endfunction
+
+  // Compare a PBA read taken with traffic and masks settled, and check that every CQE has
+  // its message or its pending bit. Returns the number of vectors pending.
+  function int check_pba(bit [31:0] words[4], string when, output int unsure);
+    int count = 0;
+    unsure = 0;
+    for (int v = 0; v < 128; v++) begin
+      bit got = words[v/32][v%32];
+      int state = vector_state(v, now());
+      int expected;
+      if (state < 0) begin
+        tb_log::error($sformatf("%s: PBA read while vector %0d was changing", when, v));
+        continue;
+      end
+      expected = expected_pba(v, state == 1);
+      if (expected < 0) unsure++;
+      else if (got != expected)
+        tb_log::error($sformatf("%s: PBA bit of vector %0d is %0d, expected %0d (%0d CQEs since its last message, %s)",
+                                when, v, got, expected, unannounced[v], state ? "masked or disabled" :
+                                "enabled and unmasked"));
+      if (state == 0 && unannounced[v] > 0 && (!coal_vec[v] || expected_pba(v, 1) == 1))
+        tb_log::error($sformatf("%s: vector %0d enabled and unmasked with %0d CQEs since its last message",
+                                when, v, unannounced[v]));
+      if (state == 0 && pba_seen[v] && msix_count[v] == pba_seen_count[v])
+        tb_log::error($sformatf("%s: vector %0d, pending at cycle %0d, sent no message once enabled and unmasked",
+                                when, v, pba_seen_t[v]));
+      if (state == 0) pba_seen[v] = 0;
+      if (got) begin
+        count++;
+        pba_seen[v] = 1;
+        pba_seen_t[v] = now();
+        pba_seen_count[v] = msix_count[v];
+      end
+    end
+    return count;
   endfunction
 
   // Bus master enable must hold back every new request
@@ -560,9 +743,13 @@ class tb_scoreboard;
       cqe_count[q.vector]++;
       last_cqe_t[q.vector] = w.t_aw;
       pending[q.vector]++;
-      if (coal_vec[q.vector] && pending[q.vector] > coal_thr + 1 + 4)
-        tb_log::error($sformatf("vector %0d: %0d CQEs without a message, threshold %0d", q.vector,
-                                pending[q.vector], coal_thr));
+      if (unannounced[q.vector]++ == 0) first_unannounced_t[q.vector] = w.t_issue;
+
+      // Count against the threshold only the CQEs posted while the vector could send
+      if (vector_state(q.vector, w.t_aw_valid) == 0) open_unannounced[q.vector]++;
+      if (coal_vec[q.vector] && open_unannounced[q.vector] > coal_thr + 1 + 4)
+        tb_log::error($sformatf("vector %0d: %0d CQEs without a message while enabled and unmasked, threshold %0d",
+                                q.vector, open_unannounced[q.vector], coal_thr));
     end
     c.done = 1;
     void'(cq_notify.try_put(qid));
@@ -596,6 +783,8 @@ class tb_scoreboard;
       if (pending[v] == 0) tb_log::error($sformatf("vector %0d: message with no CQE since the last one", v));
       pending[v] = 0;
     end else if (pending[v] > 0) pending[v]--;
+    unannounced[v] = 0;
+    open_unannounced[v] = 0;
     msix_total++;
     last_msix_t[v] = w.t_aw;
     if (w.len != 1 || w.id != `SMB_ID_CQ || $countones(w.strb[0]) != 4)
@@ -603,8 +792,10 @@ class tb_scoreboard;
     if (w.data[0][8*lane+:32] != msix_data[v])
       tb_log::error($sformatf("MSI-X vector %0d: data %h, expected %h", v, w.data[0][8*lane+:32],
                               msix_data[v]));
-    if (msix_masked[v] || ctl.cfg_msix_func_mask || !ctl.cfg_msix_enable)
-      tb_log::error($sformatf("MSI-X vector %0d sent while masked or disabled", v));
+    if (sent_blocked(v, w))
+      tb_log::error($sformatf("MSI-X vector %0d shown at cycle %0d, more than two cycles after it was masked or disabled (%s)",
+                              v, w.t_aw_valid, mask_history(v, w.t_issue)));
+    note_grace(v, w.t_issue);
     if (check_msix_each && msix_count[v] > cqe_count[v])
       tb_log::error($sformatf("MSI-X vector %0d: message %0d with only %0d CQEs", v, msix_count[v],
                               cqe_count[v]));
@@ -877,7 +1068,15 @@ class tb_scoreboard;
   function void hw_reset();
     cancel_all();
     dram_beats = 0;
-    foreach (msix_masked[v]) msix_masked[v] = 1;
+    foreach (msix_masked[v]) begin
+      msix_masked[v] = 1;
+      mask_value[v].delete();
+      mask_start[v].delete();
+      mask_done[v].delete();
+      unannounced[v] = 0;
+      open_unannounced[v] = 0;
+      pba_seen[v] = 0;
+    end
   endfunction
 
   // Forget commands and interrupt counts left over after a planted fault
@@ -890,6 +1089,8 @@ class tb_scoreboard;
     foreach (cqe_count[v]) begin
       cqe_count[v] = msix_count[v];
       pending[v] = 0;
+      unannounced[v] = 0;
+      open_unannounced[v] = 0;
       last_cqe_t[v] = last_msix_t[v];
     end
   endfunction
