@@ -20,4 +20,5 @@ package tb_pkg;
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
 `include "tb_tests_reset.svh"
+`include "tb_tests_msix.svh"
 endpackage
