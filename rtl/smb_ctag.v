@@ -131,7 +131,6 @@ module smb_ctag (
   wire stop = qsc_stop;
 
   // Levels not needed here
-  wire [2:0] cmd_count;
   wire [CNT_W-1:0] h2d_urgent_count;
   wire [CNT_W-1:0] h2d_normal_count;
   wire [CNT_W-1:0] d2h_urgent_count;
@@ -147,6 +146,18 @@ module smb_ctag (
       stop_seen_reg <= 1'b0;
     end else begin
       stop_seen_reg <= stop;
+    end
+  end
+
+  // Hold every ready low from the second cycle of a reset through the first cycle after
+  // it, so that no output depends on rst_n
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
     end
   end
 
@@ -174,6 +185,7 @@ module smb_ctag (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (qsc_clear),
+      .run       (run_reg),
       .stop_seen (stop_seen_reg),
       .ns_table  (ns_table),
       .sqe_valid (sqe_valid),
@@ -248,8 +260,13 @@ module smb_ctag (
     end
   end
 
+  // Count room from the FIFO level, because its own ready also carries rst_n
   wire send_cmd = admit && !adm_admin && !adm_error;
   wire cmd_out_valid;
+  wire cmd_in_ready;
+  wire [2:0] cmd_count;
+
+  assign cmd_room = (cmd_count != 3'd4);
 
   smb_fifo #(
       .WIDTH(`SMB_DESC_W),
@@ -260,7 +277,7 @@ module smb_ctag (
       .rst_n    (rst_n),
       .clear    (qsc_clear),
       .in_valid (send_cmd),
-      .in_ready (cmd_room),
+      .in_ready (cmd_in_ready),
       .in_data  (desc),
       .out_valid(cmd_out_valid),
       .out_ready(cmd_ready && !stop_seen_reg),
@@ -362,6 +379,7 @@ module smb_ctag (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (qsc_clear),
+      .run            (run_reg),
       .fwm_valid      (fwm_valid),
       .fwm_ready      (fwm_ready),
       .fwm_tag        (fwm_tag),
@@ -497,7 +515,7 @@ module smb_ctag (
   // Join completion events
   wire join_busy;
 
-  assign fwc_ready = rst_n;
+  assign fwc_ready = run_reg;
 
   smb_ctag_join u_join (
       .clk          (clk),
@@ -562,6 +580,7 @@ module smb_ctag (
       .rst_n        (rst_n),
       .clear        (qsc_clear),
       .stop         (stop),
+      .run          (run_reg),
       .rsv_valid    (tag_rsv_valid),
       .rsv_qid      (tag_rsv_qid),
       .rsv_count    (tag_rsv_count),
@@ -622,7 +641,7 @@ module smb_ctag (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused = ^{
     sqe_index,
-    cmd_count,
+    cmd_in_ready,
     h2d_urgent_count,
     h2d_normal_count,
     d2h_urgent_count,

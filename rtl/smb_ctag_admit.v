@@ -6,6 +6,7 @@ module smb_ctag_admit (
     input wire clk,
     input wire rst_n,
     input wire clear,
+    input wire run,
     input wire stop_seen,
 
     input wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
@@ -161,7 +162,7 @@ module smb_ctag_admit (
   wire s1_load = !s1_valid_reg || s2_load;
 
   assign admit     = s2_valid_reg && tag_ready && cmd_room && !stop_seen;
-  assign sqe_ready = rst_n && s1_load;
+  assign sqe_ready = run && s1_load;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -169,7 +170,7 @@ module smb_ctag_admit (
       s2_valid_reg <= 1'b0;
     end else begin
       if (s1_load) begin
-        s1_valid_reg <= sqe_valid;
+        s1_valid_reg <= sqe_valid && run;
       end
       if (s2_load) begin
         s2_valid_reg <= s1_valid_reg;

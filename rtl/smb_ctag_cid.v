@@ -7,6 +7,7 @@ module smb_ctag_cid (
     input wire rst_n,
     input wire clear,
     input wire stop,
+    input wire run,
 
     // Reservations, drops and admissions per SQ
     input wire                   rsv_valid,
@@ -305,7 +306,7 @@ module smb_ctag_cid (
 
       case (ab_state_reg)
         AB_IDLE: begin
-          if (abr_valid) begin
+          if (abr_valid && abr_ready) begin
             ab_state_reg <= AB_SNAP;
             ab_found_reg <= 1'b0;
             ab_live_reg  <= 1'b0;
@@ -376,7 +377,7 @@ module smb_ctag_cid (
     end
   end
 
-  assign abr_ready  = rst_n && !stop_seen_reg && (ab_state_reg == AB_IDLE);
+  assign abr_ready  = run && !stop_seen_reg && (ab_state_reg == AB_IDLE);
   assign abs_valid  = abs_valid_reg;
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;

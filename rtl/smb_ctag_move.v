@@ -6,6 +6,7 @@ module smb_ctag_move (
     input wire clk,
     input wire rst_n,
     input wire clear,
+    input wire run,
 
     // Firmware moves
     input  wire                    fwm_valid,
@@ -46,18 +47,21 @@ module smb_ctag_move (
   localparam DONE_W = `SMB_TAG_W + `SMB_STATUS_W;
 
   // Levels and readies not needed here
-  wire [2:0] h2d_move_count;
-  wire [2:0] d2h_move_count;
   wire [3:0] h2d_mvd_count;
   wire [3:0] d2h_mvd_count;
   wire       h2d_mvd_ready;
   wire       d2h_mvd_ready;
 
   // Queue firmware moves
+  // A move is taken only while both FIFOs have room, so the ready does not depend on the
+  // direction of the move on offer. The FIFO levels are registers.
+  wire [2:0] h2d_move_count;
+  wire [2:0] d2h_move_count;
   wire       h2d_move_in_ready;
   wire       d2h_move_in_ready;
+  wire       fwm_take = fwm_valid && fwm_ready;
 
-  assign fwm_ready = fwm_dir ? h2d_move_in_ready : d2h_move_in_ready;
+  assign fwm_ready = run && (h2d_move_count != 3'd4) && (d2h_move_count != 3'd4);
 
   // The whole buffer ends at the move's end unless firmware gives its length
   wire [`SMB_BYTES_W-1:0] fwm_total = (fwm_buflen == {`SMB_BYTES_W{1'b0}}) ?
@@ -71,7 +75,7 @@ module smb_ctag_move (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (fwm_valid && fwm_dir),
+      .in_valid (fwm_take && fwm_dir),
       .in_ready (h2d_move_in_ready),
       .in_data  ({fwm_tag, fwm_offset, fwm_len, fwm_total}),
       .out_valid(h2d_move_valid),
@@ -88,7 +92,7 @@ module smb_ctag_move (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (fwm_valid && !fwm_dir),
+      .in_valid (fwm_take && !fwm_dir),
       .in_ready (d2h_move_in_ready),
       .in_data  ({fwm_tag, fwm_offset, fwm_len, fwm_total}),
       .out_valid(d2h_move_valid),
@@ -145,11 +149,11 @@ module smb_ctag_move (
   assign mvd_tag    = mvd_word[DONE_W-1-:TAG_W];
   assign mvd_status = mvd_word[0+:ST_W];
 
-  // Levels not needed here, the checker reads the mvd readies
+  // Levels not needed here, the checker reads the FIFO readies
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused = ^{
-    h2d_move_count,
-    d2h_move_count,
+    h2d_move_in_ready,
+    d2h_move_in_ready,
     h2d_mvd_count,
     d2h_mvd_count,
     h2d_mvd_ready,

@@ -30,7 +30,7 @@ module m23_shadow (
     end else begin
       if (free_valid && (free_tag == smb_ctag_cid.ab_tag_reg)) shadow_live <= 1'b0;
       case (smb_ctag_cid.ab_state_reg)
-        AB_IDLE: if (abr_valid) shadow_live <= 1'b0;
+        AB_IDLE: if (abr_valid && smb_ctag_cid.abr_ready) shadow_live <= 1'b0;
         AB_WAIT: if ((smb_ctag_cid.ab_wait_reg != '0) && adm_match) shadow_live <= 1'b1;
         default: ;
       endcase
