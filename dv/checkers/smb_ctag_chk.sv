@@ -94,6 +94,8 @@ module smb_ctag_chk (
     // Internal signals, connected by name through the bind
     input logic h2d_mvd_ready,
     input logic d2h_mvd_ready,
+    input logic h2d_move_in_ready,
+    input logic d2h_move_in_ready,
     input logic send_cmd,
     input logic cmd_room,
     input logic admit,
@@ -111,9 +113,15 @@ module smb_ctag_chk (
     input logic detach_valid
 );
 
-  // No transfer is accepted in reset
+  // No transfer is accepted after a reset edge, the readies come from registers
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
+  assert property (@(posedge clk) !$past(rst_n) |-> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
+
+  // Valids come from registers that a reset clears
+  a_valid_after_reset :
+  assert property (@(posedge clk) !$past(rst_n) |-> !cmd_valid && !h2dq_valid && !d2hq_valid &&
+      !cpl_valid && !mbx_valid && !aer_return_valid && !aer_rsv_valid && !mvd_valid &&
+      !abs_valid && !stop_valid && !ev_valid);
 
   // Outputs hold until taken, a quiesce withdraws them
   a_cmd_hold :
@@ -146,6 +154,11 @@ module smb_ctag_chk (
       d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n) send_cmd |-> cmd_room);
+
+  // A move is taken only when both move FIFOs have room, so its own FIFO always has it
+  a_move_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwm_valid && fwm_ready |-> (fwm_dir ? h2d_move_in_ready : d2h_move_in_ready));
   a_admit_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> tag_ready);
 
@@ -311,6 +324,8 @@ bind smb_ctag smb_ctag_chk u_chk (
     .*,
     .h2d_mvd_ready      (u_move.h2d_mvd_ready),
     .d2h_mvd_ready      (u_move.d2h_mvd_ready),
+    .h2d_move_in_ready  (u_move.h2d_move_in_ready),
+    .d2h_move_in_ready  (u_move.d2h_move_in_ready),
     .tmo_take           (u_stop.tmo_take),
     .tmo_out            (u_stop.tmo_out),
     .tmo_pend_reg       (u_stop.tmo_pend_reg),

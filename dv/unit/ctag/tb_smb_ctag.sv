@@ -685,9 +685,10 @@ module tb_smb_ctag;
     if (cycle > WATCHDOG) begin
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
+    // Readies are low from the second cycle of a reset through the first cycle after it
+    if (!reset_prev && (sqe_ready || fwm_ready || fwc_ready || abr_ready))
+      fail("a ready is high in a cycle after a reset edge");
     if (!rst_n) begin
-      if (sqe_ready || fwm_ready || fwc_ready || abr_ready)
-        fail("a ready is high during reset");
       if (!reset_prev && (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid || mbx_valid))
         fail("a valid is high after the first reset cycle");
       reset_prev = 1'b0;
