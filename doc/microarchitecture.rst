@@ -282,6 +282,15 @@ transfer in the first cycle of a quiesce is popped as usual and dropped by its
 receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear`` empties what
 was admitted then.
 
+No output of ``smb_ctag`` depends combinationally on an input, ``rst_n`` included.
+The readies ``sqe_ready``, ``fwm_ready``, ``fwc_ready`` and ``abr_ready`` are gated
+by a run register, which is cleared in reset and set by the first clock edge after
+it. They are therefore low from the second cycle of a reset through the first cycle
+after it. Admission takes the room of the descriptor FIFO from its level,
+not from the FIFO's own ready. A firmware move is taken only while both move FIFOs
+have room, so ``fwm_ready`` does not depend on ``fwm_dir``, and a move can wait while
+the FIFO of the other direction is full.
+
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1
 
