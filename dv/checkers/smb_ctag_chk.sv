@@ -113,13 +113,15 @@ module smb_ctag_chk (
     input logic detach_valid
 );
 
-  // No transfer is accepted after a reset edge, the readies come from registers
+  // No transfer is accepted in the cycle after a reset edge, because the readies come from
+  // registers. The form with |=> leaves out the first edge, where $past has no sample and a
+  // random start state may hold any ready high.
   a_ready_in_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
+  assert property (@(posedge clk) !rst_n |=> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
 
   // Valids come from registers that a reset clears
   a_valid_after_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !cmd_valid && !h2dq_valid && !d2hq_valid &&
+  assert property (@(posedge clk) !rst_n |=> !cmd_valid && !h2dq_valid && !d2hq_valid &&
       !cpl_valid && !mbx_valid && !aer_return_valid && !aer_rsv_valid && !mvd_valid &&
       !abs_valid && !stop_valid && !ev_valid);
 
