@@ -71,7 +71,8 @@ module smb_ctag_admit (
   wire [1:0] s1_pitype = s1_ns[`SMB_NS_PITYPE];
   wire [16:0] s1_blocks = {1'b0, s1_sqe_reg[`SMB_SQE_NLB]} + 17'd1;
   wire [28:0] s1_bytes = s1_lba4k ? {s1_blocks, 12'd0} : {3'd0, s1_blocks, 9'd0};
-  wire [64:0] s1_lba_end = {1'b0, s1_sqe_reg[`SMB_SQE_SLBA]} + {48'd0, s1_blocks};
+  // Compare the last LBA instead of the end, so that the sum needs no increment
+  wire [64:0] s1_lba_last = {1'b0, s1_sqe_reg[`SMB_SQE_SLBA]} + {49'd0, s1_sqe_reg[`SMB_SQE_NLB]};
 
   wire [1:0] s1_psdt = s1_sqe_reg[`SMB_SQE_PSDT];
   wire s1_mptr_dword_bad = (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[129:128] != 2'd0);
@@ -121,7 +122,7 @@ module smb_ctag_admit (
   reg s2_prp1_bad_reg;
   reg s2_mptr_bad_reg;
   reg s2_ms8_reg;
-  reg [64:0] s2_lba_end_reg;
+  reg [64:0] s2_lba_last_reg;
   reg [63:0] s2_ns_size_reg;
   reg [`SMB_NSIDX_W-1:0] s2_nsidx_reg;
   reg s2_lba4k_reg;
@@ -133,7 +134,7 @@ module smb_ctag_admit (
   wire s2_prp2_page = (s2_span <= 19'd8192);
   wire s2_prp2_bad = s2_prp_reg && s2_prp2_needed &&
       (s2_prp2_page ? (s2_sqe_reg[267:256] != 12'd0) : (s2_sqe_reg[257:256] != 2'd0));
-  wire s2_lba_bad = (s2_lba_end_reg > {1'b0, s2_ns_size_reg});
+  wire s2_lba_bad = (s2_lba_last_reg >= {1'b0, s2_ns_size_reg});
 
   reg [ST_W-1:0] s2_status;
 
@@ -199,7 +200,7 @@ module smb_ctag_admit (
       s2_prp1_bad_reg <= (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[193:192] != 2'd0);
       s2_mptr_bad_reg <= s1_ns[`SMB_NS_MS8] && (s1_mptr_dword_bad || s1_mptr_qword_bad);
       s2_ms8_reg <= s1_ns[`SMB_NS_MS8];
-      s2_lba_end_reg <= s1_lba_end;
+      s2_lba_last_reg <= s1_lba_last;
       s2_ns_size_reg <= s1_ns[`SMB_NS_SIZE];
       s2_nsidx_reg <= s1_nsidx;
       s2_lba4k_reg <= s1_lba4k;
