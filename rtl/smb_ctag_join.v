@@ -118,6 +118,18 @@ module smb_ctag_join (
   wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
   wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
 
+  // Stop picking from the second cycle of a quiesce, because the stop reaches every tag
+  // through the pick. A completion picked in the first cycle is held, and the clear drops it.
+  reg stop_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_seen_reg <= 1'b0;
+    end else begin
+      stop_seen_reg <= stop;
+    end
+  end
+
   // Pick one pending tag per cycle
   reg [NGROUP-1:0] group_nz_reg;
   reg out_pend_reg;
@@ -145,7 +157,7 @@ module smb_ctag_join (
   ) u_group_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (group_nz_reg & {NGROUP{!stop && pick_room}}),
+      .req        (group_nz_reg & {NGROUP{!stop_seen_reg && pick_room}}),
       .advance    (1'b1),
       .grant_valid(group_valid),
       .grant      (group_grant),
@@ -434,17 +446,7 @@ module smb_ctag_join (
   // away from a completion already on offer
   wire             aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
   // Hold completions back from the cycle after the stop, so no port waits for it
-  reg              stop_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stop_seen_reg <= 1'b0;
-    end else begin
-      stop_seen_reg <= stop;
-    end
-  end
-
-  wire cpl_take = cpl_ready && !stop_seen_reg;
+  wire             cpl_take = cpl_ready && !stop_seen_reg;
 
   smb_fifo #(
       .WIDTH(CPL_W),
