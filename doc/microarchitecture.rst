@@ -278,19 +278,18 @@ combinationally. Admission and the outputs that a quiesce holds back (``cmd_vali
 ``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
 ``aer_rsv_valid`` and ``abr_ready``) follow a registered copy of the stop, one cycle
 late, and so do the completion pick and the discard of the two entry stages behind
-``sqe_ready``. A
-transfer in the first cycle of a quiesce is popped as usual and dropped by its
-receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear`` empties what
-was admitted then.
+``sqe_ready``. A transfer in the first cycle of a quiesce is popped as usual and
+dropped by its receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear``
+empties what was admitted then.
 
 No output of ``smb_ctag`` depends combinationally on an input, ``rst_n`` included.
 The readies ``sqe_ready``, ``fwm_ready``, ``fwc_ready`` and ``abr_ready`` are gated
 by a run register, which is cleared in reset and set by the first clock edge after
 it. They are therefore low from the second cycle of a reset through the first cycle
-after it. Admission takes the room of the descriptor FIFO from its level,
-not from the FIFO's own ready. A firmware move is taken only while both move FIFOs
-have room, so ``fwm_ready`` does not depend on ``fwm_dir``, and a move can wait while
-the FIFO of the other direction is full.
+after it. Admission takes the room of the descriptor FIFO from its level, not from
+the FIFO's own ready. A firmware move is taken only while both move FIFOs have room,
+so ``fwm_ready`` does not depend on ``fwm_dir``, and a move can wait while the FIFO of
+the other direction is full.
 
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1
