@@ -190,6 +190,22 @@ flops. Fetching is stopped during the clear, and the admin registers are static 
 the controller is enabled. Context parity is worked out when a queue operation is
 accepted, ahead of the RAM writes.
 
+Every output of ``smb_qctx`` is driven from a register, so no input port reaches an
+output in the same cycle. ``qop_ready`` is gated by a run flop that is cleared in
+reset and set in the first cycle after it, so it stays low from the second cycle of a
+reset through the first cycle after it.
+
+An admin CQ entry for an Asynchronous Event Request is reserved in two steps. A
+registered copy of ``aer_rsv_valid`` takes the admin SQ out of the eligible vector
+from the cycle after the request rises. A settle count starts in the request's first
+cycle, and once it reaches eight, with ``qsc_stop`` low, a free admin CQ entry and no
+fetch request for the admin CQ in that cycle, the entry is taken off the free count.
+``aer_rsv_grant`` pulses from a register in the next cycle, while ``smb_ctag`` still
+holds its request, because it drops the request only after a grant or one cycle after
+``qsc_stop`` rises. An admin pick offered in the request's first cycle reaches the
+arbiter's output three cycles later and its fetch request three cycles after that,
+two cycles before the settle can end, so no pick in flight can reserve the same entry.
+
 A queue deletion marks the SQ deleting and waits seven cycles before it samples the
 in-flight count and the mask, so that picks already in the arbiter and reservations
 not yet counted by ``smb_ctag`` have settled, and frees the SQ in the next cycle. A
@@ -477,7 +493,8 @@ selects the bit of its own registered index.
    * - ``h2d_walk_ready``, ``d2h_walk_ready``
      - ``smb_dptr``
      - Register, set in the cycle after its walker is idle and cleared in the cycle
-       after a walk is taken, so a walker is offered one cycle after it goes idle
+       after a walk is taken, so a walker is offered one cycle after it goes idle.
+       Cleared by reset and ``qsc_clear``.
    * - ``h2d_pg_ready``
      - ``smb_h2d``
      - The room bits of the streams
@@ -485,7 +502,11 @@ selects the bit of its own registered index.
      - ``smb_d2h``
      - The intake readies of the page queues of the contexts
 
-Every walker is offered in the first cycle after reset.
+Every output of ``smb_dptr`` comes from its own registers, and none depends on an
+input in the same cycle, ``rst_n`` included. No walker is offered in the first cycle
+after reset or ``qsc_clear``, and every walker is offered from the second. A walk taken
+in the first cycle of a reset is lost with the reset, and the walker fields that it
+loads are loaded again by the next walk of that walker before they are read.
 
 Within a group, the PRP walker and the SGL decoder fetch their lines through one line
 fetcher, ``smb_dptr_line``. Every walker has two line slots, which hold list lines
@@ -639,10 +660,17 @@ and takes a new command only once the previous command's last page has committed
 its beats in flight have returned. Urgent records take the highest free stream and
 normal records the lowest. A record first reserves its credit, then starts its walk.
 
-``h2dq_ready`` comes from the intake state alone. It leaves out the quiesce stop,
-because the tag unit holds ``h2dq_valid`` low during a stop. The unit uses a copy of
-``data_base`` registered one cycle late, which is safe because firmware sets it before
-the controller is enabled.
+No output of ``smb_h2d`` depends combinationally on an input, ``rst_n`` included.
+``h2dq_ready`` comes from the intake state and a run register, which is cleared in
+reset and set at the end of the first cycle after it, so the intake is first offered
+in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
+``h2dq_valid`` low during a stop. ``pg_ready`` is the room bit of each stream, which
+is low after reset because every stream is idle. The buffer-DRAM write channels carry
+no reset term in the unit. ``smb_hif`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
+with ``rst_n`` and drives ``m_dram_bready`` as ``rst_n``, and the drain takes a write
+response on ``m_dram_bvalid`` alone. The unit uses a copy of ``data_base`` registered
+one cycle late, which is safe because firmware sets it before the controller is
+enabled.
 The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
 yet committed. Once a command has failed for good (a second failure, a tuple check
 that fails twice, a stop by Abort, timeout or SQ deletion), room is high until its
@@ -766,9 +794,28 @@ finished command to the response tracker and the idle flag.
      - 128 x 512 bits
      - 32 beats per context, the whole metadata of a 128 KiB command
 
-``d2hq_ready`` depends only on registers and the urgent bit of the offered record. It
-leaves out the quiesce stop, because the tag unit holds ``d2hq_valid`` low during a
-stop, and it uses a copy of ``urgent_active`` registered one cycle late.
+Every output of ``smb_d2h`` comes from its own registers, and no input reaches an
+output in the same cycle. A run register, cleared by the reset, holds ``d2hq_ready``
+and ``pg_ready`` low from the second cycle of a reset through the first cycle after
+it. The valids come from registers that the reset clears.
+
+``d2hq_ready`` is high while the walk register is empty and a context of the right
+kind is free. A normal context takes any record. The reserved urgent context is
+offered only to a record that was already offered as urgent in the cycle before,
+because the tag unit holds an offered record until it is taken. An urgent record that
+finds only the urgent context free therefore waits one cycle. The ready leaves out
+the quiesce stop, because the tag unit holds ``d2hq_valid`` low from the second cycle
+of a stop, and it uses a copy of ``urgent_active`` registered one cycle late.
+
+``walk_valid`` is registered and drops from the second cycle of a quiesce. A walk
+taken in its first cycle does no harm, because the walker reads no PRP list while
+``qsc_stop`` is high and ``qsc_clear`` drops the record. A record taken by the intake
+in the first cycle of a quiesce never reaches the walker.
+
+``smb_hif`` gates ``m_dram_arvalid`` with the reset and drives ``m_dram_rready`` from
+the reset. The unit takes a read beat on ``m_dram_rvalid`` alone. A beat seen in reset
+moves only registers that the reset clears and metadata buffer words that are written
+again before they are read.
 
 A context needs the metadata slot when its namespace has a PI type other than 0, so
 that the tuples are checked, or when the command has host metadata (8-byte metadata
@@ -822,7 +869,9 @@ A context stops on an error page, on the deletion of its SQ, and on a stop from
 host write address, withdraws one not yet taken by ``smb_hif``, issues no DRAM read and
 drops the remaining pages as they arrive. DRAM reads already issued and bursts already
 taken complete, and the command then waits for its write responses as usual. Stops for
-moves, for tags in no context and while ``qsc_stop`` is high are ignored.
+moves, for tags in no context and while ``qsc_stop`` is high are ignored. A quiesce
+does not withdraw a host write address. It stays up until ``qsc_clear``, and
+``smb_hif`` takes none while ``qsc_stop`` is high.
 
 smb_pi
 ------
@@ -869,11 +918,17 @@ vectors that do not coalesce. The other picks vectors that are pending, due and
 unmasked, from a registered eligible set. The coalescing tick is a parameter
 (``COAL_TICK``, default 40,000 cycles).
 
+MSI-X Enable and Function Mask are registered where they enter ``smb_cq``, because the
+pending-bit update behind them is too long for a path from the port. In the rest of
+this section the MSI-X state is that registered copy, one cycle behind the port.
+
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
 is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A read started
-in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+mask or state also blocks it, and waits a cycle while the two disagree. A message read
+can therefore still start in the cycle after MSI-X Enable falls or Function Mask rises
+at the port, and that message is sent. A read started in the first cycle of a quiesce
+is dropped before its write and clears no PBA bit.
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
@@ -964,3 +1019,9 @@ one cycle after its write. Two write clients
 small FIFO of granted clients keeps the data beats in address order. Read data and
 write responses are registered once and routed by ID. ``idle`` is high when no read
 and no write is outstanding.
+
+``smb_hif`` also holds the reset gates of the buffer-DRAM port. ``smb_h2d`` and
+``smb_d2h`` drive their DRAM valids from registers, and ``smb_hif`` passes each one
+through an AND with ``rst_n`` and drives ``m_dram_rready`` and ``m_dram_bready`` as
+``rst_n``. The gates sit in this small unit because the large units are laid out with
+no path from an input straight to an output.

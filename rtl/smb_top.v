@@ -332,10 +332,13 @@ module smb_top (
   wire [         `SMB_TAG_W-1:0] h2d_done_tag;
   wire [      `SMB_STATUS_W-1:0] h2d_done_status;
   wire                           h2d_done_move;
+  wire                           h2d_dram_awvalid;
+  wire                           h2d_dram_wvalid;
   wire                           d2h_done_valid;
   wire [         `SMB_TAG_W-1:0] d2h_done_tag;
   wire [      `SMB_STATUS_W-1:0] d2h_done_status;
   wire                           d2h_done_move;
+  wire                           d2h_dram_arvalid;
 
   // Completions
   wire                           cpl_valid;
@@ -876,17 +879,16 @@ module smb_top (
       .m_dram_awlen   (m_dram_awlen),
       .m_dram_awsize  (m_dram_awsize),
       .m_dram_awburst (m_dram_awburst),
-      .m_dram_awvalid (m_dram_awvalid),
+      .m_dram_awvalid (h2d_dram_awvalid),
       .m_dram_awready (m_dram_awready),
       .m_dram_wdata   (m_dram_wdata),
       .m_dram_wstrb   (m_dram_wstrb),
       .m_dram_wlast   (m_dram_wlast),
-      .m_dram_wvalid  (m_dram_wvalid),
+      .m_dram_wvalid  (h2d_dram_wvalid),
       .m_dram_wready  (m_dram_wready),
       .m_dram_bid     (m_dram_bid),
       .m_dram_bresp   (m_dram_bresp),
       .m_dram_bvalid  (m_dram_bvalid),
-      .m_dram_bready  (m_dram_bready),
       .crd_rsv_valid  (crd_rsv_valid),
       .crd_rsv_ready  (crd_rsv_ready),
       .crd_rsv_blocks (crd_rsv_blocks),
@@ -937,14 +939,13 @@ module smb_top (
       .m_dram_arlen  (m_dram_arlen),
       .m_dram_arsize (m_dram_arsize),
       .m_dram_arburst(m_dram_arburst),
-      .m_dram_arvalid(m_dram_arvalid),
+      .m_dram_arvalid(d2h_dram_arvalid),
       .m_dram_arready(m_dram_arready),
       .m_dram_rid    (m_dram_rid),
       .m_dram_rdata  (m_dram_rdata),
       .m_dram_rresp  (m_dram_rresp),
       .m_dram_rlast  (m_dram_rlast),
       .m_dram_rvalid (m_dram_rvalid),
-      .m_dram_rready (m_dram_rready),
       .aw_valid      (d_aw_valid),
       .aw_ready      (d_aw_ready),
       .aw_id         (d_aw_id),
@@ -1197,6 +1198,14 @@ module smb_top (
       .m_axi_ruser      (m_axi_ruser),
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
+      .h2d_dram_awvalid (h2d_dram_awvalid),
+      .h2d_dram_wvalid  (h2d_dram_wvalid),
+      .d2h_dram_arvalid (d2h_dram_arvalid),
+      .m_dram_awvalid   (m_dram_awvalid),
+      .m_dram_wvalid    (m_dram_wvalid),
+      .m_dram_bready    (m_dram_bready),
+      .m_dram_arvalid   (m_dram_arvalid),
+      .m_dram_rready    (m_dram_rready),
       .idle             (unit_idle[`SMB_SRC_HIF])
   );
 
