@@ -303,9 +303,11 @@ The readies ``sqe_ready``, ``fwm_ready``, ``fwc_ready`` and ``abr_ready`` are ga
 by a run register, which is cleared in reset and set by the first clock edge after
 it. They are therefore low from the second cycle of a reset through the first cycle
 after it. Admission takes the room of the descriptor FIFO from its level, not from
-the FIFO's own ready. A firmware move is taken only while both move FIFOs have room,
-so ``fwm_ready`` does not depend on ``fwm_dir``, and a move can wait while the FIFO of
-the other direction is full.
+the FIFO's own ready. ``fwm_ready`` has one bit for each direction, from the level of
+that direction's move FIFO (bit 1 for host to slot), and ``smb_regs`` takes a move on
+the bit that its registered ``fwm_dir`` selects. A move therefore never waits for room
+in the other direction's FIFO, which can fill with host-to-slot moves while a Write
+waits for credit.
 
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1

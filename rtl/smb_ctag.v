@@ -58,7 +58,7 @@ module smb_ctag (
 
     // Firmware moves and completions
     input  wire                     fwm_valid,
-    output wire                     fwm_ready,
+    output wire [              1:0] fwm_ready,
     input  wire [   `SMB_TAG_W-1:0] fwm_tag,
     input  wire                     fwm_dir,
     input  wire [ `SMB_BYTES_W-1:0] fwm_offset,

@@ -10,7 +10,7 @@ module smb_ctag_move (
 
     // Firmware moves
     input  wire                    fwm_valid,
-    output wire                    fwm_ready,
+    output wire [             1:0] fwm_ready,
     input  wire [  `SMB_TAG_W-1:0] fwm_tag,
     input  wire                    fwm_dir,
     input  wire [`SMB_BYTES_W-1:0] fwm_offset,
@@ -53,15 +53,16 @@ module smb_ctag_move (
   wire       d2h_mvd_ready;
 
   // Queue firmware moves
-  // A move is taken only while both FIFOs have room, so the ready does not depend on the
-  // direction of the move on offer. The FIFO levels are registers.
+  // Each direction has its own ready, from its FIFO level, and the requester picks the
+  // bit of its move by the direction bit (1 for host to slot). A ready chosen here by the move's direction would be a path from
+  // an input to an output.
   wire [2:0] h2d_move_count;
   wire [2:0] d2h_move_count;
   wire       h2d_move_in_ready;
   wire       d2h_move_in_ready;
-  wire       fwm_take = fwm_valid && fwm_ready;
+  wire       fwm_take = fwm_valid && fwm_ready[fwm_dir];
 
-  assign fwm_ready = run && (h2d_move_count != 3'd4) && (d2h_move_count != 3'd4);
+  assign fwm_ready = {run && (h2d_move_count != 3'd4), run && (d2h_move_count != 3'd4)};
 
   // The whole buffer ends at the move's end unless firmware gives its length
   wire [`SMB_BYTES_W-1:0] fwm_total = (fwm_buflen == {`SMB_BYTES_W{1'b0}}) ?

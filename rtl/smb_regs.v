@@ -106,7 +106,7 @@ module smb_regs (
 
     // Firmware data moves
     output wire                     fwm_valid,
-    input  wire                     fwm_ready,
+    input  wire [              1:0] fwm_ready,
     output wire [   `SMB_TAG_W-1:0] fwm_tag,
     output wire                     fwm_dir,
     output wire [ `SMB_BYTES_W-1:0] fwm_offset,

@@ -68,7 +68,7 @@ module smb_regs_apb (
 
     // Firmware data moves
     output wire                     fwm_valid,
-    input  wire                     fwm_ready,
+    input  wire [              1:0] fwm_ready,
     output wire [   `SMB_TAG_W-1:0] fwm_tag,
     output wire                     fwm_dir,
     output wire [ `SMB_BYTES_W-1:0] fwm_offset,
@@ -138,7 +138,7 @@ module smb_regs_apb (
   // port. The address and direction are held through the transfer, so the wait seen
   // in the access phase is the same as one decoded there.
   reg stall_reg;
-  wire fwm_held = fwm_valid && !fwm_ready && !qsc_start;
+  wire fwm_held = fwm_valid && !fwm_ready[fwm_dir] && !qsc_start;
   wire fwc_held = fwc_valid && !fwc_ready && !qsc_start;
   wire abr_held = abr_valid && !abr_ready && !qsc_start;
   wire stall_next = s_apb_psel && s_apb_pwrite &&

@@ -22,7 +22,7 @@ module smb_regs_req (
 
     // Firmware data moves
     output wire                     fwm_valid,
-    input  wire                     fwm_ready,
+    input  wire [              1:0] fwm_ready,
     output wire [   `SMB_TAG_W-1:0] fwm_tag,
     output wire                     fwm_dir,
     output wire [ `SMB_BYTES_W-1:0] fwm_offset,
@@ -82,6 +82,9 @@ module smb_regs_req (
   wire move_start = write_done && (apb_word == `SMB_APB_MOVE_CMD) && !quiescing;
   wire mvd_keep = mvd_valid && !quiescing;
 
+  // Take the move on the ready of its own direction
+  wire fwm_take = fwm_valid_reg && fwm_ready[fwm_dir_reg];
+
   assign move_cancel = qsc_start && (fwm_valid_reg || (move_open_reg != {MOVE_OPEN_W{1'b0}}));
 
   always @(posedge clk) begin
@@ -102,7 +105,7 @@ module smb_regs_req (
       if (qsc_start) begin
         move_open_reg <= {MOVE_OPEN_W{1'b0}};
       end else begin
-        move_open_reg <= move_open_reg + {{(MOVE_OPEN_W - 1) {1'b0}}, fwm_valid_reg && fwm_ready} -
+        move_open_reg <= move_open_reg + {{(MOVE_OPEN_W - 1) {1'b0}}, fwm_take} -
             {{(MOVE_OPEN_W - 1) {1'b0}}, mvd_keep};
       end
 
@@ -118,7 +121,7 @@ module smb_regs_req (
       if (move_start) begin
         fwm_valid_reg <= 1'b1;
         fwm_dir_reg   <= wdata[MOVE_DIR_BIT];
-      end else if (fwm_ready || qsc_start) begin
+      end else if (fwm_take || qsc_start) begin
         fwm_valid_reg <= 1'b0;
       end
     end

@@ -249,7 +249,7 @@ module smb_top (
   wire [         `SMB_TAG_W-1:0] mbx_tag;
   wire [         `SMB_SQE_W-1:0] mbx_sqe;
   wire                           fwm_valid;
-  wire                           fwm_ready;
+  wire [                    1:0] fwm_ready;
   wire [         `SMB_TAG_W-1:0] fwm_tag;
   wire                           fwm_dir;
   wire [       `SMB_BYTES_W-1:0] fwm_offset;

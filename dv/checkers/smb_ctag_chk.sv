@@ -37,7 +37,7 @@ module smb_ctag_chk (
     input logic d2hq_ready,
     input logic [`SMB_XF_W-1:0] d2hq_xfer,
     input logic fwm_valid,
-    input logic fwm_ready,
+    input logic [1:0] fwm_ready,
     input logic [`SMB_TAG_W-1:0] fwm_tag,
     input logic fwm_dir,
     input logic [`SMB_BYTES_W-1:0] fwm_offset,
@@ -117,7 +117,7 @@ module smb_ctag_chk (
   // registers. The form with |=> leaves out the first edge, where $past has no sample and a
   // random start state may hold any ready high.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
+  assert property (@(posedge clk) !rst_n |=> !sqe_ready && (fwm_ready == 2'b00) && !fwc_ready && !abr_ready);
 
   // Valids come from registers that a reset clears
   a_valid_after_reset :
@@ -157,10 +157,10 @@ module smb_ctag_chk (
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n) send_cmd |-> cmd_room);
 
-  // A move is taken only when both move FIFOs have room, so its own FIFO always has it
+  // A move is taken only when its own FIFO has room
   a_move_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwm_valid && fwm_ready |-> (fwm_dir ? h2d_move_in_ready : d2h_move_in_ready));
+      fwm_valid && fwm_ready[fwm_dir] |-> (fwm_dir ? h2d_move_in_ready : d2h_move_in_ready));
   a_admit_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> tag_ready);
 

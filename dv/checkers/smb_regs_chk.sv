@@ -57,7 +57,7 @@ module smb_regs_chk (
     input wire [               4:0] mbx_fill,
 
     input wire                     fwm_valid,
-    input wire                     fwm_ready,
+    input wire [              1:0] fwm_ready,
     input wire [   `SMB_TAG_W-1:0] fwm_tag,
     input wire                     fwm_dir,
     input wire [ `SMB_BYTES_W-1:0] fwm_offset,
@@ -226,7 +226,7 @@ module smb_regs_chk (
     $stable(qop_base) && $stable(qop_size) && $stable(qop_cqid));
   a_fwm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fwm_valid && !fwm_ready |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
+    fwm_valid && !fwm_ready[fwm_dir] |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
     $stable(fwm_offset) && $stable(fwm_len));
   a_fwc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

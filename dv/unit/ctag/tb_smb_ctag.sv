@@ -86,7 +86,7 @@ module tb_smb_ctag;
   logic                              d2hq_ready = 1'b0;
   logic [          `SMB_XF_W-1:0]    d2hq_xfer;
   logic                              fwm_valid = 1'b0;
-  logic                              fwm_ready;
+  logic [                       1:0] fwm_ready;
   logic [         `SMB_TAG_W-1:0]    fwm_tag = '0;
   logic                              fwm_dir = 1'b0;
   logic [       `SMB_BYTES_W-1:0]    fwm_offset = '0;
@@ -686,7 +686,7 @@ module tb_smb_ctag;
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
     // Readies are low from the second cycle of a reset through the first cycle after it
-    if (!reset_prev && (sqe_ready || fwm_ready || fwc_ready || abr_ready))
+    if (!reset_prev && (sqe_ready || (fwm_ready != 2'b00) || fwc_ready || abr_ready))
       fail("a ready is high in a cycle after a reset edge");
     if (!rst_n) begin
       if (!reset_prev && (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid || mbx_valid))
@@ -758,7 +758,7 @@ module tb_smb_ctag;
 
     // Entries taken by admission
     if (sqe_valid && sqe_ready) sqe_taken = 1'b1;
-    if (fwm_valid && fwm_ready) fwm_taken = 1'b1;
+    if (fwm_valid && fwm_ready[fwm_dir]) fwm_taken = 1'b1;
     if (abr_valid && abr_ready) abr_taken = 1'b1;
     if (sqe_valid && sqe_ready && !qsc_stop) begin
       cid = sqe_data[31:16];
@@ -1604,6 +1604,37 @@ module tb_smb_ctag;
     finish_case("urgent_order", e0);
   endtask
 
+  // Slot-to-host moves pass host-to-slot moves held behind a full FIFO
+  task automatic test_move_directions();
+    int e0 = errors;
+    int passed_full = 0;
+    int waited = 0;
+    $display("[%0d] test: slot-to-host moves while the host-to-slot move FIFO is full", cycle);
+    h2dq_hold = 1'b1;
+    gen_admin_pct = 100;
+    gen_limit = 48;
+    gen_made = 0;
+    gen_on = 1'b1;
+    repeat (6000) begin
+      @(posedge clk);
+      if (fwm_valid && !fwm_dir && dut.u_move.h2d_move_count == 3'd4) begin
+        waited++;
+        if (fwm_ready[0]) passed_full++;
+      end
+    end
+    gen_on = 1'b0;
+    repeat (200) @(posedge clk);
+    if (waited == 0) fail("no slot-to-host move was offered while the host-to-slot FIFO was full");
+    else if (passed_full == 0)
+      fail($sformatf("a slot-to-host move waited %0d cycles for the host-to-slot FIFO", waited));
+    $display("[%0d]   %0d slot-to-host moves taken past a full host-to-slot FIFO", cycle,
+             passed_full);
+    h2dq_hold = 1'b0;
+    drain(40000);
+    gen_admin_pct = 5;
+    finish_case("move_directions", e0);
+  endtask
+
   task automatic test_reset_mid_traffic();
     int e0 = errors;
     $display("[%0d] test: reset in mid-traffic", cycle);
@@ -2080,6 +2111,7 @@ module tb_smb_ctag;
     test_full_pool();
     test_deep_queues();
     test_urgent_order();
+    test_move_directions();
     test_reset_mid_traffic();
     test_quiesce();
     test_parity();
