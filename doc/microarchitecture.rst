@@ -270,8 +270,8 @@ descriptor FIFO, the four transfer lanes and the event report.
    * - ``smb_ctag_cid``
      - CID table and the Abort lookup
    * - ``smb_ctag_stop``
-     - Stop merge, repeated stops, the device-to-host offer register and the
-       removal of stopped Reads from the device-to-host queue
+     - Stop merge, repeated stops and the removal of stopped Reads from the
+       device-to-host queue
 
 ``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
 combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
@@ -355,10 +355,9 @@ bits. Completions are picked from that vector round robin over 32 groups of 32 t
 
 Transfer records are built from the context RAM and leave through a 4-entry output
 FIFO per direction, with the urgent lane ahead of firmware moves and both ahead of
-the normal lane. Device-to-host records then pass an offer register, so
-``d2hq_valid`` and ``d2hq_xfer`` come from flops. Up to four records already built
-(five towards ``smb_d2h``) can therefore leave ahead of a newer urgent one. A Write
-enters the host-to-device queue only once its command descriptor has been taken.
+the normal lane. Up to four records already built can therefore leave ahead of a
+newer urgent one. A Write enters the host-to-device queue only once its command
+descriptor has been taken.
 
 The in-flight count of an SQ drops one cycle after ``tag_free_valid``, once the owner
 RAM has been read, and ``tag_avail`` rises one cycle after that. An Abort lookup reads
@@ -398,14 +397,11 @@ enough, and the checker asserts it.
 
 A Read that is stopped before its back-end completion arrives is completed at that
 completion and never joins the device-to-host queue. A stopped Read already in the
-queue is dropped when it reaches the head of the output FIFO, instead of moving into
-the offer register, and the drop counts as its device-to-host done. The stop marks are
-1,024-bit registers, and the head lookup is a 1,024-to-1 multiplexer on the registered
-FIFO output. A mark set in the same cycle shows in the registers only in the next
-one, so the head is also compared with the tags of that cycle's Abort mark and
-timeout. The valid of a record on offer is held, so a Read that was on offer when its
-stop came is still handed over, and the repeat stop then tells the context that took
-it.
+queue is dropped when it reaches the head of the output FIFO, and the drop counts as
+its device-to-host done. The valid of a record on offer is held, so a Read that was on
+offer when its stop came is still handed over, and the repeat stop then tells the
+context that took it. The stop marks are 1,024-bit registers, and the head lookup is
+a 1,024-to-1 multiplexer on the registered FIFO output.
 
 Asynchronous Event Requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

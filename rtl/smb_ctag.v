@@ -407,15 +407,14 @@ module smb_ctag (
   );
 
   // Store the context and build transfer records
-  wire                 xfer_h2dq_valid;
-  wire                 xfer_h2dq_ready;
-  wire                 xfer_d2hq_valid;
-  wire                 xfer_d2hq_ready;
-  wire [`SMB_XF_W-1:0] xfer_d2hq;
-  wire                 parity_error;
-  wire [    TAG_W-1:0] parity_tag;
-  wire [    QID_W-1:0] parity_qid;
-  wire                 xfer_busy;
+  wire             xfer_h2dq_valid;
+  wire             xfer_h2dq_ready;
+  wire             xfer_d2hq_valid;
+  wire             xfer_d2hq_ready;
+  wire             parity_error;
+  wire [TAG_W-1:0] parity_tag;
+  wire [QID_W-1:0] parity_qid;
+  wire             xfer_busy;
 
   smb_ctag_xfer u_xfer (
       .clk             (clk),
@@ -461,7 +460,7 @@ module smb_ctag (
       .h2dq_xfer       (h2dq_xfer),
       .d2hq_valid      (xfer_d2hq_valid),
       .d2hq_ready      (xfer_d2hq_ready),
-      .d2hq_xfer       (xfer_d2hq),
+      .d2hq_xfer       (d2hq_xfer),
       .parity_error    (parity_error),
       .parity_tag      (parity_tag),
       .parity_qid      (parity_qid),
@@ -489,14 +488,12 @@ module smb_ctag (
       .rst_n           (rst_n),
       .clear           (qsc_clear),
       .stop            (stop),
-      .stop_seen       (stop_seen_reg),
       .halted          (halted),
       .stopped         (stopped),
       .xfer_h2dq_valid (xfer_h2dq_valid),
       .xfer_h2dq_ready (xfer_h2dq_ready),
       .xfer_d2hq_valid (xfer_d2hq_valid),
       .xfer_d2hq_ready (xfer_d2hq_ready),
-      .xfer_d2hq       (xfer_d2hq),
       .h2dq_valid      (h2dq_valid),
       .h2dq_ready      (h2dq_ready),
       .h2dq_xfer       (h2dq_xfer),
@@ -507,9 +504,6 @@ module smb_ctag (
       .skip_tag        (skip_tag),
       .abort_stop_valid(abort_stop_valid),
       .abort_stop_tag  (abort_stop_tag),
-      .mark_valid      (mark_valid),
-      .mark_tag        (mark_tag),
-      .mark_ok         (mark_ok),
       .tmo_valid       (tmo_valid),
       .tmo_tag         (tmo_tag),
       .tmo_ok          (tmo_ok),

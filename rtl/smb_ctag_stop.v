@@ -7,7 +7,6 @@ module smb_ctag_stop (
     input wire rst_n,
     input wire clear,
     input wire stop,
-    input wire stop_seen,
 
     // Stop state of each tag
     input wire [`SMB_NTAG-1:0] halted,
@@ -23,21 +22,19 @@ module smb_ctag_stop (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`SMB_XF_W-1:0] h2dq_xfer,        // tag and move flag only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`SMB_XF_W-1:0] xfer_d2hq,
     output wire                 d2hq_valid,
     input  wire                 d2hq_ready,
-    output wire [`SMB_XF_W-1:0] d2hq_xfer,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`SMB_XF_W-1:0] d2hq_xfer,        // tag and move flag only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Stopped Read taken off the queue
     output wire                  skip_valid,
     output wire [`SMB_TAG_W-1:0] skip_tag,
 
-    // Stop sources and the Abort mark
+    // Stop sources
     input wire                  abort_stop_valid,
     input wire [`SMB_TAG_W-1:0] abort_stop_tag,
-    input wire                  mark_valid,
-    input wire [`SMB_TAG_W-1:0] mark_tag,
-    input wire                  mark_ok,
     input wire                  tmo_valid,
     input wire [`SMB_TAG_W-1:0] tmo_tag,
     input wire                  tmo_ok,
@@ -62,46 +59,26 @@ module smb_ctag_stop (
   assign h2dq_valid      = xfer_h2dq_valid && !h2d_restop_pend_reg;
   assign xfer_h2dq_ready = h2dq_ready && !h2d_restop_pend_reg;
 
-  // Offer device-to-host records from a register, so that the port needs no stop lookup
-  // Each record is checked as it moves up from the FIFO, and a stopped Read is taken off
-  // there, because it must never enter a context. A stop marked in that same cycle shows in
-  // the marks only from the next one, so it is matched by tag.
-  wire tmo_take = tmo_valid && tmo_ok && !stop;
-  wire [TAG_W-1:0] d2h_head_tag = xfer_d2hq[`SMB_XF_TAG];
-  wire d2h_head_marked = (mark_valid && mark_ok && (mark_tag == d2h_head_tag)) ||
-      (tmo_take && (tmo_tag == d2h_head_tag));
-  wire d2h_head_halted = !xfer_d2hq[`SMB_XF_MOVE] && (halted[d2h_head_tag] || d2h_head_marked);
-  reg offer_valid_reg;
-  reg [`SMB_XF_W-1:0] offer_xfer_reg;
-  wire offer_take = d2hq_valid && d2hq_ready;
-  wire offer_load = xfer_d2hq_valid && !d2h_head_halted && (!offer_valid_reg || offer_take);
+  // Take a stopped Read off the device-to-host queue, because it must never enter a context
+  // A record already offered stays offered. When it is taken after a stop, the stop is sent
+  // again so that the context that took it drops it.
+  wire [TAG_W-1:0] d2hq_head_tag = d2hq_xfer[`SMB_XF_TAG];
+  wire d2hq_head_halted = !d2hq_xfer[`SMB_XF_MOVE] && halted[d2hq_head_tag];
+  reg d2hq_offered_reg;
+  assign skip_valid = xfer_d2hq_valid && d2hq_head_halted && !d2hq_offered_reg;
+  wire restop_take = d2hq_valid && d2hq_ready && d2hq_head_halted;
 
-  assign skip_valid      = xfer_d2hq_valid && d2h_head_halted;
-  assign skip_tag        = d2h_head_tag;
-  assign xfer_d2hq_ready = skip_valid || offer_load;
-  assign d2hq_valid      = offer_valid_reg && !stop_seen;
-  assign d2hq_xfer       = offer_xfer_reg;
+  assign d2hq_valid      = xfer_d2hq_valid && !skip_valid;
+  assign xfer_d2hq_ready = d2hq_ready || skip_valid;
+  assign skip_tag        = d2hq_head_tag;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      offer_valid_reg <= 1'b0;
-    end else if (offer_load) begin
-      offer_valid_reg <= 1'b1;
-    end else if (offer_take) begin
-      offer_valid_reg <= 1'b0;
+      d2hq_offered_reg <= 1'b0;
+    end else begin
+      d2hq_offered_reg <= d2hq_valid && !d2hq_ready;
     end
   end
-
-  always @(posedge clk) begin
-    if (offer_load) begin
-      offer_xfer_reg <= xfer_d2hq;
-    end
-  end
-
-  // A record on offer stays offered. When it is taken after a stop, the stop is sent again
-  // so that the context that took it drops it.
-  wire [TAG_W-1:0] d2hq_tag = offer_xfer_reg[`SMB_XF_TAG];
-  wire restop_take = offer_take && !offer_xfer_reg[`SMB_XF_MOVE] && halted[d2hq_tag];
 
   // Merge stops: an Abort stop first, then a held timeout, then a repeated stop
   // Abort stops come at least five cycles apart, timeouts and repeats at least three, so one
@@ -114,6 +91,7 @@ module smb_ctag_stop (
   reg [TAG_W-1:0] h2d_restop_tag_reg;
   reg [ST_W-1:0] h2d_restop_status_reg;
 
+  wire tmo_take = tmo_valid && tmo_ok && !stop;
   wire tmo_out = tmo_pend_reg && !abort_stop_valid;
   wire restop_out = restop_pend_reg && !abort_stop_valid && !tmo_pend_reg;
   wire h2d_restop_out = h2d_restop_pend_reg && !abort_stop_valid && !tmo_pend_reg &&
@@ -136,8 +114,9 @@ module smb_ctag_stop (
       tmo_pend_tag_reg <= tmo_tag;
     end
     if (restop_take) begin
-      restop_tag_reg <= d2hq_tag;
-      restop_status_reg <= stopped[d2hq_tag] ? `SMB_ST_ABORT_REQUESTED : `SMB_ST_INTERNAL_ERROR;
+      restop_tag_reg <= d2hq_head_tag;
+      restop_status_reg <= stopped[d2hq_head_tag] ? `SMB_ST_ABORT_REQUESTED :
+          `SMB_ST_INTERNAL_ERROR;
     end
     if (h2d_restop_take) begin
       h2d_restop_tag_reg <= h2dq_head_tag;
