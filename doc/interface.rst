@@ -312,8 +312,12 @@ and the PBA bit clears. A message is a 4-byte write of the message data to the
 message address.
 
 The block samples ``cfg_msix_enable`` and ``cfg_msix_func_mask`` into registers, so a
-change of either takes effect two cycles after it appears at the port. A message that
-has already been issued on ``m_axi`` is still sent.
+change of either takes effect on the messages that the block decides from two cycles
+after it appears at the port. A message decided before that is still sent. Its write
+address can appear on ``m_axi`` later, because the host port queues it behind the data
+writes granted before it (up to 76 cycles were seen in ``msix_enable_mask``). A host
+that masks a vector must therefore accept a message from it for a short time after the
+mask.
 
 Firmware registers (APB)
 ------------------------
