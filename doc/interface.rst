@@ -315,7 +315,7 @@ The block samples ``cfg_msix_enable`` and ``cfg_msix_func_mask`` into registers,
 change of either takes effect on the messages that the block decides from two cycles
 after it appears at the port. A message decided before that is still sent. Its write
 address can appear on ``m_axi`` later, because the host port queues it behind the data
-writes granted before it (up to 76 cycles were seen in ``msix_enable_mask``). A host
+writes granted before it (up to 76 cycles in the test ``msix_enable_mask`` of ``make test``). A host
 that masks a vector must therefore accept a message from it for a short time after the
 mask.
 
