@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it and reported th
 faults they could show. A second reading of the plan added cases R1 to R5. A later
 review of the changes made after the first release (SGL, host metadata with PRACT
 clear, the two-cycle page commit, the stops of Abort and timeout, the AER holding
-FIFO and the quiesce's drop of firmware work) added cases L1 to L5. Each row gives the
+FIFO and the quiesce's drop of firmware work) added cases L1 to L5. A review of the
+change that drives every output of the large units from their registers, so that no
+path runs from an input straight to an output, added cases P1 to P7. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers
 it. For L1 to L5 the Fix column gives what the specification requires in that case, as
 the tests found it, and says where a test fails.
@@ -227,3 +229,72 @@ the tests found it, and says where a test fails.
        DRAM beat was written once with the right data, and the credit used equalled the
        beats written.
      - ``h2d_review_unit`` (commit against rollback and second failure)
+   * - P1
+     - The AER grant leaves a register one cycle after the reservation, while the tag
+       unit still holds its request. If the queue context unit took a second entry in
+       the grant's cycle, each completed AER would leak one admin CQ entry, and the
+       admin SQ would stop once none is left.
+     - high
+     - The take that reserves the entry also restarts the eight-cycle settle, so no
+       second take can follow in the grant's cycle. The queue context checker asserts
+       one grant for each request and that every grant was asked for.
+     - ``qctx_aer_unit`` (a reset and a stop swept over cycles 0 to 12 of one
+       request), ``aer_admin``
+   * - P2
+     - The admin SQ mask now follows a registered copy of the AER request, so the
+       arbiter can still pick the admin SQ in the request's first cycle. If that pick
+       reserved its CQ entry after the grant's room check, one free entry would be
+       given twice and a CQE would overrun the host's head.
+     - high
+     - A pick in the request's first cycle reaches its fetch request six cycles later,
+       and the earliest take is in the eighth cycle, so the settle still covers it. The
+       checker asserts that the admin SQ is not eligible in any cycle after a request.
+     - ``qctx_aer_unit``, ``aer_admin``
+   * - P3
+     - Registering only MSI-X Enable would let one configuration write that clears
+       Enable and Function Mask together show the interrupt logic a pair of values
+       that never existed, and a pending vector could send its message while
+       disabled.
+     - medium
+     - Both bits are registered in the same stage where they enter ``smb_cq``.
+     - ``msix_enable_mask`` (both bits changed alone and in one cycle, with PBA bits
+       pending). It fails as a known issue, because a message decided before a mask
+       can reach ``m_axi`` later than the two cycles that the test allows.
+   * - P4
+     - A ready of the Read intake that took the urgent bit from a register would, in
+       the cycle after an urgent record left, offer the reserved context to a normal
+       Read, and an urgent Read would then wait behind a 128 KiB transfer.
+     - high
+     - The reserved context is offered only to a record that was already offered as
+       urgent in the cycle before, which holds because the tag unit keeps an offered
+       record until it is taken. The device-to-host checker asserts that the reserved
+       context takes only urgent records.
+     - ``wrr_urgent``, ``perf_urgent``
+   * - P5
+     - A firmware move ready that needs room in both move FIFOs lets host-to-slot moves
+       held behind a Write that waits for credit block a slot-to-host move, and a
+       second move command holds the APB bus for that time.
+     - medium
+     - ``fwm_ready`` has one bit for each direction, from that direction's FIFO level,
+       and the register unit takes a move on the bit that its registered direction
+       selects.
+     - ``ctag_unit`` (slot-to-host moves taken while the host-to-slot move FIFO is
+       full; the test fails on a ready that needs both)
+   * - P6
+     - Reset gates of the buffer-DRAM port placed in ``smb_top`` would be in no unit
+       that is laid out, so their paths from ``rst_n`` to the ports would never be
+       placed, timed or proved.
+     - medium
+     - The gates sit in ``smb_hif``, next to those of ``m_axi``, and are laid out and
+       proved with it.
+     - ``make pnr`` (the ``smb_hif`` row), the host port checker's DRAM gate
+       assertion, and the top-level reset checker in ``reset_random`` and
+       ``hw_reset``
+   * - P7
+     - The Read's write address loses its quiesce term. A registered address shown in
+       the first cycle of a quiesce must not be taken, or a new bus transaction would
+       start while ``qsc_stop`` is high.
+     - medium
+     - The host port takes no write address while ``qsc_stop`` is high, and its
+       checker asserts it. The address stays withdrawn when its own Read is stopped.
+     - ``cc_en_toggle``, ``shutdown``, ``read_stop_aw_held``
