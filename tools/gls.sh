@@ -75,6 +75,6 @@ run_sim() {
     status=1
   fi
 }
-run_sim prp1_rw tb_top -f dv/tb/tb.f +TEST=prp1_rw
+run_sim prp1_rw tb_top -f dv/tb/tb.f +define+SMB_NETLIST +TEST=prp1_rw
 run_sim reset_x tb_reset_x -f dv/gls/tb_reset_x.f
 exit $status
