@@ -141,6 +141,8 @@ module tb_top;
       .m_dram_rready (dram.rready)
   );
 
+  // Probe inside the design, which a flattened netlist does not have
+`ifndef SMB_NETLIST
   // Copy the hit count of the device-to-host checker's stop-withdraw cover
   always @(posedge clk) tb_withdraw_hits <= dut.u_d2h.u_d2h_chk.stop_withdraw_hits;
 
@@ -153,6 +155,7 @@ module tb_top;
       if (dut.u_regs.mbx_valid === 1'b1) tb_mbx_push_cycles.push_back(quiesce_cycle);
     end
   end
+`endif
 
   // Build the environment and run the test named by +TEST
   initial begin
