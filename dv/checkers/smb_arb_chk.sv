@@ -99,22 +99,25 @@ module smb_arb_chk (
   a_pick_was_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> eligible_d3[pick_qid]);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // A queue is not picked again before its eligibility drop is seen
   a_no_repick_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid ##1 pick_valid |-> (pick_qid != $past(
+    rst_n && pick_valid ##1 pick_valid |-> (pick_qid != $past(
       pick_qid
   )));
 
   a_no_repick_2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid ##2 pick_valid |-> (pick_qid != $past(
+    rst_n && pick_valid ##2 pick_valid |-> (pick_qid != $past(
       pick_qid, 2
   )));
 
   a_no_repick_3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid ##3 pick_valid |-> (pick_qid != $past(
+    rst_n && pick_valid ##3 pick_valid |-> (pick_qid != $past(
       pick_qid, 3
   )));
 

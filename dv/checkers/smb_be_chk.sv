@@ -100,10 +100,13 @@ module smb_be_chk (
       m_desc_valid && (m_desc_data[`SMB_DESC_TYPE] == `SMB_DT_QUIESCE)
       |-> m_desc_data[`SMB_DESC_CONSUMED] == consumed_model);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Descriptor handshake
   a_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
+      rst_n && m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
       m_desc_data
   ));
 
@@ -148,7 +151,7 @@ module smb_be_chk (
   // The grant is worked out a cycle ahead, so a reservation request holds
   a_rsv_request_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
+      rst_n && crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
       crd_rsv_blocks
   ));
 

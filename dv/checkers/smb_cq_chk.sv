@@ -141,9 +141,13 @@ module smb_cq_chk (
   a_post_frees :
   assert property (@(posedge clk) disable iff (!rst_n) cq_post_valid |-> tag_free_valid);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // AXI write rules
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_held && !qsc_stop |-> aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && aw_held && !qsc_stop |-> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id

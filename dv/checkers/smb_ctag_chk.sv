@@ -115,19 +115,22 @@ module smb_ctag_chk (
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !sqe_ready && !fwm_ready && !fwc_ready && !abr_ready);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Outputs hold until taken, a quiesce withdraws them
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
+      rst_n && cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
   a_h2dq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
+      rst_n && h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
   a_d2hq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
+      rst_n && d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> qsc_stop ||
+      rst_n && cpl_valid && !cpl_ready |=> qsc_stop ||
       (cpl_valid && $stable({cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0})));
 
   // Nothing leaves during a quiesce after its first cycle, in which the outputs are
@@ -140,10 +143,10 @@ module smb_ctag_chk (
   // Internal FIFOs never overflow
   a_h2d_mvd_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      h2d_done_valid && h2d_done_move |-> h2d_mvd_ready);
+      rst_n && h2d_done_valid && h2d_done_move |-> h2d_mvd_ready);
   a_d2h_mvd_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
+      rst_n && d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n) send_cmd |-> cmd_room);
   a_admit_has_tag :
@@ -230,15 +233,16 @@ module smb_ctag_chk (
       tmo_pend_reg || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stopped :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
+      rst_n && tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
   a_restop_sent :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
+      rst_n && restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
   a_restop_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) restop_take |-> !restop_pend_reg);
   a_h2d_restop_sent :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      h2d_restop_take |=> ##[0:3] stop_valid && !abs_valid && !tmo_pend_reg && !restop_pend_reg);
+      rst_n && h2d_restop_take |=> ##[0:3] stop_valid && !abs_valid && !tmo_pend_reg &&
+      !restop_pend_reg);
   a_h2d_restop_holds_queue :
   assert property (@(posedge clk) disable iff (!rst_n) h2d_restop_pend_reg |-> !h2dq_valid);
   a_timeout_held_once :

@@ -96,16 +96,20 @@ module smb_d2h_chk (
 
   localparam NCTX = `SMB_NCTX;
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Valid held until ready, payload stable
   a_dram_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid &&
+    rst_n && m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid &&
       $stable(
       {m_dram_arid, m_dram_araddr, m_dram_arlen}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && w_valid && !w_ready |=> w_valid && $stable(
       {w_data, w_strb, w_last}
   ));
 
@@ -113,13 +117,14 @@ module smb_d2h_chk (
   // also once its Read is stopped
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    aw_valid && !aw_ready |=> (aw_valid || qsc_stop || stop_reg[aw_id[`SMB_CTX_W-1:0]]) && $stable(
+    rst_n && aw_valid && !aw_ready |=>
+      (aw_valid || qsc_stop || stop_reg[aw_id[`SMB_CTX_W-1:0]]) && $stable(
       {aw_id, aw_addr, aw_len}
   ));
 
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_valid && !walk_take |=> (walk_valid || qsc_stop) && $stable(
+    rst_n && walk_valid && !walk_take |=> (walk_valid || qsc_stop) && $stable(
       {walk_ctx, walk_xfer}
   ));
 

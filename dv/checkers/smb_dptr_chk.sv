@@ -56,17 +56,21 @@ module smb_dptr_chk (
       ((d2h_pg_data[`SMB_PG_LEN] != 13'd0) && (d2h_pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       !d2h_pg_data[`SMB_PG_META] && !d2h_pg_data[`SMB_PG_ERR]));
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // List reads are single aligned beats on the list ID
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ar_valid && !ar_ready && !qsc_clear) |=> (ar_valid && $stable(
+      rst_n && (ar_valid && !ar_ready && !qsc_clear) |=> (ar_valid && $stable(
       ar_addr
   )));
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> ((ar_id == `SMB_ID_LIST) && (ar_len == {`SMB_LEN_W{1'b0}}) && (ar_addr[5:0] == 6'd0)));
   a_ar_not_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) (qsc_stop && !ar_valid) |=> !ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (qsc_stop && !ar_valid) |=> !ar_valid);
 
   // Every returned beat is expected
   a_r_tracked :

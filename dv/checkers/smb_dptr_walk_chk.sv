@@ -31,10 +31,13 @@ module smb_dptr_walk_chk #(
   wire walk_take = walk_ready[walk_idx];
   wire pg_take = pg_ready[pg_idx];
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // A walker taken in one cycle is not offered in the next
   a_walk_ready_drop :
   assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
-      (walk_valid && walk_take) |=> !walk_ready[$past(
+      rst_n && (walk_valid && walk_take) |=> !walk_ready[$past(
       walk_idx
   )]);
 
@@ -45,7 +48,7 @@ module smb_dptr_walk_chk #(
   // Page requests held until taken
   a_pg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pg_valid && !pg_take && !qsc_clear) |=> (pg_valid && $stable(
+      rst_n && (pg_valid && !pg_take && !qsc_clear) |=> (pg_valid && $stable(
       pg_idx
   ) && $stable(
       pg_data
@@ -132,7 +135,7 @@ module smb_dptr_walk_chk #(
   // Walk requests are held until taken
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (walk_valid && !walk_take) |=> (walk_valid && $stable(
+      rst_n && (walk_valid && !walk_take) |=> (walk_valid && $stable(
       walk_idx
   )));
 

@@ -125,12 +125,15 @@ module smb_err_chk (
   a_load_running :
   assert property (@(posedge clk) disable iff (!rst_n) admin_load |-> !qsc_stop && !csts_rdy);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Fatal status is sticky
   a_cfs_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) csts_cfs |=> csts_cfs);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && csts_cfs |=> csts_cfs);
 
   a_cfs_on_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) (|fatal) |=> csts_cfs);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (|fatal) |=> csts_cfs);
 
   // Aborts
   a_abt_hold :

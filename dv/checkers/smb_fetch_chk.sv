@@ -87,10 +87,14 @@ module smb_fetch_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> entries_open == 0 && slots_used == 0);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Address requests hold until taken, a quiesce withdraws them
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && !ar_ready |=> qsc_stop || (ar_valid && $stable({ar_id, ar_addr, ar_len})));
+      rst_n && ar_valid && !ar_ready |=>
+      qsc_stop || (ar_valid && $stable({ar_id, ar_addr, ar_len})));
   a_ar_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_valid |-> ar_id < `SMB_NFSLOT && ar_len < 8);
@@ -119,7 +123,7 @@ module smb_fetch_chk (
   // Released entries hold until taken
   a_sqe_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sqe_valid && !sqe_ready |=> sqe_valid &&
+      rst_n && sqe_valid && !sqe_ready |=> sqe_valid &&
       $stable({sqe_data, sqe_qid, sqe_index, sqe_cqid, sqe_urgent}));
   a_sqhd_follows :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -75,10 +75,13 @@ module smb_h2d_chk (
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !h2dq_ready && (pg_ready == '0));
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // AR handshake
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && !ar_ready |=> ar_valid && $stable(
+      rst_n && ar_valid && !ar_ready |=> ar_valid && $stable(
       ar_addr
   ) && $stable(
       ar_id
@@ -94,7 +97,7 @@ module smb_h2d_chk (
   // AW and W handshakes
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+      rst_n && m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
       m_dram_awaddr
   ) && $stable(
       m_dram_awlen
@@ -108,7 +111,7 @@ module smb_h2d_chk (
       (m_dram_awlen[7:6] == 2'd0));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
+      rst_n && m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
       m_dram_wdata
   ) && $stable(
       m_dram_wlast
@@ -118,12 +121,12 @@ module smb_h2d_chk (
   // A clear withdraws the request together with every reservation in smb_be
   a_rsv_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
+      rst_n && crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
       crd_rsv_blocks
   ));
   a_dd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dd_valid && !dd_ready |=> dd_valid && $stable(
+      rst_n && dd_valid && !dd_ready |=> dd_valid && $stable(
       dd_tag
   ) && $stable(
       dd_blocks
@@ -134,7 +137,7 @@ module smb_h2d_chk (
   assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !h2dq_valid);
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
+      rst_n && walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
       walk_stream
   ));
 
@@ -316,7 +319,8 @@ module smb_h2d_stream_chk (
   a_commit_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
   a_pipe_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) (rollback || stopping) |=> !check2_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (rollback || stopping) |=> !check2_valid_reg);
 
   a_boundary_order :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);

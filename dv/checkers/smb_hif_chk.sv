@@ -119,24 +119,27 @@ module smb_hif_chk (
     input wire idle
 );
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Valid held until ready, payload stable
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+    rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen}
   ));
 
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+    rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
   ));
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+    rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
@@ -225,7 +228,8 @@ module smb_hif_chk (
 
   // Beats routed by ID one cycle later
   a_r_route :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |=> (f_r_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_axi_rvalid |=> (f_r_valid == ($past(
       m_axi_rid
   ) < 5'd8)) && (h_r_valid == ($past(
       m_axi_rid
@@ -247,10 +251,11 @@ module smb_hif_chk (
 
   a_r_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
+    rst_n && !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
 
   a_b_route :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |=> (d_b_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_axi_bvalid |=> (d_b_valid == ($past(
       m_axi_bid
   ) >= 5'd16 && $past(
       m_axi_bid
@@ -263,7 +268,8 @@ module smb_hif_chk (
   )));
 
   a_b_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_bvalid |=> !d_b_valid && !c_b_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !m_axi_bvalid |=> !d_b_valid && !c_b_valid);
 
   // Pacing against a bucket model
   int balance;

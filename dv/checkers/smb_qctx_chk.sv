@@ -226,8 +226,11 @@ module smb_qctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     aer_rsv_grant |-> $past(aer_rsv_valid) && !$past(qsc_stop));
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   a_aer_grant_once :
-  assert property (@(posedge clk) disable iff (!rst_n) aer_rsv_grant |=> !aer_rsv_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && aer_rsv_grant |=> !aer_rsv_grant);
 
   // Hold the admin SQ back from the cycle after an event request, because the
   // hold is registered and the settle must cover the pick of the first cycle
@@ -246,7 +249,7 @@ module smb_qctx_chk (
 
   a_sqdel_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sqdel_valid && !sqdel_ready |=> sqdel_valid && $stable(
+    rst_n && sqdel_valid && !sqdel_ready |=> sqdel_valid && $stable(
       sqdel_qid
   ));
 

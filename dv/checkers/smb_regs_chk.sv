@@ -95,27 +95,31 @@ module smb_regs_chk (
   assert property (@(posedge clk)
     !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_apb_pready && !elog_ready);
 
+  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
+  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+
   // Master side holds its requests
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
+    rst_n && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
     $stable(s_axi_awlen) && $stable(s_axi_awburst) && $stable(s_axi_awid));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
+    rst_n && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
     $stable(s_axi_wstrb) && $stable(s_axi_wlast));
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
+    rst_n && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
     $stable(s_axi_arlen) && $stable(s_axi_arburst) && $stable(s_axi_arid));
 
   // Slave responses stay until taken
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) && $stable(s_axi_bresp));
+    rst_n && s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) &&
+    $stable(s_axi_bresp));
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
+    rst_n && s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
     $stable(s_axi_rresp) && $stable(s_axi_rlast) && $stable(s_axi_rid));
 
   // Count beats and responses per burst
@@ -212,7 +216,7 @@ module smb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pslverr);
   a_apb_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
+    rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
     $stable(s_apb_pwrite));
 
   // Doorbells stay within the queue range
@@ -222,19 +226,19 @@ module smb_regs_chk (
   // Requests to other units hold until accepted
   a_qop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
+    rst_n && qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
     $stable(qop_base) && $stable(qop_size) && $stable(qop_cqid));
   a_fwm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fwm_valid && !fwm_ready |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
+    rst_n && fwm_valid && !fwm_ready |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
     $stable(fwm_offset) && $stable(fwm_len));
   a_fwc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
+    rst_n && fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
     $stable(fwc_dw0));
   a_abr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
+    rst_n && abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
 
   // One queue operation at a time, each answered once
   logic qop_owed;
@@ -259,25 +263,26 @@ module smb_regs_chk (
   a_mbx_room :
   assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> mbx_fill < `SMB_MBX_DEPTH);
   a_mvd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) mvd_valid |-> mvd_room);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mvd_valid |-> mvd_room);
   a_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> $past(mbx_fill) != 0);
 
   // No admin command enters the mailbox while a quiesce runs
   a_mbx_closed_in_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) quiescing |=> mbx_fill == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && quiescing |=> mbx_fill == 0);
 
   // A quiesce drops the mailbox and every firmware request, and none starts while it runs
   a_quiesce_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qsc_start |=> mbx_fill == 0 && !fwm_valid && !fwc_valid && !abr_valid && !qop_busy &&
+    rst_n && qsc_start |=> mbx_fill == 0 && !fwm_valid && !fwc_valid && !abr_valid && !qop_busy &&
     move_open == 0);
   a_quiet_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-    quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held && !mbx_pop_valid);
+    rst_n && quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held &&
+    !mbx_pop_valid);
   a_qop_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
+    rst_n && qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
   a_move_count :
   assert property (@(posedge clk) disable iff (!rst_n) move_open <= 6'd16);
 
