@@ -193,16 +193,13 @@ class test_reset_random extends tb_data_test;
       join_none
     end
     repeat (length - 1) @(posedge env.ctl.clk);
-    wait (have_bus);
+    while (!have_bus) @(posedge env.ctl.clk);
     edges = env.ctl.cycle - start;
 
-    // Release rst_n half a cycle after the last reset edge, which the block cannot tell
-    // from a release at the edge. The unit checkers take disable iff on the current value
-    // of rst_n, so a release at the edge would leave their attempts of that edge running
-    // on values sampled in reset.
-    @(negedge env.ctl.clk);
+    // Release rst_n at this edge. The cycle count steps after this read, so the first edge
+    // that samples rst_n high reads one more.
     env.ctl.rst_n <= 1'b1;
-    release_cycle = env.ctl.cycle;
+    release_cycle = env.ctl.cycle + 1;
 
     bucket = (edges == 1) ? "1" : (edges <= 4) ? "2-4" : (edges <= 40) ? "5-40" : "over 40";
     resets_by_length[bucket]++;
