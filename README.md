@@ -399,8 +399,7 @@ Work on the block may land with known issues. These are the ones open now:
   register-to-register path of every unit meets setup and hold, every unit routes
   without a DRC violation, and every routed netlist is proved equal to its RTL.
   Until these are closed the block is not signed off for release.
-- The unit checkers take `disable iff` on the current value of `rst_n`. A one-cycle
-  reset released at the clock edge therefore leaves their attempts of that edge
-  running on values sampled in reset, and nine of their assertions then fail although
-  the block behaves as specified. `reset_random` releases `rst_n` half a cycle after
-  its last edge, which the block cannot tell from a release at the edge.
+- The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
+  also take the sampled `rst_n` wherever values sampled in reset could fail them, but
+  their cover points still count the edge that ends a reset, and none of their checks
+  runs at the edge that starts one, where the block still works normally.
