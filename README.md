@@ -139,32 +139,25 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 683,072 | 134,762 | 235 | -51.9 |
-| `smb_regs` | 12,989 | 3,067 | 14 | +38.3 |
-| `smb_qctx` | 97,682 | 20,836 | 4 | +32.8 |
+| `smb_top` | 686,925 | 134,778 | 235 | +40.6 |
+| `smb_regs` | 12,985 | 3,067 | 14 | +28.2 |
+| `smb_qctx` | 97,703 | 20,845 | 4 | +32.3 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 192,726 | 27,706 | 107 | -89.3 |
-| `smb_dptr` | 90,060 | 21,878 | 24 | +39.5 |
-| `smb_h2d` | 132,432 | 31,747 | 34 | +51.9 |
-| `smb_d2h` | 43,196 | 9,776 | 40 | +3.1 |
+| `smb_ctag` | 185,588 | 27,707 | 107 | +18.6 |
+| `smb_dptr` | 90,092 | 21,878 | 24 | +22.5 |
+| `smb_h2d` | 131,580 | 31,748 | 34 | +44.5 |
+| `smb_d2h` | 43,159 | 9,779 | 40 | +42.1 |
 | `smb_pi` | 3,775 | 605 | 0 | +47.2 |
-| `smb_cq` | 27,758 | 5,953 | 0 | +40.1 |
-| `smb_be` | 1,542 | 431 | 0 | +63.3 |
+| `smb_cq` | 27,966 | 5,955 | 0 | +33.7 |
+| `smb_be` | 1,546 | 431 | 0 | +55.3 |
 | `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
-| `smb_hif` | 8,111 | 2,084 | 0 | +6.6 |
+| `smb_hif` | 8,116 | 2,084 | 0 | +5.6 |
 
-Two designs use part of the margin, and every slack is positive without it. The worst
-path of the whole design runs from the `cfg_msix_enable` input through the blocked-vector
-logic of `smb_cq_irq` into its 128 pending bits. The worst path of `smb_ctag` alone runs
-from its `qsc_stop` input into the stop bits of the 1,024 tags in `smb_ctag_join`,
-which in the whole design start from a register of `smb_err` and are not critical.
-Its worst path between registers, from the first admission stage's SQE to the LBA end
-of the second, is 25.6 ps short of the margin. Under the earlier constraints, which
-timed the ports against the real clock and so credited port paths with the clock
-tree, every design of the same RTL keeps the margin: the whole design with +77.4 ps,
-`smb_ctag` with +35.5 ps, and the thinnest, `smb_fetch` and `smb_hif`, with +0.1 ps
-and +3.3 ps. `build/synth/report.txt`
+Every design keeps the margin. The worst path of the whole design runs between two
+registers of `smb_ctag_join`, from the registered quiesce stop to the AER offer. The
+thinnest unit alone, `smb_err` (+1.8 ps), has its worst path from its `stop_tag`
+input, which in the whole design starts from a register. `build/synth/report.txt`
 lists the worst paths of every design.
 
 ## Layout
@@ -196,55 +189,49 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). Cells exclude
-fillers, area includes the macros, and time is the wall time of synthesis, layout
-and the equivalence check on four cores of a shared machine.
+row. The table below comes from `make pnr` (`syn/pnr_table.py`) on the RTL of this
+release. Cells exclude fillers, area includes the macros, and time is the wall time
+of synthesis, layout and the equivalence check, on one to four cores of a shared
+machine, so the times compare poorly between rows.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `smb_be` | 3,127 | 351.2 | 0 | 260.1 | 19.4 | 0 | 0 | proved | 70 | pass |
-| `smb_pi` | 6,724 | 793.4 | 0 | 525.3 | 18.0 | 0 | 0 | proved | 66 | pass |
-| `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 83 | pass |
-| `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 80 | pass |
-| `smb_hif` | 20,196 | 2,096.6 | 0 | 104.1 | 18.4 | 0 | 0 | proved | 87 | pass |
-| `smb_regs` | 34,385 | 5,197.8 | 14 | 29.6 | 18.8 | 0 | 0 | proved | 128 | pass |
-| `smb_cq` | 42,531 | 5,246.0 | 0 | 86.8 | 16.4 | 0 | 0 | proved | 129 | pass |
-| `smb_d2h` | 109,858 | 22,459.8 | 40 | 34.2 | -102.8 | 0 | 0 | proved | 359 | FAIL |
-| `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 298 | pass |
-| `smb_dptr` | 158,181 | 20,850.9 | 24 | 14.4 | 10.6 | 0 | 0 | proved | 415 | pass |
-| `smb_qctx` | 143,606 | 18,706.6 | 4 | 27.2 | -24.5 | 0 | 0 | proved | 433 | FAIL |
-| `smb_h2d` | 235,632 | 37,259.7 | 34 | 36.1 | -43.0 | 0 | 0 | proved | 646 | FAIL |
-| `smb_ctag` | 332,569 | 64,271.1 | 107 | -147.9 | -130.3 | 0 | 0 | proved | 1,363 | FAIL |
+| `smb_be` | 3,151 | 352.7 | 0 | 167.9 | 18.4 | 0 | 0 | proved | 68 | pass |
+| `smb_pi` | 6,724 | 793.4 | 0 | 525.3 | 18.0 | 0 | 0 | proved | 207 | pass |
+| `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 174 | pass |
+| `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
+| `smb_hif` | 21,923 | 2,250.2 | 0 | 95.3 | 20.0 | 0 | 0 | proved | 132 | pass |
+| `smb_regs` | 32,611 | 5,104.5 | 14 | 27.6 | 14.0 | 0 | 0 | proved | 446 | pass |
+| `smb_cq` | 42,573 | 5,230.3 | 0 | 115.8 | 13.8 | 0 | 0 | proved | 226 | pass |
+| `smb_d2h` | 108,908 | 22,346.2 | 40 | 197.5 | 10.1 | 0 | 0 | proved | 555 | pass |
+| `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 727 | pass |
+| `smb_dptr` | 164,759 | 21,311.3 | 24 | 135.1 | 17.2 | 0 | 0 | proved | 686 | pass |
+| `smb_qctx` | 145,648 | 18,832.0 | 4 | 350.8 | 14.5 | 0 | 0 | proved | 442 | pass |
+| `smb_h2d` | 238,596 | 37,424.8 | 34 | 112.8 | 15.7 | 0 | 0 | proved | 1,680 | pass |
+| `smb_ctag` | 320,972 | 63,108.2 | 107 | 44.3 | 14.2 | 0 | 0 | proved | 2,047 | pass |
 
-Every unit routed with no DRC violation and was proved equal to its RTL, at full
-size. Every register-to-register path meets setup and hold. The failures are all
-on paths from an input port straight to an output port, most of them from `rst_n`.
-The virtual port clock takes the earliest arrival of the clock tree at the
-launching port and the latest at the capturing one, so such a path must be longer
-than the spread of the tree at the fast corner and shorter than the port budget
-less that spread at the slow corner. In `smb_d2h` the hold repair took back the
-buffers it tried on 12 such ends because they cost setup. Neither the clock nor the port
-delays were relaxed, and these misses are open.
+Every unit routes with no DRC violation, meets setup at WC and hold at BC, and is
+proved equal to its RTL, at full size.
 
-`smb_d2h` (40 macros) was laid out twice. The first run, with the 2 um halo and a
-pin on every track of the die edge, left 3,129 router violations at 40 %
-utilization after six passes and 4,964 at 30 % after four, and was stopped. The
-second, with the current settings, routed clean and was proved, with 34.2 ps of
-setup slack and a hold miss of -102.8 ps at BC from `rst_n` to `pg_ready[2]`,
-where the port clock arrives at 162 ps at launch and 389 ps at capture.
-
-`smb_qctx` was laid out once. Hold misses by -24.5 ps at BC from
-`aer_rsv_valid` to `aer_rsv_grant`, a path with 40.2 ps of setup slack at WC,
-and by -23.8 ps from `rst_n` to `qop_ready`.
-
-`smb_h2d` (34 macros) was laid out once. Hold misses by -43.0 ps at BC from
-`rst_n` to `m_dram_bready`, and by -32.4 ps to `h2dq_ready`.
-
-`smb_ctag` (107 macros) was laid out once, in 1,363 s. Synthesis, which keeps a
-250 ps setup margin, ended 47.6 ps short of it. Setup misses by -147.9 ps at WC
-from `rst_n` to `sqe_ready` and by -139.5 ps from `fwm_dir` to `fwm_ready`, where
-the port clock arrives at 511 ps at launch and 210 ps at capture. Hold misses by -130.3 ps at BC from `fwm_dir` to
-`fwm_ready`. Its register paths keep 3.6 ps of setup and 5.7 ps of hold slack.
+The virtual port clock takes the earliest arrival of the clock tree at a launching
+port and the latest at a capturing one. A path from an input port straight to an
+output port must therefore be longer than the spread of the tree at the fast corner
+and shorter than the port budget less that spread at the slow corner, and in the
+large units, whose trees spread 230 to 300 ps, no such path can do both. The first
+layouts of `smb_d2h` (two attempts), `smb_qctx`, `smb_h2d` and `smb_ctag` failed on
+exactly these paths, most of them from `rst_n` to a ready, with every register path
+met. The RTL was changed, not the constraints: no output of `smb_qctx`, `smb_dptr`,
+`smb_h2d`, `smb_ctag` or `smb_d2h` now depends combinationally on an input (static
+timing of each synthesized unit finds no such path, and `smb_err` had none). Their
+valids and readies between units come from registers and are low from the second
+cycle of a reset through the first cycle after it. The reset gates of the buffer-DRAM
+port moved into `smb_hif`, and the block's own ports still show no valid or ready in
+any reset cycle, which a checker on `smb_top` asserts. `doc/design_review.rst` (P1 to
+P7) lists the cases that this change was reviewed against. With it, `smb_d2h` passed
+on its third layout and `smb_qctx` and `smb_h2d` on their second. The second layout
+of `smb_ctag` met setup and hold but left 52 router DRC violations. Its third, on the
+RTL of this release with the firmware move ready split by direction, passes, and the
+table shows it.
 
 `smb_err` passes on its third layout. The first, with the 2 um halo, left 315
 violations on M4 at the pin face of one macro. The second, with the 5 um halo
@@ -263,8 +250,10 @@ kit's cell models and the register-file models of `dv/models/`. It runs the
 top-level test `prp1_rw` and `dv/gls/tb_reset_x.sv`, which holds the reset for 16
 cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
-Both pass. Synthesis of `smb_top` took 818 s on two threads, `prp1_rw` 137 s and
-the reset bench 20 s.
+The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
+hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
+RTL of this release. Synthesis of `smb_top` took 501 s on two threads, `prp1_rw` 83 s
+and the reset bench 9 s.
 
 ## Verification
 
@@ -276,7 +265,7 @@ stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
 `dv/checkers/`, as does `smb_top` for the reset rule at its ports. `make test` runs
-107 simulations, three of them from a random initial state. Among them are random SGL
+108 simulations, three of them from a random initial state. Among them are random SGL
 shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -380,9 +369,6 @@ Work on the block may land with known issues. These are the ones open now:
   (`dv/formal/known_issues.list`).
 - The protocol model of the two-cycle commit leaves out metadata reads, pages that end
   inside an entry, and credit.
-- Synthesis leaves `smb_top` 51.9 ps and `smb_ctag` 89.3 ps short of the 250 ps setup
-  margin on input paths, and `smb_ctag` 25.6 ps short on its admission path between
-  registers (see the synthesis table). The slack without the margin is positive.
 - Two walker assertions of the dptr checker, `a_walk_closed` and `a_walk_hold`, have
   not been shown to fire on a planted fault.
 - A stopped Read may present one host write address that was queued at the host port
@@ -392,14 +378,19 @@ Work on the block may land with known issues. These are the ones open now:
 - A CQE write error (event 30h) logs the tag of the command, which may already carry a
   new command, because a tag is freed once its CQE write is issued. The error also
   sets CSTS.CFS.
-- Layout sign-off is not met for four units, all on paths from an input port straight
-  to an output port, most of them from `rst_n` (Layout). `smb_d2h` misses hold by
-  102.8 ps after two attempts. `smb_qctx` (hold -24.5 ps), `smb_h2d` (hold -43.0 ps)
-  and `smb_ctag` (setup -147.9 ps, hold -130.3 ps) have had one attempt each. Every
-  register-to-register path of every unit meets setup and hold, every unit routes
-  without a DRC violation, and every routed netlist is proved equal to its RTL.
-  Until these are closed the block is not signed off for release.
 - The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
   also take the sampled `rst_n` wherever values sampled in reset could fail them, but
   their cover points still count the edge that ends a reset, and none of their checks
   runs at the edge that starts one, where the block still works normally.
+- `msix_enable_mask` fails (`dv/known_issues.list`). It expects no MSI-X message on
+  `m_axi` later than two cycles after MSI-X Enable, Function Mask or the vector's mask
+  closed the vector, and sees messages 3 to 76 cycles after. These are messages that
+  the block decided before the change took effect and that waited in the host port
+  behind earlier data writes. The interface specification (MSI-X table and PBA) now
+  describes this, so a host must accept such a message for a short time after a mask,
+  but the test keeps the stricter rule.
+- The reference model checks that no host read or write starts while bus mastering is
+  disabled at the time the host port accepts the address, with two cycles of grace.
+  An address shown before bus mastering fell and held by the host for longer is
+  allowed by the interface specification but would be flagged. No test of this
+  release meets the case, and an earlier timing of the tag unit's Read offer did.
