@@ -6,6 +6,7 @@ class tb_rd_req;
   int len;
   int beat;
   longint t_ar;
+  longint t_ar_valid;
   longint due;
   bit dropped;
 endclass
@@ -99,6 +100,7 @@ class tb_axi_slave;
   bit r_pending;
   tb_wr_rec aw_q[$];
   longint aw_valid_since = -1;
+  longint ar_valid_since = -1;
   longint last_aw_t = -2;
   longint last_aw_issue = -1;
   tb_wr_rec b_q[$];
@@ -194,6 +196,7 @@ class tb_axi_slave;
         drop_all();
         since_reset = 0;
         aw_valid_since = -1;
+        ar_valid_since = -1;
         vif.arready <= 1'b0;
         vif.awready <= 1'b0;
         vif.wready  <= 1'b0;
@@ -219,6 +222,7 @@ class tb_axi_slave;
       tb_log::error($sformatf("%s: RREADY %b BREADY %b outside reset", name, vif.rready, vif.bready));
 
     // Sample handshakes of the cycle that just ended
+    if (vif.arvalid === 1'b1 && ar_valid_since < 0) ar_valid_since = now;
     if (vif.arvalid === 1'b1 && vif.arready === 1'b1) accept_ar(now);
     if (vif.awvalid === 1'b1 && aw_valid_since < 0) aw_valid_since = now;
     if (vif.awvalid === 1'b1 && vif.awready === 1'b1) accept_aw(now);
@@ -247,6 +251,8 @@ class tb_axi_slave;
     r.addr = vif.araddr & addr_mask;
     r.len  = vif.arlen + 1;
     r.t_ar = now;
+    r.t_ar_valid = ar_valid_since;
+    ar_valid_since = -1;
     r.due  = now + (fixed_mode ? fixed_lat : tb_urand_range(rd_lat_min, rd_lat_max));
     if (vif.arsize !== 3'd6 || vif.arburst !== 2'b01)
       tb_log::error($sformatf("%s: AR size %0d burst %0d, expected INCR of 64 bytes", name,

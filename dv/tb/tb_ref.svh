@@ -485,9 +485,10 @@ class tb_scoreboard;
     return count;
   endfunction
 
-  // Bus master enable must hold back every new request
-  function void check_bme(string what, bit [63:0] addr);
-    if (ctl.cfg_bus_master_en !== 1'b1 && now() - bme_fall > 2)
+  // Bus master enable must hold back every new request. A request counts from the
+  // cycle its address was first shown, because the host may hold it after that.
+  function void check_bme(string what, bit [63:0] addr, longint shown);
+    if (ctl.cfg_bus_master_en !== 1'b1 && shown - bme_fall > 2)
       tb_log::error($sformatf("%s at %h while bus master enable is low", what, addr));
   endfunction
 
@@ -511,7 +512,7 @@ class tb_scoreboard;
   // Check each read against what its ID may fetch
   function void host_ar(tb_rd_req r);
     bit [63:0] pfn = r.addr >> 12;
-    check_bme("host AR", r.addr);
+    check_bme("host AR", r.addr, r.t_ar_valid);
     if (reads_forbidden && r.t_ar > reads_forbid_from)
       tb_log::error($sformatf("host AR at %h id %0d after CSTS.RDY fell", r.addr, r.id));
     if (r.id <= 7) begin
@@ -542,7 +543,7 @@ class tb_scoreboard;
   // Host writes
   function void host_aw(tb_wr_rec w);
     bit [63:0] pfn = w.addr >> 12;
-    check_bme("host AW", w.addr);
+    check_bme("host AW", w.addr, w.t_aw_valid);
     if (writes_forbidden && w.t_aw > forbid_from)
       tb_log::error($sformatf("host AW at %h id %0d after the controller stopped (from cycle %0d)",
                               w.addr, w.id, forbid_from));

@@ -389,8 +389,3 @@ Work on the block may land with known issues. These are the ones open now:
   behind earlier data writes. The interface specification (MSI-X table and PBA) now
   describes this, so a host must accept such a message for a short time after a mask,
   but the test keeps the stricter rule.
-- The reference model checks that no host read or write starts while bus mastering is
-  disabled at the time the host port accepts the address, with two cycles of grace.
-  An address shown before bus mastering fell and held by the host for longer is
-  allowed by the interface specification but would be flagged. No test of this
-  release meets the case, and an earlier timing of the tag unit's Read offer did.
