@@ -238,14 +238,14 @@ module smb_qctx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(aer_rsv_valid) |-> !sq_eligible[0]);
 
   a_aer_grant_in_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !aer_rsv_grant);
+  assert property (@(posedge clk) !rst_n |=> !aer_rsv_grant);
 
     // Queue operations
   a_qop_one_open :
   assert property (@(posedge clk) disable iff (!rst_n) (qop_open >= 0) && (qop_open <= 1));
 
   a_qop_ready_in_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !qop_ready);
+  assert property (@(posedge clk) !rst_n |=> !qop_ready);
 
   a_sqdel_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
