@@ -37,6 +37,25 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
+## Release 1.0
+
+This README describes release 1.0 of the block. On the RTL of this release:
+
+| Check | Result |
+|---|---|
+| `.ci/run` in a clean clone with an empty HOME | Run on a commit just before the last three: lint, elab and `make test` passed, and `make coverage` stopped on the three random-start tests, where two assertions of the queue context checker read `$past` with no earlier sample at the first edge in Verilator. With those assertions rewritten, `make coverage`, `make formal` and `make mutants` were run again on the final commit (below). |
+| `make formal` | Every proof passes except the listed 8-entry staging proof. |
+| `make mutants` | 21 killed, 6 proved equivalent and 1 waived, with M15 and M28 not built because their lines had moved. With their rows moved, a run of those two killed M15 and left M28 waived: 22, 6 and 2 in all, none survived. |
+| `make coverage` | 99.5% of lines and 98.0% of branches, every unit over its goal, 21 of 21 cover points, 261 of 262 covergroup bins (the one missed is unreachable). |
+| `make test` | 107 of 108 simulations pass. `msix_enable_mask` fails and is listed below. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 40.6 ps. |
+| `make pnr` | All 13 designs route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. |
+| Equivalence | Every routed netlist is proved equal to its RTL. |
+| `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
+| `make soak` | 200 runs after the last testbench fix, 200 passed (see Verification). |
+
+None of the known issues below is a data corruption or a hang.
+
 ## Features
 
 - NVMe 2.0 controller registers with a 4-byte doorbell stride, the admin queue and
@@ -280,10 +299,10 @@ admin commands arriving in the first quiesce cycles, and a page commit meeting a
 poisoned beat of the next page.
 
 Coverage from `make coverage` (every run of `make test` in Verilator, one exclusion
-with its reason in `dv/verilator/exclusions.list`): 99.2% of lines and 97.1% of
-branches over the RTL, against a goal of 90%, and every unit meets the goal on its
-own. The lowest are `smb_regs` (90.2% of branches, FIXED bursts and rare register
-paths) and `smb_err` (94.3%, the parity paths). All 21 cover points of the checkers
+with its reason in `dv/verilator/exclusions.list`): 99.5% of lines and 98.0% of
+branches over the RTL of release 1.0, against a goal of 90%, and every unit meets the
+goal on its own. The lowest are `smb_regs` (94.4% of branches, FIXED bursts and rare
+register paths) and `smb_err` (94.3%, the parity paths). All 21 cover points of the checkers
 are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
 Read stop that withdraws a host write address the host port has not taken.
 
@@ -292,19 +311,19 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. With those tests, 260 of 262 bins are
-hit. One missed bin is unreachable (a DRAM write error after data-done, which waits
-for every DRAM write response). The other, poison on the first beat of a host data
-read on its second attempt, was hit in an earlier run and depends on the random
-choices of the tests. This figure merges the runs of `make coverage` with a later
-run of `queue_max_wrap`, after its scoreboard was corrected.
+its reason and the tests added since for it. On the RTL of release 1.0, 261 of 262
+bins are hit. The missed bin is unreachable (a DRAM write error after data-done, which
+waits for every DRAM write response).
+
 `make soak`, outside CI, runs the random top-level tests (those that `dv/tests.list`
 runs under two or more seeds, 23 of them) on fresh seeds, 200 runs by default, and
-prints each failure with its test and seed. Its run on the RTL of this release, with
-two jobs, gave 200 passed and 0 failed, on seeds 1797803949 to 1797804148. While it
-ran, the scoreboard's rule for tag reuse and the reset term of two APB assertions
-changed, so the later runs used the testbench as it stands now and the earlier ones
-the testbench before those two changes.
+prints each failure with its test and seed. On the RTL of release 1.0 with three jobs,
+a first run of 60 (seeds 1797823398 to 1797823457) gave 59 passed and 1 failed: seed
+1797823446 of `many_queues` flagged a host read that the block had shown before bus
+mastering fell and the host had held. The reference model then counted a request
+from its acceptance, and now counts it from the cycle its address was first shown,
+after which that seed passes. After that change, 200 runs (seeds 1797900000 to
+1797900199) gave 200 passed and 0 failed.
 
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
