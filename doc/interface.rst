@@ -388,15 +388,17 @@ Registers reset to 0 unless the table says otherwise.
    * - 0x0400 + 16n
      - NS table
      - Namespace n+1 (n = 0 to 15): size in LBAs, low (+0) and high (+4), and format
-       (+8): valid [0], 4 KiB LBA [1], 8-byte metadata [2], PI type [5:4]. +0xC is
-       reserved.
+       (+8): valid [0], 4 KiB LBA [1], metadata size [3:2] (0 none, 1 8 bytes, 2 16
+       bytes), PI type [5:4], PI format [7:6] (0 16b Guard, 1 32b Guard, 2 64b Guard),
+       storage tag size STS [14:8]. +0xC is reserved. See Protection information for
+       the entries that the block treats as not valid.
    * - 0x0500, 0x0504
      - DATA_BASE
      - Buffer-DRAM base of the data slots. Bits 39:32 are in the high word [7:0].
        Bits 16:0 read 0.
    * - 0x0508, 0x050C
      - META_BASE
-     - Buffer-DRAM base of the metadata slots, laid out as DATA_BASE. Bits 10:0 read 0.
+     - Buffer-DRAM base of the metadata slots, laid out as DATA_BASE. Bits 11:0 read 0.
    * - 0x0510
      - PACE_DEPTH
      - Read pacing depth in beats [15:0], reset 32. 0 disables pacing.
@@ -580,6 +582,9 @@ NSID.
    * - The namespace has metadata and MPTR is not dword aligned (PSDT 00b) or not
        qword aligned (PSDT 10b)
      - 0/02h Invalid Field in Command
+   * - The namespace has PI type 1 to 3 and PRINFO or STC breaks a rule of the
+       admission table in Protection information
+     - 1/81h Invalid Protection Information
 
 A command that passes sends a command descriptor to the back end at once, before any
 data moves. The command's data occupies byte offsets 0 to (NLB+1) times the LBA size
@@ -716,8 +721,8 @@ when its length is 0.
 Metadata pointer
 ~~~~~~~~~~~~~~~~
 
-On a namespace with 8-byte metadata, a command's metadata is one 8-byte entry per
-sector in host memory. With PSDT 00b and 01b, MPTR is the address of a contiguous
+On a namespace with metadata, a command's metadata is one entry per sector in host
+memory, of the namespace's metadata size (8 or 16 bytes). With PSDT 00b and 01b, MPTR is the address of a contiguous
 buffer. It must be dword aligned with PSDT 00b and may have any byte alignment with
 PSDT 01b. With PSDT 10b, MPTR is the qword-aligned address of a metadata SGL segment
 of one descriptor, which must be a Data Block whose buffer is then used the same way.
@@ -897,6 +902,18 @@ tag, data done, command.
    * - 30
      - Urgent: the SQ is in the urgent class and weighted round robin is selected
      - command
+   * - 112
+     - The namespace has metadata
+     - command
+   * - 113
+     - The metadata entry of a sector is 16 bytes (0: 8 bytes)
+     - command
+   * - 115:114
+     - PI format (0 16b Guard, 1 32b Guard, 2 64b Guard), 0 with PI type 0
+     - command
+   * - 122:116
+     - STS, 0 with PI type 0
+     - command
    * - 95:32
      - SLBA (0 for Flush)
      - command
@@ -950,9 +967,10 @@ these rules:
 Buffer-DRAM slots
 ~~~~~~~~~~~~~~~~~
 
-Each tag owns a 128 KiB data slot at DATA_BASE + tag x 128 KiB and a 2 KiB metadata
-slot at META_BASE + tag x 2 KiB. Byte x of a command's data is at offset x of its
-data slot, and the 8-byte tuple of sector i is at offset 8i of its metadata slot.
+Each tag owns a 128 KiB data slot at DATA_BASE + tag x 128 KiB and a 4 KiB metadata
+slot at META_BASE + tag x 4 KiB. Byte x of a command's data is at offset x of its
+data slot, and the metadata entry of sector i is at offset i times the entry size (8
+or 16) of its metadata slot. No burst on ``m_dram`` crosses a 4 KiB boundary.
 
 .. list-table:: ``m_dram`` traffic
    :header-rows: 1
@@ -965,8 +983,8 @@ data slot, and the 8-byte tuple of sector i is at offset 8i of its metadata slot
      - Up to 16 beats, within one 4 KiB block of the DRAM address
    * - Write tuples to the metadata slot
      - 1
-     - One beat per 64-byte block. Strobes cover the tuples present, which are fewer
-       than 8 only in the command's last block.
+     - One beat per 64-byte block. Strobes cover the entries present, which fill the
+       block except in the command's last block.
    * - Read data from the data slot
      - c (context 0 to 3)
      - Up to 64 beats, within one 4 KiB block of the DRAM address
@@ -982,9 +1000,9 @@ Credit
 
 The block counts the 64-byte blocks it has written to DRAM for Write commands, data
 and metadata alike, in a 32-bit consumed count that only ``rst_n`` resets. A Write
-reserves ceil(bytes/64) data blocks, plus ceil(sectors/8) metadata blocks when its
-namespace has 8-byte metadata, with or without protection information and with
-PRACT set or clear. It enters a host-to-device stream only when
+reserves ceil(bytes/64) data blocks, plus ceil(sectors x entry size / 64) metadata
+blocks when its namespace has metadata, with or without protection information and
+with PRACT set or clear. It enters a host-to-device stream only when
 ``be_credit_limit`` minus the consumed count minus the blocks reserved by other
 commands, as a signed 32-bit difference, covers its reservation. Because the limit is
 absolute, a lost or repeated update of it changes nothing.
@@ -999,42 +1017,133 @@ Protection information
 ----------------------
 
 A namespace may have protection information of type 1, 2 or 3 with 512-byte or
-4 KiB sectors and an 8-byte tuple per sector in a separate metadata buffer. You must
-set the 8-byte metadata bit of each namespace whose PI type is not 0. The guard is
-the CRC-16 of T10 DIF (polynomial 8BB7h, initial value 0). The tuple holds the guard
-(bytes 0-1), the application tag (bytes 2-3) and the reference tag (bytes 4-7), each
-big endian.
+4 KiB sectors, in one of the three formats of the NVM Command Set. The tuple of a
+sector is all of its metadata and lies in a separate metadata buffer, so the metadata
+entry of such a namespace is its tuple, whatever the metadata size field holds.
 
-With PRACT set, the host's buffers hold data only. On Writes the block
-generates a tuple for each sector and writes it to the metadata slot. The
-application tag is ELBAT. The reference tag is EILBRT plus the sector index for
-types 1 and 2, and EILBRT for type 3. On Reads it checks the tuples from the metadata slot
-as PRCHK asks and strips them, so the host receives data only. The guard is compared
-whole, the application tag in the bits that ELBATM selects, and the reference tag
-(types 1 and 2 only) against EILBRT plus the sector index. Checks are skipped for a
-sector whose application tag is FFFFh (types 1 and 2) or whose application tag is
-FFFFh and reference tag FFFFFFFFh (type 3).
+.. list-table:: Protection information formats
+   :header-rows: 1
+
+   * - Format
+     - Tuple
+     - Guard
+     - Storage and reference field
+     - STS
+   * - 16b Guard
+     - 8 bytes
+     - CRC-16 of T10 DIF: polynomial 8BB7h, initial value 0, not reflected, no final
+       XOR
+     - 32 bits
+     - 0 to 32
+   * - 32b Guard
+     - 16 bytes
+     - CRC-32C: polynomial 1EDC6F41h, reflected, initial value and final XOR
+       FFFFFFFFh
+     - 80 bits
+     - 16 to 64
+   * - 64b Guard
+     - 16 bytes
+     - CRC-64 of NVMe: polynomial AD93D23594C93659h, reflected, initial value and
+       final XOR all ones
+     - 48 bits
+     - 0 to 48
+
+The check values of the three guards over the ASCII string "123456789" are D0DBh,
+E3069283h and AE8B14860A799888h. The guard covers the sector's data in byte order,
+from byte 0 of the first beat. A tuple holds the guard, the 16-bit application tag
+and the storage and reference field, in that order, each big endian. With 16b Guard
+these are bytes 0-1, 2-3 and 4-7, with 32b Guard bytes 0-3, 4-5 and 6-15, and with
+64b Guard bytes 0-7, 8-9 and 10-15. The storage tag is the upper STS bits of the
+field, and the reference tag is the rest, so its width w is the field's width minus
+STS.
+
+A namespace entry with PI type 1 to 3 is treated as not valid, so its commands
+complete with 0/0Bh Invalid Namespace or Format, when its PI format is 3 or its STS
+lies outside the range of its format. A namespace with PI type 0 ignores the PI
+format and STS, and its metadata size is the metadata size field. Such a namespace
+with metadata size 3 is treated as not valid.
+
+A command takes these fields from its SQE:
+
+.. list-table:: Protection information fields of a Read or Write
+   :header-rows: 1
+
+   * - Field
+     - Where
+   * - Initial storage and reference field, LBST in its upper STS bits and ILBRT
+       below
+     - 16b Guard: CDW14. 32b Guard: bits 79:64 from CDW2 [15:0], 63:32 from CDW3 and
+       31:0 from CDW14. 64b Guard: bits 47:32 from CDW3 [15:0] and 31:0 from CDW14.
+       Other bits of CDW2 and CDW3 are ignored.
+   * - LBAT and LBATM
+     - CDW15 [15:0] and [31:16]
+   * - STC, the storage tag check
+     - CDW12 [24]
+   * - PRINFO: PRACT [3] and PRCHK [2:0]
+     - CDW12 [29:26]
+
+Admission checks these fields of a Read or Write on a namespace with PI type 1 to 3
+after every other check of the admission table, in the order below. A namespace with
+PI type 0 ignores PRINFO and STC.
+
+.. list-table:: Admission of protection information
+   :header-rows: 1
+
+   * - Case
+     - Status
+   * - PI type 1, PRCHK [0] set, and ILBRT is not SLBA modulo 2^w, in every format
+     - 1/81h Invalid Protection Information
+   * - STC set and STS is 0
+     - 1/81h Invalid Protection Information
+
+Sector i of a command (i from 0) has the expected reference tag ILBRT + i modulo
+2^w for types 1 and 2, and ILBRT for type 3. The storage tag is never incremented.
+
+With PRACT set, the host's buffers hold data only. On Writes the block generates each
+sector's tuple from the guard over its data, LBAT, LBST and the expected reference
+tag, and writes it to the metadata slot. On Reads it checks the tuples from the
+metadata slot and strips them, so the host receives data only.
+
+A check of a sector compares, in this order and each only where the bit named is
+set:
+
+.. list-table:: Checks of one sector
+   :header-rows: 1
+
+   * - Check
+     - Enabled by
+     - Status of a mismatch
+   * - The guard, whole, against the guard computed over the sector's data
+     - PRCHK [2]
+     - 2/82h End-to-end Guard Check Error
+   * - The application tag against LBAT, in the bits set in LBATM
+     - PRCHK [1]
+     - 2/83h End-to-end Application Tag Check Error
+   * - The reference tag against the expected reference tag, types 1 and 2 only
+     - PRCHK [0]
+     - 2/84h End-to-end Reference Tag Check Error
+   * - The storage tag against LBST
+     - STC, with STS not 0
+     - 2/88h End-to-end Storage Tag Check Error
+
+An application tag of FFFFh turns off every check of the sector for types 1 and 2.
+For type 3 only an application tag of FFFFh together with an all-ones storage and
+reference field does.
 
 With PRACT clear, the host's metadata buffer holds the tuples (see Metadata pointer).
-On Writes the block checks each host tuple as PRCHK asks, by the rules above for
-Reads, against the guard it computes over the sector's data, and stores the tuple
-unchanged in the metadata slot. On Reads it checks the tuples of the metadata slot
-in the same way and writes them unchanged to the host's metadata buffer.
+On Writes the block checks each host tuple against the guard it computes over the
+sector's data and stores the tuple unchanged in the metadata slot. On Reads it
+checks the tuples of the metadata slot in the same way and writes them unchanged to
+the host's metadata buffer.
 
-A namespace with 8-byte metadata and PI type 0 moves the metadata between the host's
-metadata buffer and the metadata slot in both directions without checks, whatever
-PRINFO holds.
+A Read whose check fails completes with the status of the mismatch. The first
+failing sector decides, and within a sector the first failing check in the table
+above. The Read's data is still written to the host, because a failed Read's buffer
+is undefined. A Write whose check fails rolls its page back as for poison, and a
+second failure of the page fails the command with the status of that check.
 
-A Read whose check fails completes with End-to-end Guard Check Error (2/82h),
-Application Tag Check Error (2/83h) or Reference Tag Check Error (2/84h). The first
-failing sector decides, and within one sector the guard comes before the application
-tag and the application tag before the reference tag. The Read's data is still
-written to the host, because a failed Read's buffer is undefined. A Write whose
-check fails rolls its page back as for poison, and a second failure of the page
-fails the command with the status of that check.
-
-A namespace with PI type 0 ignores PRINFO. You must set EILBRT to the low 32 bits of
-SLBA for type 1, so that its reference tags are the low 32 bits of each sector's LBA.
+A namespace with PI type 0 and metadata of 8 or 16 bytes moves the metadata between
+the host's metadata buffer and the metadata slot in both directions without checks.
 
 Completions and interrupts
 --------------------------

@@ -49,7 +49,7 @@
 `define SMB_BYTES_W         18
 `define SMB_MDTS_BYTES      131072
 `define SMB_SLOT_SHIFT      17
-`define SMB_MSLOT_SHIFT     11
+`define SMB_MSLOT_SHIFT     12
 `define SMB_BLK_W           12
 `define SMB_STATUS_W        11
 `define SMB_PAGE_SHIFT      12
@@ -139,6 +139,23 @@
 `define SMB_SGLT_LAST       4'h3
 `define SMB_SGLS_ADDRESS    4'h0
 
+// Protection information formats (PIF) and their tuples
+`define SMB_PIF_W           2
+`define SMB_PIF_16          2'd0
+`define SMB_PIF_32          2'd1
+`define SMB_PIF_64          2'd2
+`define SMB_STS_W           7
+`define SMB_SRT_W           80
+`define SMB_GUARD_W         64
+`define SMB_TUPLE_W         128
+`define SMB_STS_MAX_16      7'd32
+`define SMB_STS_MIN_32      7'd16
+`define SMB_STS_MAX_32      7'd64
+`define SMB_STS_MAX_64      7'd48
+`define SMB_SQE_CDW2        95:64
+`define SMB_SQE_CDW3        127:96
+`define SMB_SQE_STC         408
+
 // PRCHK bits
 `define SMB_PRCHK_REF       0
 `define SMB_PRCHK_APP       1
@@ -186,6 +203,8 @@
 `define SMB_ST_GUARD_ERROR      11'h282
 `define SMB_ST_APPTAG_ERROR     11'h283
 `define SMB_ST_REFTAG_ERROR     11'h284
+`define SMB_ST_STORTAG_ERROR    11'h288
+`define SMB_ST_INVALID_PI       11'h181
 
 // Transfer record from smb_ctag to smb_h2d, smb_d2h and smb_dptr
 `define SMB_XF_TAG          9:0
@@ -202,12 +221,16 @@
 `define SMB_XF_PRP1         128:65
 `define SMB_XF_PRP2         192:129
 `define SMB_XF_MPTR         256:193
-`define SMB_XF_REFTAG       288:257
-`define SMB_XF_APPTAG       304:289
-`define SMB_XF_APPMASK      320:305
-`define SMB_XF_TOTAL        338:321
-`define SMB_XF_MS8          339
-`define SMB_XF_W            340
+`define SMB_XF_SRT          336:257
+`define SMB_XF_APPTAG       352:337
+`define SMB_XF_APPMASK      368:353
+`define SMB_XF_TOTAL        386:369
+`define SMB_XF_META         387
+`define SMB_XF_TUPLE16      388
+`define SMB_XF_PIF          390:389
+`define SMB_XF_STS          397:391
+`define SMB_XF_STC          398
+`define SMB_XF_W            399
 
 // Page request from smb_dptr
 `define SMB_PG_ADDR         63:0
@@ -231,6 +254,10 @@
 `define SMB_DESC_URGENT     30
 `define SMB_DESC_SLBA       95:32
 `define SMB_DESC_NLB        111:96
+`define SMB_DESC_META       112
+`define SMB_DESC_TUPLE16    113
+`define SMB_DESC_PIF        115:114
+`define SMB_DESC_STS        122:116
 `define SMB_DESC_BLOCKS     43:32
 `define SMB_DESC_STATUS     58:48
 `define SMB_DESC_SQID       39:32
@@ -292,9 +319,23 @@
 `define SMB_NS_SIZE         63:0
 `define SMB_NS_VALID        64
 `define SMB_NS_LBA4K        65
-`define SMB_NS_MS8          66
+`define SMB_NS_META         66
 `define SMB_NS_PITYPE       68:67
-`define SMB_NS_W            69
+`define SMB_NS_PIF          70:69
+`define SMB_NS_STS          77:71
+`define SMB_NS_TUPLE16      78
+`define SMB_NS_W            79
+
+// NS table format word (APB, offset +8 of an entry)
+`define SMB_NSF_VALID       0
+`define SMB_NSF_LBA4K       1
+`define SMB_NSF_MS          3:2
+`define SMB_NSF_PITYPE      5:4
+`define SMB_NSF_PIF         7:6
+`define SMB_NSF_STS         14:8
+`define SMB_MS_NONE         2'd0
+`define SMB_MS_8            2'd1
+`define SMB_MS_16           2'd2
 
 // BAR0 map (byte offsets)
 `define SMB_BAR_CAP_LO      16'h0000
