@@ -103,6 +103,18 @@ module smb_h2d (
     data_base_reg <= data_base;
   end
 
+  // Hold the readies low until the first cycle after reset
+  // The intake ready is a function of registers alone, so rst_n has no path to it.
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
   // Intake
   wire [`SMB_NSTREAM*3-1:0] alloc_ptr;
   wire [`SMB_NSTREAM*3-1:0] done_ptr;
@@ -114,6 +126,7 @@ module smb_h2d (
   wire                      in_pi;
   wire                      in_host;
   wire                      in_tuples;
+  wire                      in_tuple16;
   wire [               8:0] in_sectors;
   wire [    `SMB_BLK_W-1:0] in_blocks;
   wire [    `SMB_BLK_W-1:0] in_slot_blocks;
@@ -124,6 +137,7 @@ module smb_h2d (
   smb_h2d_intake u_intake (
       .clk              (clk),
       .rst_n            (rst_n),
+      .run              (run_reg),
       .qsc_stop         (qsc_stop),
       .qsc_clear        (qsc_clear),
       .urgent_active    (urgent_active),
@@ -150,6 +164,7 @@ module smb_h2d (
       .in_pi            (in_pi),
       .in_host          (in_host),
       .in_tuples        (in_tuples),
+      .in_tuple16       (in_tuple16),
       .in_sectors       (in_sectors),
       .in_blocks        (in_blocks),
       .in_slot_blocks   (in_slot_blocks),
@@ -194,6 +209,7 @@ module smb_h2d (
   wire [              `SMB_NSTREAM-1:0] s_commit;
   wire [              `SMB_NSTREAM-1:0] s_rollback;
   wire [              `SMB_NSTREAM-1:0] s_meta;
+  wire [              `SMB_NSTREAM-1:0] s_meta_high;
   wire [              `SMB_NSTREAM-1:0] s_meta_accept;
   wire [              `SMB_NSTREAM-1:0] s_meta_load;
   wire [              `SMB_NSTREAM-1:0] check_fail;
@@ -221,6 +237,7 @@ module smb_h2d (
       .start_bytes   (in_bytes),
       .start_host    (in_host),
       .start_lba4k   (walk_xfer[`SMB_XF_LBA4K]),
+      .start_tuple16 (in_tuple16),
       .stream_ready  (stream_ready),
       .s_open_failed (s_open_failed),
       .s_fail_valid  (s_fail_valid),
@@ -248,6 +265,7 @@ module smb_h2d (
       .s_fill        (s_fill),
       .s_complete    (s_complete),
       .s_meta        (s_meta),
+      .s_meta_high   (s_meta_high),
       .s_meta_accept (s_meta_accept),
       .s_meta_load   (s_meta_load),
       .s_commit      (s_commit),
@@ -266,14 +284,14 @@ module smb_h2d (
   );
 
   // Staging write side
-  wire                                write_valid;
-  wire [             `SMB_DATA_W-1:0] merged;
-  wire [           `SMB_STREAM_W-1:0] commit_stream;
-  wire [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_blocks;
-  wire [           `SMB_STREAM_W-1:0] load_stream;
-  wire [             `SMB_DATA_W-1:0] ram_rd_data;
-  wire                                ram_rd_en;
-  wire [       `SMB_STAGE_ADDR_W-1:0] ram_rd_addr;
+  wire                                  write_valid;
+  wire [               `SMB_DATA_W-1:0] merged;
+  wire [             `SMB_STREAM_W-1:0] commit_stream;
+  wire [`SMB_NSTREAM*2*`SMB_DATA_W-1:0] host_blocks;
+  wire [             `SMB_STREAM_W-1:0] load_stream;
+  wire [               `SMB_DATA_W-1:0] ram_rd_data;
+  wire                                  ram_rd_en;
+  wire [         `SMB_STAGE_ADDR_W-1:0] ram_rd_addr;
 
   smb_h2d_stage u_stage (
       .clk          (clk),
@@ -287,6 +305,7 @@ module smb_h2d (
       .s_fill       (s_fill),
       .s_complete   (s_complete),
       .s_meta       (s_meta),
+      .s_meta_high  (s_meta_high),
       .s_meta_accept(s_meta_accept),
       .s_meta_load  (s_meta_load),
       .s_commit     (s_commit),
@@ -308,7 +327,8 @@ module smb_h2d (
   wire [           `SMB_NSTREAM-1:0] meta_head_closed;
   wire [`SMB_NSTREAM*`SMB_TAG_W-1:0] meta_head_tag;
   wire [         `SMB_NSTREAM*9-1:0] meta_head_rem;
-  wire [         `SMB_NSTREAM*5-1:0] meta_head_block;
+  wire [         `SMB_NSTREAM*6-1:0] meta_head_block;
+  wire [           `SMB_NSTREAM-1:0] meta_head_tuple16;
   wire [         `SMB_NSTREAM*2-1:0] meta_head_slot;
   wire [         `SMB_NSTREAM*6-1:0] meta_head_end;
   wire [           `SMB_NSTREAM-1:0] head_valid;
@@ -355,6 +375,7 @@ module smb_h2d (
       .in_offset        (in_offset),
       .in_bytes         (in_bytes),
       .in_tuples        (in_tuples),
+      .in_tuple16       (in_tuple16),
       .in_sectors       (in_sectors),
       .in_blocks        (in_blocks),
       .in_slot_blocks   (in_slot_blocks),
@@ -378,6 +399,7 @@ module smb_h2d (
       .meta_head_tag    (meta_head_tag),
       .meta_head_rem    (meta_head_rem),
       .meta_head_block  (meta_head_block),
+      .meta_head_tuple16(meta_head_tuple16),
       .meta_head_slot   (meta_head_slot),
       .meta_head_end    (meta_head_end),
       .meta_take_valid  (meta_take_valid),
@@ -442,7 +464,11 @@ module smb_h2d (
       .start_lba4k   (walk_xfer[`SMB_XF_LBA4K]),
       .start_pitype  (walk_xfer[`SMB_XF_PITYPE]),
       .start_prchk   (walk_xfer[`SMB_XF_PRCHK]),
-      .start_reftag  (walk_xfer[`SMB_XF_REFTAG]),
+      .start_tuple16 (in_tuple16),
+      .start_pif     (walk_xfer[`SMB_XF_PIF]),
+      .start_sts     (walk_xfer[`SMB_XF_STS]),
+      .start_stc     (walk_xfer[`SMB_XF_STC]),
+      .start_srt     (walk_xfer[`SMB_XF_SRT]),
       .start_apptag  (walk_xfer[`SMB_XF_APPTAG]),
       .start_appmask (walk_xfer[`SMB_XF_APPMASK]),
       .write_valid   (write_valid),
@@ -463,6 +489,7 @@ module smb_h2d (
       .head_tag      (meta_head_tag),
       .head_rem      (meta_head_rem),
       .head_block    (meta_head_block),
+      .head_tuple16  (meta_head_tuple16),
       .head_slot     (meta_head_slot),
       .head_end      (meta_head_end),
       .take_valid    (meta_take_valid),

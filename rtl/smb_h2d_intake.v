@@ -5,6 +5,7 @@
 module smb_h2d_intake (
     input wire clk,
     input wire rst_n,
+    input wire run,
     input wire qsc_stop,
     input wire qsc_clear,
     input wire urgent_active,
@@ -41,6 +42,7 @@ module smb_h2d_intake (
     output wire                     in_pi,
     output wire                     in_host,
     output wire                     in_tuples,
+    output wire                     in_tuple16,
     output wire [              8:0] in_sectors,
     output wire [   `SMB_BLK_W-1:0] in_blocks,
     output wire [   `SMB_BLK_W-1:0] in_slot_blocks,
@@ -64,14 +66,23 @@ module smb_h2d_intake (
   wire in_urgent = in_xfer_reg[`SMB_XF_URGENT];
   assign in_bytes = in_xfer_reg[`SMB_XF_BYTES];
   assign in_pi = in_xfer_reg[`SMB_XF_PRACT] && (in_xfer_reg[`SMB_XF_PITYPE] != 2'd0);
-  wire in_ms8 = in_xfer_reg[`SMB_XF_MS8] || in_pi;
-  assign in_host = in_xfer_reg[`SMB_XF_MS8] && !in_move &&
+  wire in_meta = in_xfer_reg[`SMB_XF_META] || in_pi;
+  assign in_host = in_xfer_reg[`SMB_XF_META] && !in_move &&
       (!in_xfer_reg[`SMB_XF_PRACT] || (in_xfer_reg[`SMB_XF_PITYPE] == 2'd0));
   assign in_tuples = (in_pi || in_host) && !in_move;
   assign in_sectors = in_xfer_reg[`SMB_XF_LBA4K] ? {3'd0, in_bytes[17:12]} : in_bytes[17:9];
-  wire in_sectors_part = (in_sectors[2:0] != 3'd0);
-  wire [`SMB_BLK_W-1:0] in_tuple_blocks = {6'd0, in_sectors[8:3]} + {11'd0, in_sectors_part};
-  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_ms8 ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
+
+  // Size the metadata entry from the PI format, or from the namespace without PI
+  assign in_tuple16 = (in_xfer_reg[`SMB_XF_PITYPE] != 2'd0) ?
+      (in_xfer_reg[`SMB_XF_PIF] != `SMB_PIF_16) : in_xfer_reg[`SMB_XF_TUPLE16];
+
+  // Metadata blocks of eight or four entries
+  wire in_eighth_part = (in_sectors[2:0] != 3'd0);
+  wire in_quarter_part = (in_sectors[1:0] != 2'd0);
+  wire [`SMB_BLK_W-1:0] in_tuple_blocks = in_tuple16 ?
+      ({5'd0, in_sectors[8:2]} + {11'd0, in_quarter_part}) :
+      ({6'd0, in_sectors[8:3]} + {11'd0, in_eighth_part});
+  wire [`SMB_BLK_W-1:0] in_meta_blocks = in_meta ? in_tuple_blocks : {`SMB_BLK_W{1'b0}};
   wire [`SMB_BLK_W-1:0] in_data_blocks = in_bytes[17:6] + {11'd0, in_bytes[5:0] != 6'd0};
 
   // Slot blocks touched by a move at a dword offset
@@ -180,21 +191,9 @@ module smb_h2d_intake (
     end
   end
 
-  // Hold the intake closed until the first cycle after reset
-  // The ready is a function of registers alone, so rst_n has no path to it. The
-  // requester holds its valid low in a stop, so the stop is left out as well.
-  reg run_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_reg <= 1'b0;
-    end else begin
-      run_reg <= 1'b1;
-    end
-  end
-
   // Offer the intake from registers alone
-  assign h2dq_ready     = run_reg && (in_state_reg == IN_EMPTY);
+  // The requester holds its valid low in a stop, so the stop is left out of the ready.
+  assign h2dq_ready     = run && (in_state_reg == IN_EMPTY);
   assign crd_rsv_valid  = (in_state_reg == IN_RESERVE);
   assign crd_rsv_blocks = in_blocks;
   assign walk_valid     = (in_state_reg == IN_WALK);

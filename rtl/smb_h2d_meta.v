@@ -17,7 +17,11 @@ module smb_h2d_meta (
     input wire                     start_lba4k,
     input wire [              1:0] start_pitype,
     input wire [              2:0] start_prchk,
-    input wire [             31:0] start_reftag,
+    input wire                     start_tuple16,
+    input wire [   `SMB_PIF_W-1:0] start_pif,
+    input wire [   `SMB_STS_W-1:0] start_sts,
+    input wire                     start_stc,
+    input wire [   `SMB_SRT_W-1:0] start_srt,
     input wire [             15:0] start_apptag,
     input wire [             15:0] start_appmask,
 
@@ -29,9 +33,9 @@ module smb_h2d_meta (
     input wire [ `SMB_NSTREAM-1:0] discard,
 
     // Host metadata blocks, one per stream, and the beat that completes one
-    input wire                                load_valid,
-    input wire [           `SMB_STREAM_W-1:0] load_stream,
-    input wire [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_block,
+    input wire                                  load_valid,
+    input wire [             `SMB_STREAM_W-1:0] load_stream,
+    input wire [`SMB_NSTREAM*2*`SMB_DATA_W-1:0] host_block,
 
     // Check result of each stream's staging write two cycles back
     output wire [ `SMB_NSTREAM-1:0] check_fail,
@@ -46,7 +50,8 @@ module smb_h2d_meta (
     input wire [           `SMB_NSTREAM-1:0] head_closed,
     input wire [`SMB_NSTREAM*`SMB_TAG_W-1:0] head_tag,
     input wire [         `SMB_NSTREAM*9-1:0] head_rem,
-    input wire [         `SMB_NSTREAM*5-1:0] head_block,
+    input wire [         `SMB_NSTREAM*6-1:0] head_block,
+    input wire [           `SMB_NSTREAM-1:0] head_tuple16,
     input wire [         `SMB_NSTREAM*2-1:0] head_slot,
     input wire [         `SMB_NSTREAM*6-1:0] head_end,
 
@@ -74,7 +79,11 @@ module smb_h2d_meta (
   reg                     start_lba4k_reg;
   reg [              1:0] start_pitype_reg;
   reg [              2:0] start_prchk_reg;
-  reg [             31:0] start_reftag_reg;
+  reg                     start_tuple16_reg;
+  reg [   `SMB_PIF_W-1:0] start_pif_reg;
+  reg [   `SMB_STS_W-1:0] start_sts_reg;
+  reg                     start_stc_reg;
+  reg [   `SMB_SRT_W-1:0] start_srt_reg;
   reg [             15:0] start_apptag_reg;
   reg [             15:0] start_appmask_reg;
   reg                     write_valid_reg;
@@ -108,7 +117,11 @@ module smb_h2d_meta (
     start_lba4k_reg   <= start_lba4k;
     start_pitype_reg  <= start_pitype;
     start_prchk_reg   <= start_prchk;
-    start_reftag_reg  <= start_reftag;
+    start_tuple16_reg <= start_tuple16;
+    start_pif_reg     <= start_pif;
+    start_sts_reg     <= start_sts;
+    start_stc_reg     <= start_stc;
+    start_srt_reg     <= start_srt;
     start_apptag_reg  <= start_apptag;
     start_appmask_reg <= start_appmask;
     write_stream_reg  <= write_stream;
@@ -127,16 +140,21 @@ module smb_h2d_meta (
   reg [`SMB_NSTREAM-1:0] pi_en_reg;
   reg [`SMB_NSTREAM-1:0] host_reg;
   reg [`SMB_NSTREAM-1:0] lba4k_reg;
+  reg [`SMB_NSTREAM-1:0] tuple16_reg;
+  reg [`SMB_NSTREAM-1:0] stc_reg;
   reg [1:0] pitype_reg[0:`SMB_NSTREAM-1];
   reg [2:0] prchk_reg[0:`SMB_NSTREAM-1];
-  reg [31:0] reftag_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_PIF_W-1:0] pif_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_STS_W-1:0] sts_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_SRT_W-1:0] srt_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_SRT_W-1:0] srt_checkpoint_reg[0:`SMB_NSTREAM-1];
   reg [15:0] apptag_reg[0:`SMB_NSTREAM-1];
   reg [15:0] appmask_reg[0:`SMB_NSTREAM-1];
   reg [2:0] host_index_reg[0:`SMB_NSTREAM-1];
   reg [10:0] entry_reg[0:`SMB_NSTREAM-1];
   reg [10:0] entry_checkpoint_reg[0:`SMB_NSTREAM-1];
-  reg [15:0] guard_reg[0:`SMB_NSTREAM-1];
-  reg [15:0] guard_checkpoint_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_GUARD_W-1:0] guard_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_GUARD_W-1:0] guard_checkpoint_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_wr_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_boundary_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_rd_reg[0:`SMB_NSTREAM-1];
@@ -144,8 +162,10 @@ module smb_h2d_meta (
   // State after each staging write, kept until the stream commits or drops that beat
   reg [`SMB_STREAM_W-1:0] snap1_stream_reg;
   reg [10:0] snap1_entry_reg;
+  reg [`SMB_SRT_W-1:0] snap1_srt_reg;
   reg [10:0] snap2_entry_reg;
-  reg [15:0] snap2_guard_reg;
+  reg [`SMB_SRT_W-1:0] snap2_srt_reg;
+  reg [`SMB_GUARD_W-1:0] snap2_guard_reg;
   reg [5:0] snap2_tuple_reg;
   reg [`SMB_STREAM_W-1:0] snap2_stream_reg;
 
@@ -154,28 +174,46 @@ module smb_h2d_meta (
   wire pi_write = write_valid_reg && pi_en_reg[stream_in];
   wire [5:0] sector_mask = lba4k_reg[stream_in] ? 6'd63 : 6'd7;
   wire [5:0] entry_in_sector = entry_reg[stream_in][5:0] & sector_mask;
-  wire [7:0] sector = lba4k_reg[stream_in] ? {3'd0, entry_reg[stream_in][10:6]} : entry_reg[stream_in][10:3];
-  wire [            31:0] sector_reftag = (pitype_reg[stream_in] == 2'd3) ? reftag_reg[stream_in] :
-      reftag_reg[stream_in] + {24'd0, sector};
+  wire sector_end = entry_in_sector == sector_mask;
+
+  // Step the expected field at each sector end, except for type 3
+  wire [`SMB_SRT_W-1:0] srt_in = srt_reg[stream_in];
+  wire [`SMB_SRT_W-1:0] srt_step;
+  wire [`SMB_SRT_W-1:0] ref_mask;
+  wire [`SMB_SRT_W-1:0] st_mask;
+  wire srt_advance = pi_write && sector_end && (pitype_reg[stream_in] != 2'd3);
+  wire [`SMB_SRT_W-1:0] srt_after = srt_advance ? srt_step : srt_in;
+
+  smb_pi_field u_field (
+      .pif     (pif_reg[stream_in]),
+      .sts     (sts_reg[stream_in]),
+      .srt     (srt_in),
+      .ref_mask(ref_mask),
+      .st_mask (st_mask),
+      .srt_next(srt_step)
+  );
 
   wire pi_out_valid;
   wire pi_out_last;
-  wire [15:0] pi_out_guard;
-  wire [63:0] pi_out_tuple;
+  wire [`SMB_GUARD_W-1:0] pi_out_guard;
+  wire [`SMB_TUPLE_W-1:0] pi_out_tuple;
   wire [7:0] pi_out_user;
   wire [`SMB_DATA_W-1:0] pi_out_data;
   wire pi_guard_err;
   wire pi_app_err;
   wire pi_ref_err;
+  wire pi_st_err;
   wire [2:0] stream_out = pi_out_user[2:0];
 
   // Forward the guard of a beat still in the engine
-  wire [15:0] guard_in = (pi_out_valid && (stream_out == stream_in)) ? pi_out_guard : guard_reg[stream_in];
+  wire [`SMB_GUARD_W-1:0] guard_in = (pi_out_valid && (stream_out == stream_in)) ? pi_out_guard :
+      guard_reg[stream_in];
 
-  // Host tuple of the sector, from the stream's block
-  wire [`SMB_DATA_W-1:0] host_block_in = host_block[{stream_in, 9'd0}+:`SMB_DATA_W];
-  wire [63:0] host_tuple = host_block_in[{host_index_reg[stream_in], 6'd0}+:64];
-  wire sector_end = entry_in_sector == sector_mask;
+  // Host entry of the sector, from the stream's 128-byte block
+  wire [2*`SMB_DATA_W-1:0] host_pair = host_block[{stream_in, 10'd0}+:2*`SMB_DATA_W];
+  wire [2:0] host_index = host_index_reg[stream_in];
+  wire [`SMB_TUPLE_W-1:0] host_tuple = tuple16_reg[stream_in] ?
+      host_pair[{host_index, 7'd0}+:`SMB_TUPLE_W] : {64'd0, host_pair[{1'b0, host_index, 6'd0}+:64]};
 
   smb_pi #(
       .USER_W    (8),
@@ -190,11 +228,14 @@ module smb_h2d_meta (
       .in_guard     (guard_in),
       .in_check     (host_reg[stream_in]),
       .in_tuple     (host_tuple),
-      .in_reftag    (sector_reftag),
+      .in_srt       (srt_in),
       .in_apptag    (apptag_reg[stream_in]),
       .in_appmask   (appmask_reg[stream_in]),
       .in_pitype    (pitype_reg[stream_in]),
+      .in_pif       (pif_reg[stream_in]),
+      .in_sts       (sts_reg[stream_in]),
       .in_prchk     (prchk_reg[stream_in]),
+      .in_stc       (stc_reg[stream_in]),
       .in_user      ({5'd0, stream_in}),
       .out_valid    (pi_out_valid),
       .out_data     (pi_out_data),
@@ -204,11 +245,12 @@ module smb_h2d_meta (
       .out_guard_err(pi_guard_err),
       .out_app_err  (pi_app_err),
       .out_ref_err  (pi_ref_err),
+      .out_st_err   (pi_st_err),
       .out_user     (pi_out_user)
   );
 
-  // Failed checks, guard first
-  wire check_any = pi_out_valid && (pi_guard_err || pi_app_err || pi_ref_err);
+  // Failed checks, guard first and storage tag last
+  wire check_any = pi_out_valid && (pi_guard_err || pi_app_err || pi_ref_err || pi_st_err);
   genvar f;
   generate
     for (f = 0; f < `SMB_NSTREAM; f = f + 1) begin : g_fail
@@ -216,17 +258,17 @@ module smb_h2d_meta (
     end
   endgenerate
   assign check_status = pi_guard_err ? `SMB_ST_GUARD_ERROR :
-      pi_app_err ? `SMB_ST_APPTAG_ERROR : `SMB_ST_REFTAG_ERROR;
+      pi_app_err ? `SMB_ST_APPTAG_ERROR : pi_ref_err ? `SMB_ST_REFTAG_ERROR : `SMB_ST_STORTAG_ERROR;
 
   // Tuples of finished sectors, 32 per stream
-  wire        tuple_write = pi_out_valid && pi_out_last;
-  wire        ram_rd_en;
-  wire [ 7:0] ram_rd_addr;
-  wire [63:0] ram_rd_data;
+  wire                    tuple_write = pi_out_valid && pi_out_last;
+  wire                    ram_rd_en;
+  wire [             7:0] ram_rd_addr;
+  wire [`SMB_TUPLE_W-1:0] ram_rd_data;
 
   smb_ram_1r1w #(
       .DEPTH (256),
-      .WIDTH (64),
+      .WIDTH (`SMB_TUPLE_W),
       .ADDR_W(8)
   ) u_tuples (
       .clk    (clk),
@@ -242,6 +284,7 @@ module smb_h2d_meta (
   reg     [             1:0] block_state_reg;
   reg     [             2:0] block_stream_reg;
   reg     [             4:0] block_slot_reg;
+  reg                        block_tuple16_reg;
   reg     [             3:0] block_count_reg;
   reg     [             3:0] block_read_reg;
   reg     [             3:0] block_fill_reg;
@@ -252,14 +295,18 @@ module smb_h2d_meta (
   reg     [`SMB_NSTREAM-1:0] meta_req;
   reg     [             3:0] need              [0:`SMB_NSTREAM-1];
   reg     [             5:0] avail;
-  reg     [ `SMB_TAG_W+10:0] slot_addr         [0:`SMB_NSTREAM-1];
+  reg     [ `SMB_TAG_W+11:0] slot_addr         [0:`SMB_NSTREAM-1];
   integer                    s;
 
   always @(*) begin
     for (s = 0; s < `SMB_NSTREAM; s = s + 1) begin
       avail = tuple_boundary_reg[s] - tuple_rd_reg[s];
-      need[s] = (head_rem[s*9+:9] < 9'd8) ? head_rem[s*9+:4] : 4'd8;
-      slot_addr[s] = {head_tag[s*`SMB_TAG_W+:`SMB_TAG_W], head_block[s*5+:5], 6'd0};
+      if (head_tuple16[s]) begin
+        need[s] = (head_rem[s*9+:9] < 9'd4) ? head_rem[s*9+:4] : 4'd4;
+      end else begin
+        need[s] = (head_rem[s*9+:9] < 9'd8) ? head_rem[s*9+:4] : 4'd8;
+      end
+      slot_addr[s] = {head_tag[s*`SMB_TAG_W+:`SMB_TAG_W], head_block[s*6+:6], 6'd0};
       meta_req[s] = head_valid[s] && (head_failed[s] ? head_closed[s] : ({2'd0, need[s]} <= avail));
     end
   end
@@ -292,12 +339,14 @@ module smb_h2d_meta (
   assign ram_rd_en   = (block_state_reg == BLOCK_READ) && (block_read_reg != block_count_reg);
   assign ram_rd_addr = {block_stream_reg, tuple_rd_reg[block_stream_reg][4:0]};
 
-  // Byte enables for the tuples present
+  // Byte enables for the entries present, in quadwords
   reg     [`SMB_STRB_W-1:0] strb;
+  reg     [            3:0] lane_entry;
   integer                   lane;
   always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      strb[lane*8+:8] = (lane[3:0] < block_count_reg) ? 8'hff : 8'h00;
+      lane_entry = block_tuple16_reg ? {2'd0, lane[2:1]} : {1'b0, lane[2:0]};
+      strb[lane*8+:8] = (lane_entry < block_count_reg) ? 8'hff : 8'h00;
     end
   end
 
@@ -312,6 +361,7 @@ module smb_h2d_meta (
       block_state_reg   <= BLOCK_IDLE;
       block_stream_reg  <= 3'd0;
       block_slot_reg    <= 5'd0;
+      block_tuple16_reg <= 1'b0;
       block_count_reg   <= 4'd0;
       block_read_reg    <= 4'd0;
       block_fill_reg    <= 4'd0;
@@ -325,10 +375,11 @@ module smb_h2d_meta (
             block_state_reg <= BLOCK_READ;
             block_stream_reg <= pick_idx;
             block_slot_reg <= {pick_idx, head_slot[pick_idx*2+:2]};
+            block_tuple16_reg <= head_tuple16[pick_idx];
             block_count_reg <= need[pick_idx];
             block_read_reg <= 4'd0;
             block_fill_reg <= 4'd0;
-            block_addr_reg <= meta_base + {{(`SMB_DADDR_W - `SMB_TAG_W - 11) {1'b0}}, slot_addr[pick_idx]};
+            block_addr_reg <= meta_base + {{(`SMB_DADDR_W - `SMB_TAG_W - 12) {1'b0}}, slot_addr[pick_idx]};
           end
         end
         BLOCK_READ: begin
@@ -356,18 +407,22 @@ module smb_h2d_meta (
     end
   end
 
-  // Place each tuple in its lane, not reset
+  // Place each entry in its lanes, not reset
   always @(posedge clk) begin
     if ((block_state_reg == BLOCK_READ) && block_pending_reg) begin
-      block_data_reg[{block_fill_reg[2:0], 6'd0}+:64] <= ram_rd_data;
+      if (block_tuple16_reg) begin
+        block_data_reg[{block_fill_reg[1:0], 7'd0}+:`SMB_TUPLE_W] <= ram_rd_data;
+      end else begin
+        block_data_reg[{block_fill_reg[2:0], 6'd0}+:64] <= ram_rd_data[63:0];
+      end
     end
   end
 
   // Values of this cycle, with the engine output folded in
-  reg     [10:0] entry_next  [0:`SMB_NSTREAM-1];
-  reg     [15:0] guard_now   [0:`SMB_NSTREAM-1];
-  reg     [ 5:0] tuple_wr_now[0:`SMB_NSTREAM-1];
-  integer        n;
+  reg     [            10:0] entry_next  [0:`SMB_NSTREAM-1];
+  reg     [`SMB_GUARD_W-1:0] guard_now   [0:`SMB_NSTREAM-1];
+  reg     [             5:0] tuple_wr_now[0:`SMB_NSTREAM-1];
+  integer                    n;
 
   always @(*) begin
     for (n = 0; n < `SMB_NSTREAM; n = n + 1) begin
@@ -384,23 +439,30 @@ module smb_h2d_meta (
       pi_en_reg        <= {`SMB_NSTREAM{1'b0}};
       host_reg         <= {`SMB_NSTREAM{1'b0}};
       lba4k_reg        <= {`SMB_NSTREAM{1'b0}};
+      tuple16_reg      <= {`SMB_NSTREAM{1'b0}};
+      stc_reg          <= {`SMB_NSTREAM{1'b0}};
       snap1_stream_reg <= 3'd0;
       snap1_entry_reg  <= 11'd0;
+      snap1_srt_reg    <= {`SMB_SRT_W{1'b0}};
       snap2_stream_reg <= 3'd0;
       snap2_entry_reg  <= 11'd0;
-      snap2_guard_reg  <= 16'd0;
+      snap2_srt_reg    <= {`SMB_SRT_W{1'b0}};
+      snap2_guard_reg  <= {`SMB_GUARD_W{1'b0}};
       snap2_tuple_reg  <= 6'd0;
       for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
         pitype_reg[k]           <= 2'd0;
         prchk_reg[k]            <= 3'd0;
-        reftag_reg[k]           <= 32'd0;
+        pif_reg[k]              <= `SMB_PIF_16;
+        sts_reg[k]              <= {`SMB_STS_W{1'b0}};
+        srt_reg[k]              <= {`SMB_SRT_W{1'b0}};
+        srt_checkpoint_reg[k]   <= {`SMB_SRT_W{1'b0}};
         apptag_reg[k]           <= 16'd0;
         appmask_reg[k]          <= 16'd0;
         host_index_reg[k]       <= 3'd0;
         entry_reg[k]            <= 11'd0;
         entry_checkpoint_reg[k] <= 11'd0;
-        guard_reg[k]            <= 16'd0;
-        guard_checkpoint_reg[k] <= 16'd0;
+        guard_reg[k]            <= {`SMB_GUARD_W{1'b0}};
+        guard_checkpoint_reg[k] <= {`SMB_GUARD_W{1'b0}};
         tuple_wr_reg[k]         <= 6'd0;
         tuple_boundary_reg[k]   <= 6'd0;
         tuple_rd_reg[k]         <= 6'd0;
@@ -410,8 +472,10 @@ module smb_h2d_meta (
       // comes two cycles after its staging write, with the snapshot of that write.
       snap1_stream_reg <= stream_in;
       snap1_entry_reg  <= entry_next[stream_in];
+      snap1_srt_reg    <= srt_after;
       snap2_stream_reg <= snap1_stream_reg;
       snap2_entry_reg  <= snap1_entry_reg;
+      snap2_srt_reg    <= snap1_srt_reg;
       snap2_guard_reg  <= guard_now[snap1_stream_reg];
       snap2_tuple_reg  <= tuple_wr_now[snap1_stream_reg];
 
@@ -421,8 +485,12 @@ module smb_h2d_meta (
         tuple_wr_reg[k] <= tuple_wr_now[k];
 
         // Move the checkpoint with the boundary
+        if (srt_advance && (stream_in == k[2:0])) begin
+          srt_reg[k] <= srt_step;
+        end
         if (commit_reg[k]) begin
           entry_checkpoint_reg[k] <= snap2_entry_reg;
+          srt_checkpoint_reg[k]   <= snap2_srt_reg;
           guard_checkpoint_reg[k] <= snap2_guard_reg;
           tuple_boundary_reg[k]   <= snap2_tuple_reg;
         end
@@ -430,6 +498,7 @@ module smb_h2d_meta (
         // Restore on rollback or stop
         if (discard_reg[k]) begin
           entry_reg[k] <= commit_reg[k] ? snap2_entry_reg : entry_checkpoint_reg[k];
+          srt_reg[k] <= commit_reg[k] ? snap2_srt_reg : srt_checkpoint_reg[k];
           guard_reg[k] <= commit_reg[k] ? snap2_guard_reg : guard_checkpoint_reg[k];
           tuple_wr_reg[k] <= commit_reg[k] ? snap2_tuple_reg : tuple_boundary_reg[k];
         end
@@ -455,9 +524,14 @@ module smb_h2d_meta (
           pi_en_reg[k]            <= start_pi_reg || start_host_reg;
           host_reg[k]             <= start_host_reg;
           lba4k_reg[k]            <= start_lba4k_reg;
+          tuple16_reg[k]          <= start_tuple16_reg;
+          stc_reg[k]              <= start_stc_reg;
           pitype_reg[k]           <= start_pitype_reg;
           prchk_reg[k]            <= start_prchk_reg;
-          reftag_reg[k]           <= start_reftag_reg;
+          pif_reg[k]              <= start_pif_reg;
+          sts_reg[k]              <= start_sts_reg;
+          srt_reg[k]              <= start_srt_reg;
+          srt_checkpoint_reg[k]   <= start_srt_reg;
           apptag_reg[k]           <= start_apptag_reg;
           appmask_reg[k]          <= start_appmask_reg;
           entry_reg[k]            <= 11'd0;
@@ -479,6 +553,6 @@ module smb_h2d_meta (
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, pi_out_data, pi_out_user[7:3], pick_grant, snap2_stream_reg};
+  wire unused_ok = &{1'b0, pi_out_data, pi_out_user[7:3], pick_grant, snap2_stream_reg, ref_mask, st_mask};
 
 endmodule

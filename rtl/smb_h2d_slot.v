@@ -24,6 +24,7 @@ module smb_h2d_slot (
     input wire [ `SMB_BYTES_W-1:0] in_offset,
     input wire [ `SMB_BYTES_W-1:0] in_bytes,
     input wire                     in_tuples,
+    input wire                     in_tuple16,
     input wire [              8:0] in_sectors,
     input wire [   `SMB_BLK_W-1:0] in_blocks,
     input wire [   `SMB_BLK_W-1:0] in_slot_blocks,
@@ -52,7 +53,8 @@ module smb_h2d_slot (
     output wire [           `SMB_NSTREAM-1:0] meta_head_closed,
     output wire [`SMB_NSTREAM*`SMB_TAG_W-1:0] meta_head_tag,
     output wire [         `SMB_NSTREAM*9-1:0] meta_head_rem,
-    output wire [         `SMB_NSTREAM*5-1:0] meta_head_block,
+    output wire [         `SMB_NSTREAM*6-1:0] meta_head_block,
+    output wire [           `SMB_NSTREAM-1:0] meta_head_tuple16,
     output wire [         `SMB_NSTREAM*2-1:0] meta_head_slot,
     output wire [         `SMB_NSTREAM*6-1:0] meta_head_end,
     input  wire                               meta_take_valid,
@@ -129,7 +131,8 @@ module smb_h2d_slot (
   reg [`SMB_BLK_W-1:0] slot_used_reg[0:NSLOT-1];
   reg [NSLOT-1:0] slot_meta_drained_reg;
   reg [8:0] slot_meta_rem_reg[0:NSLOT-1];
-  reg [4:0] slot_meta_block_reg[0:NSLOT-1];
+  reg [5:0] slot_meta_block_reg[0:NSLOT-1];
+  reg [NSLOT-1:0] slot_tuple16_reg;
   reg [5:0] slot_meta_end_reg[0:NSLOT-1];
 
   reg [2:0] alloc_ptr_reg[0:`SMB_NSTREAM-1];
@@ -152,7 +155,7 @@ module smb_h2d_slot (
 
   // Flatten the slot fields that the heads read
   localparam DRAIN_FIELD_W = 48;
-  localparam META_FIELD_W = 20;
+  localparam META_FIELD_W = 22;
 
   wire [   NSLOT*`SMB_TAG_W-1:0] slot_tags;
   wire [NSLOT*DRAIN_FIELD_W-1:0] slot_drain_fields;
@@ -168,7 +171,7 @@ module smb_h2d_slot (
         slot_end_reg[n], slot_off_reg[n], slot_rem_reg[n], slot_lo_reg[n], slot_hi_reg[n]
       };
       assign slot_meta_fields[n*META_FIELD_W+:META_FIELD_W] = {
-        slot_meta_rem_reg[n], slot_meta_block_reg[n], slot_meta_end_reg[n]
+        slot_meta_rem_reg[n], slot_meta_block_reg[n], slot_meta_end_reg[n], slot_tuple16_reg[n]
       };
     end
     for (n = 0; n < `SMB_NSTREAM; n = n + 1) begin : g_ptr
@@ -225,7 +228,7 @@ module smb_h2d_slot (
   generate
     for (n = 0; n < `SMB_NSTREAM; n = n + 1) begin : g_head
       assign {
-        meta_head_rem[n*9+:9], meta_head_block[n*5+:5], meta_head_end[n*6+:6]
+        meta_head_rem[n*9+:9], meta_head_block[n*6+:6], meta_head_end[n*6+:6], meta_head_tuple16[n]
       } = meta_head_fields[n*META_FIELD_W+:META_FIELD_W];
       assign {
         head_end[n*7+:7], head_off[n*17+:17], head_rem[n*12+:12], head_lo[n*6+:6], head_hi[n*6+:6]
@@ -390,6 +393,7 @@ module smb_h2d_slot (
     if (!rst_n || qsc_clear) begin
       slot_valid_reg   <= {NSLOT{1'b0}};
       slot_move_reg    <= {NSLOT{1'b0}};
+      slot_tuple16_reg <= {NSLOT{1'b0}};
       slot_closed_reg  <= {NSLOT{1'b0}};
       slot_failed_reg  <= {NSLOT{1'b0}};
       slot_drained_reg <= {NSLOT{1'b0}};
@@ -401,7 +405,7 @@ module smb_h2d_slot (
         slot_lo_reg[k]         <= 6'd0;
         slot_hi_reg[k]         <= 6'd0;
         slot_meta_rem_reg[k]   <= 9'd0;
-        slot_meta_block_reg[k] <= 5'd0;
+        slot_meta_block_reg[k] <= 6'd0;
       end
       slot_meta_drained_reg <= {NSLOT{1'b0}};
       for (k = 0; k < `SMB_NSTREAM; k = k + 1) begin
@@ -439,7 +443,8 @@ module smb_h2d_slot (
         slot_drained_reg[start_slot]      <= (in_bytes == {`SMB_BYTES_W{1'b0}});
         slot_used_reg[start_slot]         <= {`SMB_BLK_W{1'b0}};
         slot_meta_rem_reg[start_slot]     <= in_tuples ? in_sectors : 9'd0;
-        slot_meta_block_reg[start_slot]   <= 5'd0;
+        slot_meta_block_reg[start_slot]   <= 6'd0;
+        slot_tuple16_reg[start_slot]      <= in_tuple16;
         slot_meta_drained_reg[start_slot] <= !in_tuples || (in_sectors == 9'd0);
         alloc_ptr_reg[in_stream]          <= alloc_ptr_reg[in_stream] + 3'd1;
       end
@@ -485,7 +490,7 @@ module smb_h2d_slot (
           slot_meta_drained_reg[meta_take_slot] <= 1'b1;
         end else begin
           slot_meta_rem_reg[meta_take_slot]   <= slot_meta_rem_reg[meta_take_slot] - {5'd0, meta_take_count};
-          slot_meta_block_reg[meta_take_slot] <= slot_meta_block_reg[meta_take_slot] + 5'd1;
+          slot_meta_block_reg[meta_take_slot] <= slot_meta_block_reg[meta_take_slot] + 6'd1;
           if (slot_meta_rem_reg[meta_take_slot] == {5'd0, meta_take_count}) begin
             slot_meta_drained_reg[meta_take_slot] <= 1'b1;
           end

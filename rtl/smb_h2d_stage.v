@@ -18,17 +18,18 @@ module smb_h2d_stage (
     input wire [`SMB_NSTREAM*6-1:0] s_fill,
     input wire [  `SMB_NSTREAM-1:0] s_complete,
     input wire [  `SMB_NSTREAM-1:0] s_meta,
+    input wire [  `SMB_NSTREAM-1:0] s_meta_high,
     input wire [  `SMB_NSTREAM-1:0] s_meta_accept,
     input wire [  `SMB_NSTREAM-1:0] s_meta_load,
     input wire [  `SMB_NSTREAM-1:0] s_commit,
     input wire [  `SMB_NSTREAM-1:0] s_rollback,
 
     // Staging writes and host metadata blocks
-    output wire                                write_valid,
-    output wire [             `SMB_DATA_W-1:0] merged,
-    output wire [           `SMB_STREAM_W-1:0] commit_stream,
-    output reg  [`SMB_NSTREAM*`SMB_DATA_W-1:0] host_blocks,
-    output reg  [           `SMB_STREAM_W-1:0] load_stream,
+    output wire                                  write_valid,
+    output wire [               `SMB_DATA_W-1:0] merged,
+    output wire [             `SMB_STREAM_W-1:0] commit_stream,
+    output reg  [`SMB_NSTREAM*2*`SMB_DATA_W-1:0] host_blocks,
+    output reg  [             `SMB_STREAM_W-1:0] load_stream,
 
     // Staging reads
     input  wire                         ram_rd_en,
@@ -39,9 +40,13 @@ module smb_h2d_stage (
   // Align and stage the beat, or gather it into the stream's metadata block
   reg [`SMB_DATA_W-1:0] carry_reg[0:`SMB_NSTREAM-1];
   reg [`SMB_DATA_W-1:0] checkpoint_reg[0:`SMB_NSTREAM-1];
-  reg [`SMB_DATA_W-1:0] host_block_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_DATA_W-1:0] host_low_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_DATA_W-1:0] host_high_reg[0:`SMB_NSTREAM-1];
   wire beat_accepted = s_accept[beat_stream];
   wire beat_meta = s_meta[beat_stream];
+  wire beat_meta_high = s_meta_high[beat_stream];
+  wire [`SMB_DATA_W-1:0] host_block = beat_meta_high ? host_high_reg[beat_stream] :
+      host_low_reg[beat_stream];
   wire [5:0] beat_fill_level = s_fill[beat_stream*6+:6];
   wire [5:0] beat_shift = beat_fill_level - s_lo[beat_stream*6+:6];
   wire [`SMB_DATA_W-1:0] rotated;
@@ -50,7 +55,7 @@ module smb_h2d_stage (
   smb_h2d_rotate u_rotate (
       .beat_data   (beat_data),
       .shift       (beat_shift),
-      .carry_data  (beat_meta ? host_block_reg[beat_stream] : carry_reg[beat_stream]),
+      .carry_data  (beat_meta ? host_block : carry_reg[beat_stream]),
       .fill        (beat_fill_level),
       .rotated_data(rotated),
       .merged_data (merged)
@@ -74,8 +79,17 @@ module smb_h2d_stage (
     if (beat_valid && beat_accepted) begin
       carry_reg[beat_stream] <= carry_next;
     end
+    // Fill the 128-byte host block by its fill level
+    // Below 64 the merge goes to the low half and the rotated beat to the high half, which
+    // catches the bytes that wrap past lane 63. The high half's lanes above them are
+    // written again by the next beat.
     if (beat_valid && s_meta_accept[beat_stream]) begin
-      host_block_reg[beat_stream] <= merged;
+      if (beat_meta_high) begin
+        host_high_reg[beat_stream] <= merged;
+      end else begin
+        host_low_reg[beat_stream]  <= merged;
+        host_high_reg[beat_stream] <= rotated;
+      end
     end
     if (s_commit[carry2_stream_reg]) begin
       checkpoint_reg[carry2_stream_reg] <= carry2_data_reg;
@@ -93,7 +107,7 @@ module smb_h2d_stage (
   always @(*) begin
     load_stream = 3'd0;
     for (b = 0; b < `SMB_NSTREAM; b = b + 1) begin
-      host_blocks[b*`SMB_DATA_W+:`SMB_DATA_W] = host_block_reg[b];
+      host_blocks[b*2*`SMB_DATA_W+:2*`SMB_DATA_W] = {host_high_reg[b], host_low_reg[b]};
       if (s_meta_load[b]) begin
         load_stream = b[2:0];
       end

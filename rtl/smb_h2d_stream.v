@@ -18,6 +18,7 @@ module smb_h2d_stream #(
     input  wire [ `SMB_BYTES_W-1:0] start_bytes,
     input  wire                     start_host,
     input  wire                     start_lba4k,
+    input  wire                     start_tuple16,
     input  wire                     open_failed,
     output wire                     fail_valid,
     output wire [`SMB_STATUS_W-1:0] fail_status,
@@ -46,6 +47,7 @@ module smb_h2d_stream #(
     output wire [      5:0] beat_fill,
     output wire             beat_complete,
     output wire             beat_meta,
+    output wire             beat_meta_high,
     output wire             meta_accept,
     output wire             meta_load,
     output wire             beat_commit,
@@ -91,9 +93,10 @@ module smb_h2d_stream #(
   // Host metadata of the command
   reg host_reg;
   reg lba4k_reg;
+  reg tuple16_reg;
   reg [`SMB_HADDR_W-1:0] meta_base_reg;
   reg [`SMB_BYTES_W-1:0] pos_tail_reg;
-  reg [5:0] meta_fill_reg;
+  reg [6:0] meta_fill_reg;
 
   // Page records since the boundary
   reg [`SMB_HADDR_W-1:0] page_addr_reg[0:NPAGE-1];
@@ -166,6 +169,13 @@ module smb_h2d_stream #(
   wire [8:0] pg_end_sector = lba4k_reg ? {3'd0, pg_end_pos[17:12]} : pg_end_pos[17:9];
   wire [8:0] pg_entries = pg_end_sector - pg_first_sector;
 
+  // Entries of the next page to load, 8 or 16 bytes each
+  wire [1:0] load_page = page_issue_reg[1:0];
+  wire [`SMB_HADDR_W-1:0] load_meta_offset = tuple16_reg ?
+      {51'd0, page_sector_reg[load_page], 4'd0} : {52'd0, page_sector_reg[load_page], 3'd0};
+  wire [`SMB_PGLEN_W-1:0] load_meta_len = tuple16_reg ?
+      {5'd0, page_entries_reg[load_page], 4'd0} : {6'd0, page_entries_reg[load_page], 3'd0};
+
   // Read candidate
   wire [12:0] page_left = {3'd0, MAX_READ} - {4'd0, issue_addr_reg[8:0]};
   wire [12:0] len_page = (issue_left_reg < page_left) ? issue_left_reg : page_left;
@@ -220,8 +230,8 @@ module smb_h2d_stream #(
   wire [5:0] hi = head_end ? queue_last_reg[head] : 6'd63;
   wire [6:0] count = {1'b0, hi} - {1'b0, lo} + 7'd1;
   wire [6:0] sum = {1'b0, fill_reg} + count;
-  wire [5:0] meta_fill = (queue_meta_first_reg[head] && head_first) ? 6'd0 : meta_fill_reg;
-  wire [6:0] meta_sum = {1'b0, meta_fill} + count;
+  wire [6:0] meta_fill = (queue_meta_first_reg[head] && head_first) ? 7'd0 : meta_fill_reg;
+  wire [7:0] meta_sum = {1'b0, meta_fill} + {1'b0, count};
   wire [1:0] head_page = queue_page_reg[head];
   wire head_page_end = head_end && queue_page_end_reg[head];
   wire head_cmd_last = head_page_end && page_last_reg[head_page];
@@ -257,9 +267,10 @@ module smb_h2d_stream #(
   assign beat_write = clean_data && entry_done;
   assign beat_entry = wr_ptr_reg[SEG_W-1:0];
   assign beat_lo = lo;
-  assign beat_fill = head_meta ? meta_fill : fill_reg;
+  assign beat_fill = head_meta ? meta_fill[5:0] : fill_reg;
   assign beat_complete = sum[6];
   assign beat_meta = head_meta;
+  assign beat_meta_high = meta_fill[6];
   assign meta_accept = clean_meta;
   assign meta_load = clean_meta && head_end && queue_meta_end_reg[head];
   assign beat_commit = commit;
@@ -295,7 +306,7 @@ module smb_h2d_stream #(
     span[9],
     len_full[12:10],
     start_bytes[`SMB_BYTES_W-1:POS_W],
-    meta_sum[6],
+    meta_sum[7],
     pg_entries[8:4]
   };
 
@@ -312,9 +323,10 @@ module smb_h2d_stream #(
       seen_last_reg        <= 1'b0;
       host_reg             <= 1'b0;
       lba4k_reg            <= 1'b0;
+      tuple16_reg          <= 1'b0;
       meta_base_reg        <= {`SMB_HADDR_W{1'b0}};
       pos_tail_reg         <= {`SMB_BYTES_W{1'b0}};
-      meta_fill_reg        <= 6'd0;
+      meta_fill_reg        <= 7'd0;
       page_head_reg        <= 3'd0;
       page_issue_reg       <= 3'd0;
       page_tail_reg        <= 3'd0;
@@ -362,6 +374,7 @@ module smb_h2d_stream #(
         end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[POS_W-1:0];
         host_reg            <= start_host;
         lba4k_reg           <= start_lba4k;
+        tuple16_reg         <= start_tuple16;
         pos_tail_reg        <= {`SMB_BYTES_W{1'b0}};
         page_head_reg       <= 3'd0;
         page_issue_reg      <= 3'd0;
@@ -388,12 +401,11 @@ module smb_h2d_stream #(
       // Load the next page to cut into reads, its metadata entries first
       if (!issue_loaded_reg && (page_issue_reg != page_tail_reg) && active) begin
         issue_loaded_reg <= 1'b1;
-        if (host_reg && !issue_meta_done_reg &&
-            (page_entries_reg[page_issue_reg[1:0]] != 4'd0)) begin
+        if (host_reg && !issue_meta_done_reg && (page_entries_reg[load_page] != 4'd0)) begin
           issue_meta_reg <= 1'b1;
           issue_meta_first_reg <= 1'b1;
-          issue_addr_reg <= meta_base_reg + {52'd0, page_sector_reg[page_issue_reg[1:0]], 3'd0};
-          issue_left_reg <= {6'd0, page_entries_reg[page_issue_reg[1:0]], 3'd0};
+          issue_addr_reg <= meta_base_reg + load_meta_offset;
+          issue_left_reg <= load_meta_len;
         end else begin
           issue_meta_reg <= 1'b0;
           issue_addr_reg <= page_addr_reg[page_issue_reg[1:0]];
@@ -427,7 +439,7 @@ module smb_h2d_stream #(
         fill_reg   <= sum[5:0];
       end
       if (clean_meta) begin
-        meta_fill_reg <= meta_sum[5:0];
+        meta_fill_reg <= meta_sum[6:0];
       end
       if (clean) begin
         if (head_end) begin
