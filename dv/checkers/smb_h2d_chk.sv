@@ -66,7 +66,11 @@ module smb_h2d_chk (
     input logic [`SMB_NSTREAM-1:0] s_meta_accept,
     input logic [`SMB_NSTREAM-1:0] s_meta_load,
     input logic [`SMB_NSTREAM-1:0] s_accept,
-    input logic [             2:0] commit_stream
+    input logic [             2:0] commit_stream,
+
+    // Tuple checks
+    input logic                    write_valid,
+    input logic [`SMB_NSTREAM-1:0] check_fail
 );
 
   // Nothing accepted in the cycle after a reset edge
@@ -203,6 +207,17 @@ module smb_h2d_chk (
   a_commit_not_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) (s_commit & s_rollback) == '0);
 
+  // A failed check lands two cycles after the staging write of its beat
+  // The page commit waits exactly that long, so a later check would let a bad sector reach
+  // DRAM.
+  a_check_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (check_fail != '0) |-> $past(
+      write_valid, 2
+  ) && check_fail[$past(
+      beat_stream_reg, 2
+  )]);
+
   // Metadata beats stay out of staging and the carry
   a_meta_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,7 +282,7 @@ module smb_h2d_stream_chk (
     input logic [             8:0] issue_low,
     input logic [            12:0] len_full,
     input logic                    clean_meta,
-    input logic [             6:0] meta_sum,
+    input logic [             7:0] meta_sum,
     input logic                    commit,
     input logic                    rollback,
     input logic                    stopping,
@@ -306,12 +321,12 @@ module smb_h2d_stream_chk (
   a_descs_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       (queue_tail_reg - queue_head_reg) <= {1'b0, out_reads_reg[2:0]} + {out_reads_reg[3], 3'd0});
-  // Entries of one page fit one block
+  // Entries of one page fit the two halves of the host block
   a_meta_read_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_loaded_reg && issue_meta_reg |-> issue_left_reg <= 13'd64);
+      issue_loaded_reg && issue_meta_reg |-> issue_left_reg <= 13'd128);
   a_meta_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) clean_meta |-> meta_sum <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) clean_meta |-> meta_sum <= 8'd128);
 
   // Commit only a checked page end, never with a rollback
   a_commit_checked :
@@ -337,6 +352,11 @@ bind smb_h2d_stream smb_h2d_stream_chk u_chk (
 module smb_h2d_meta_chk (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     block_valid,
+    input logic [`SMB_DADDR_W-1:0] block_addr,
+    input logic [`SMB_DADDR_W-1:0] meta_base,
+    input logic [`SMB_STRB_W-1:0] block_strb,
+    input logic                     block_tuple16_reg,
     input logic [ `SMB_NSTREAM-1:0] commit_reg,
     input logic [`SMB_STREAM_W-1:0] snap2_stream_reg,
     input logic [ `SMB_NSTREAM-1:0] host_reg,
@@ -354,6 +374,15 @@ module smb_h2d_meta_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (check_fail & ~host_reg) == '0);
   a_check_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_fail));
+
+  // Metadata blocks lie in their 4 KiB slot and carry whole entries from lane 0
+  a_block_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid |-> (block_addr[5:0] == 6'd0) && (meta_base[11:0] == 12'd0));
+  a_block_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid |-> (block_strb != '0) && ((block_strb & (block_strb + 1'b1)) == '0) &&
+      (!block_tuple16_reg || (block_strb[15:0] == 16'hffff)));
 
 endmodule
 
