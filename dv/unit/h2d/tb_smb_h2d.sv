@@ -2,6 +2,7 @@
 
 `timescale 1ns / 1ps
 `include "smb_defs.vh"
+`include "tb_crc.svh"
 
 module tb_smb_h2d;
 
@@ -28,6 +29,8 @@ module tb_smb_h2d;
   localparam int FAULT_ESC_BOTH = 5;
   localparam int FAULT_APP_UNMASKED = 6;
   localparam int FAULT_ESC_REF = 7;
+  localparam int FAULT_STORAGE = 8;
+  localparam int FAULT_REF_STORAGE = 9;
 
   // One command and what the models saw of it
   class Cmd;
@@ -74,24 +77,28 @@ module tb_smb_h2d;
     bit pi;
     bit lba4k;
     int pitype;
-    logic [31:0] reftag;
+    int pif;
+    int sts;
+    bit stc;
+    bit tuple16;
+    logic [79:0] srt;
     logic [15:0] apptag;
-    logic [63:0] tuples[$];
+    logic [127:0] tuples[$];
     bit meta_written[int];
     int mblocks;
     bit host;
-    bit ms8;
+    bit meta;
     bit pract;
     logic [2:0] prchk;
     logic [15:0] appmask;
     longint unsigned meta_addr;
-    logic [63:0] host_tuples[$];
+    logic [127:0] host_tuples[$];
     int fault;
     int fault_sec;
     int fault_byte;
     int fault_left;
     bit fault_once;
-    logic [63:0] fault_tuple;
+    logic [127:0] fault_tuple;
     longint unsigned fault_read;
     longint unsigned inj_start_lo;
     longint unsigned inj_start_hi;
@@ -335,15 +342,15 @@ module tb_smb_h2d;
     if (!meta_by_frame.exists(base >> 12)) return d;
     c = meta_by_frame[base>>12];
     faulty = (c.fault_left > 0) && (start >= c.fault_read) &&
-        (start <= c.meta_addr + 8 * c.fault_sec + c.fault_byte) &&
-        (c.meta_addr + 8 * c.fault_sec + c.fault_byte >= base) &&
-        (c.meta_addr + 8 * c.fault_sec + c.fault_byte < base + 64);
+        (start <= c.meta_addr + entry_size(c) * c.fault_sec + c.fault_byte) &&
+        (c.meta_addr + entry_size(c) * c.fault_sec + c.fault_byte >= base) &&
+        (c.meta_addr + entry_size(c) * c.fault_sec + c.fault_byte < base + 64);
     for (int j = 0; j < 64; j++) begin
       longint unsigned a = base + j;
-      if ((a >= c.meta_addr) && (a < c.meta_addr + 8 * c.host_tuples.size())) begin
-        int sec = int'((a - c.meta_addr) / 8);
-        int byte_idx = int'((a - c.meta_addr) % 8);
-        logic [63:0] t = (faulty && (sec == c.fault_sec)) ? c.fault_tuple : c.host_tuples[sec];
+      if ((a >= c.meta_addr) && (a < c.meta_addr + entry_size(c) * c.host_tuples.size())) begin
+        int sec = int'((a - c.meta_addr) / entry_size(c));
+        int byte_idx = int'((a - c.meta_addr) % entry_size(c));
+        logic [127:0] t = (faulty && (sec == c.fault_sec)) ? c.fault_tuple : c.host_tuples[sec];
         if ((sec == c.fault_sec) && !c.fault_once) t = c.fault_tuple;
         d[j*8+:8] = t[byte_idx*8+:8];
       end
@@ -371,54 +378,115 @@ module tb_smb_h2d;
     return host_byte(c.pg_addr[p] + (x - c.pg_off[p]));
   endfunction
 
-  function automatic logic [63:0] pack_tuple(logic [15:0] g, logic [15:0] a, logic [31:0] r);
-    return {r[7:0], r[15:8], r[23:16], r[31:24], a[7:0], a[15:8], g[7:0], g[15:8]};
+  // Metadata entry size in bytes
+  function automatic int entry_size(Cmd c);
+    return c.tuple16 ? 16 : 8;
+  endfunction
+
+  // Width of the storage and reference field of a format
+  function automatic int field_width(int pif);
+    case (pif)
+      0: return 32;
+      1: return 80;
+      default: return 48;
+    endcase
+  endfunction
+
+  // Reference tag bits of the field: the low width minus STS bits
+  function automatic logic [79:0] ref_mask_of(Cmd c);
+    logic [79:0] m = '0;
+    for (int i = 0; i < field_width(c.pif) - c.sts; i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  // Storage tag bits of the field: the upper STS bits
+  function automatic logic [79:0] st_mask_of(Cmd c);
+    logic [79:0] m = '0;
+    for (int i = field_width(c.pif) - c.sts; i < field_width(c.pif); i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  // Expected field of a sector: reference tag plus the index within its width, storage kept
+  function automatic logic [79:0] sector_field(Cmd c, int sec);
+    logic [79:0] m = ref_mask_of(c);
+    if (c.pitype == 3) return c.srt;
+    return (c.srt & ~m) | ((c.srt + 80'(sec)) & m);
+  endfunction
+
+  // Tuple bytes: guard, application tag, field, each big endian, byte k at bits 8k
+  function automatic logic [127:0] pack_tuple(Cmd c, logic [63:0] g, logic [15:0] a, logic [79:0] f);
+    logic [127:0] t = '0;
+    int gb = tb_guard::width(c.pif) / 8;
+    int fb = field_width(c.pif) / 8;
+    for (int k = 0; k < gb; k++) t[8*k+:8] = g[8*(gb-1-k)+:8];
+    t[8*gb+:8] = a[15:8];
+    t[8*(gb+1)+:8] = a[7:0];
+    for (int k = 0; k < fb; k++) t[8*(gb+2+k)+:8] = f[8*(fb-1-k)+:8];
+    return t;
+  endfunction
+
+  function automatic void unpack_tuple(Cmd c, logic [127:0] t, output logic [63:0] g,
+                                       output logic [15:0] a, output logic [79:0] f);
+    int gb = tb_guard::width(c.pif) / 8;
+    int fb = field_width(c.pif) / 8;
+    g = '0;
+    f = '0;
+    for (int k = 0; k < gb; k++) g[8*(gb-1-k)+:8] = t[8*k+:8];
+    a = {t[8*gb+:8], t[8*(gb+1)+:8]};
+    for (int k = 0; k < fb; k++) f[8*(fb-1-k)+:8] = t[8*(gb+2+k)+:8];
   endfunction
 
   // Outcome of checking one host tuple, by the rules of the specification
-  function automatic int check_tuple(Cmd c, int sec, logic [63:0] t, logic [15:0] crc);
-    logic [15:0] g = {t[7:0], t[15:8]};
-    logic [15:0] a = {t[23:16], t[31:24]};
-    logic [31:0] r = {t[39:32], t[47:40], t[55:48], t[63:56]};
-    logic [31:0] want_ref = c.reftag + sec;
+  function automatic int check_tuple(Cmd c, int sec, logic [127:0] t, logic [63:0] guard);
+    logic [63:0] g;
+    logic [15:0] a;
+    logic [79:0] f;
+    logic [79:0] want = sector_field(c, sec);
+    logic [79:0] rm = ref_mask_of(c);
+    logic [79:0] sm = st_mask_of(c);
     bit escape;
     if (c.pitype == 0) return `SMB_ST_SUCCESS;
-    escape = (c.pitype == 3) ? ((a == 16'hFFFF) && (r == 32'hFFFF_FFFF)) : (a == 16'hFFFF);
+    unpack_tuple(c, t, g, a, f);
+    escape = (c.pitype == 3) ? ((a == 16'hFFFF) && (f == (rm | sm))) : (a == 16'hFFFF);
     if (escape) return `SMB_ST_SUCCESS;
-    if (c.prchk[`SMB_PRCHK_GUARD] && (g != crc)) return `SMB_ST_GUARD_ERROR;
+    if (c.prchk[`SMB_PRCHK_GUARD] && (g != guard)) return `SMB_ST_GUARD_ERROR;
     if (c.prchk[`SMB_PRCHK_APP] && (((a ^ c.apptag) & c.appmask) != 16'h0000))
       return `SMB_ST_APPTAG_ERROR;
-    if (c.prchk[`SMB_PRCHK_REF] && (c.pitype != 3) && (r != want_ref)) return `SMB_ST_REFTAG_ERROR;
+    if (c.prchk[`SMB_PRCHK_REF] && (c.pitype != 3) && (((f ^ want) & rm) != '0))
+      return `SMB_ST_REFTAG_ERROR;
+    if (c.stc && (c.sts != 0) && (((f ^ want) & sm) != '0)) return `SMB_ST_STORTAG_ERROR;
     return `SMB_ST_SUCCESS;
   endfunction
 
-  // Guard of one sector: CRC-16 T10-DIF, bytes in order, most significant bit first
-  function automatic logic [15:0] sector_crc(Cmd c, int i);
+  // Guard of one sector in the command's format, from the bit-serial reference
+  function automatic logic [63:0] sector_crc(Cmd c, int i);
     int size = c.lba4k ? 4096 : 512;
     int p = 0;
-    logic [15:0] crc = 16'h0000;
-    for (int j = 0; j < size; j++) begin
-      logic [7:0] b = cmd_byte(c, c.offset + i * size + j, p);
-      crc = crc ^ {b, 8'h00};
-      for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
-    end
-    return crc;
+    bit [63:0] state = tb_guard::init(c.pif);
+    for (int j = 0; j < size; j++)
+      state = tb_guard::update(c.pif, state, cmd_byte(c, c.offset + i * size + j, p));
+    return tb_guard::final_guard(c.pif, state);
   endfunction
 
   // Host tuples of a command with host metadata, one of them faulty as asked
   function automatic void make_host_tuples(Cmd c, int fault, bit once, int sec = -1);
     int sectors = c.bytes / (c.lba4k ? 4096 : 512);
-    logic [15:0] g;
+    int gb = tb_guard::width(c.pif) / 8;
+    int fw = field_width(c.pif);
+    logic [63:0] g;
     logic [15:0] a;
-    logic [31:0] r;
+    logic [79:0] f;
     c.host_tuples.delete();
     for (int i = 0; i < sectors; i++) begin
-      logic [31:0] ref_tag = (c.pitype == 3) ? c.reftag : c.reftag + i;
-      c.host_tuples.push_back(pack_tuple(sector_crc(c, i), c.apptag, ref_tag));
+      logic [127:0] t = pack_tuple(c, sector_crc(c, i), c.apptag, sector_field(c, i));
+      // Plain metadata carries any bytes
+      if (c.pitype == 0) t = {$urandom, $urandom, $urandom, $urandom};
+      if (!c.tuple16) t[127:64] = '0;
+      c.host_tuples.push_back(t);
     end
     // A fault of several bytes may straddle two beats, so it stays for every read
     if ((fault == FAULT_ESC_APP) || (fault == FAULT_ESC_BOTH) || (fault == FAULT_ESC_REF) ||
-        (fault == FAULT_APP_UNMASKED))
+        (fault == FAULT_APP_UNMASKED) || (fault == FAULT_REF_STORAGE))
       once = 0;
     c.fault = fault;
     c.fault_once = once;
@@ -430,59 +498,62 @@ module tb_smb_h2d;
     c.fault_sec = (sec >= 0) ? sec : $urandom_range(0, sectors - 1);
     g = sector_crc(c, c.fault_sec);
     a = c.apptag;
-    r = (c.pitype == 3) ? c.reftag : c.reftag + c.fault_sec;
+    f = sector_field(c, c.fault_sec);
     c.fault_byte = 0;
     case (fault)
-      FAULT_GUARD: g ^= 16'h0100;
+      FAULT_GUARD: g[8*gb-8] = ~g[8*gb-8];
       FAULT_APP: begin
         int bit_idx = $urandom_range(0, 15);
         if (c.appmask != 16'h0000) while (!c.appmask[bit_idx]) bit_idx = $urandom_range(0, 15);
         a[bit_idx]   = ~a[bit_idx];
-        c.fault_byte = (bit_idx >= 8) ? 2 : 3;
+        c.fault_byte = (bit_idx >= 8) ? gb : gb + 1;
       end
       FAULT_REF: begin
-        r ^= 32'h1;
-        c.fault_byte = 7;
+        f[0] = ~f[0];
+        c.fault_byte = gb + 1 + fw / 8;
+      end
+      FAULT_STORAGE: begin
+        // Lowest storage tag bit, or the reference tag when there is no storage tag
+        int b = (c.sts != 0) ? fw - c.sts : 0;
+        f[b] = ~f[b];
+        c.fault_byte = gb + 1 + fw / 8 - b / 8;
+      end
+      FAULT_REF_STORAGE: begin
+        f[0] = ~f[0];
+        f[fw-1] = ~f[fw-1];
       end
       FAULT_ESC_APP: begin
         a = 16'hFFFF;
-        g ^= 16'h0100;
+        g[8*gb-8] = ~g[8*gb-8];
       end
       FAULT_ESC_BOTH: begin
         a = 16'hFFFF;
-        r = 32'hFFFF_FFFF;
-        g ^= 16'h0100;
+        f = ref_mask_of(c) | st_mask_of(c);
+        g[8*gb-8] = ~g[8*gb-8];
       end
       FAULT_APP_UNMASKED: begin
         a ^= ~c.appmask;
-        c.fault_byte = 2;
+        c.fault_byte = gb;
       end
       default: begin
-        r = 32'hFFFF_FFFF;
-        g ^= 16'h0100;
+        f = ref_mask_of(c) | st_mask_of(c);
+        g[8*gb-8] = ~g[8*gb-8];
       end
     endcase
-    c.fault_tuple = pack_tuple(g, a, r);
+    c.fault_tuple = pack_tuple(c, g, a, f);
     c.fault_left  = once ? 1 : 1000;
     c.want_status = check_tuple(c, c.fault_sec, c.fault_tuple, sector_crc(c, c.fault_sec));
     c.check_fails = (c.want_status != `SMB_ST_SUCCESS);
   endfunction
 
-  // Expected tuples: CRC-16 T10-DIF, bytes in order, most significant bit first
+  // Expected tuples: generated in the command's format, or the host's as they were read
   function automatic void make_tuples(Cmd c);
     int size = c.lba4k ? 4096 : 512;
-    int p = 0;
     c.tuples.delete();
     for (int i = 0; i < c.bytes / size; i++) begin
-      logic [15:0] crc = 16'h0000;
-      logic [31:0] ref_tag = (c.pitype == 3) ? c.reftag : c.reftag + i;
-      for (int j = 0; j < size; j++) begin
-        logic [7:0] b = cmd_byte(c, c.offset + i * size + j, p);
-        crc = crc ^ {b, 8'h00};
-        for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
-      end
+      logic [63:0] crc = sector_crc(c, i);
       if (c.host) begin
-        logic [63:0] t = c.host_tuples[i];
+        logic [127:0] t = c.host_tuples[i];
         if (i == c.fault_sec) begin
           int outcome = check_tuple(c, i, c.fault_tuple, crc);
           t = ((outcome != `SMB_ST_SUCCESS) && c.fault_once) ? c.host_tuples[i] : c.fault_tuple;
@@ -490,17 +561,15 @@ module tb_smb_h2d;
         c.tuples.push_back(t);
         continue;
       end
-      c.tuples.push_back({
-                         ref_tag[7:0],
-                         ref_tag[15:8],
-                         ref_tag[23:16],
-                         ref_tag[31:24],
-                         c.apptag[7:0],
-                         c.apptag[15:8],
-                         crc[7:0],
-                         crc[15:8]
-                         });
+      c.tuples.push_back(pack_tuple(c, crc, c.apptag, sector_field(c, i)));
     end
+  endfunction
+
+  // Entry l of a metadata block, zero above its size
+  function automatic logic [127:0] entry_of(logic [511:0] block, int l, int es);
+    logic [127:0] t = '0;
+    for (int k = 0; k < es; k++) t[8*k+:8] = block[8*(l*es+k)+:8];
+    return t;
   endfunction
 
   // Slot blocks that a command touches
@@ -510,7 +579,7 @@ module tb_smb_h2d;
 
   function automatic int meta_blocks_of(Cmd c);
     int sectors = c.bytes / (c.lba4k ? 4096 : 512);
-    return (c.pi || c.host) ? (sectors + 7) / 8 : 0;
+    return (c.pi || c.host) ? (sectors * entry_size(c) + 63) / 64 : 0;
   endfunction
 
   // Whether a page of the command fails twice and ends it
@@ -613,13 +682,17 @@ module tb_smb_h2d;
     x[`SMB_XF_OFFSET] = c.offset;
     x[`SMB_XF_PRP1] = c.pg_addr[0];
     x[`SMB_XF_PRACT] = c.host ? c.pract : c.pi;
-    x[`SMB_XF_MS8] = c.pi || c.ms8;
+    x[`SMB_XF_META] = c.pi || c.meta;
+    x[`SMB_XF_TUPLE16] = c.tuple16;
+    x[`SMB_XF_PIF] = c.pif;
+    x[`SMB_XF_STS] = c.sts;
+    x[`SMB_XF_STC] = c.stc;
     x[`SMB_XF_PRCHK] = c.prchk;
     x[`SMB_XF_APPMASK] = c.appmask;
     x[`SMB_XF_TOTAL] = c.offset + c.bytes;
     x[`SMB_XF_PITYPE] = c.pitype;
     x[`SMB_XF_LBA4K] = c.lba4k;
-    x[`SMB_XF_REFTAG] = c.reftag;
+    x[`SMB_XF_SRT] = c.srt;
     x[`SMB_XF_APPTAG] = c.apptag;
     return x;
   endfunction
@@ -697,7 +770,7 @@ module tb_smb_h2d;
           if (p < 0) begin
             // Metadata buffer ahead of the data pages
             d[`SMB_PG_ADDR] = c.meta_addr;
-            d[`SMB_PG_LEN]  = 8 * c.host_tuples.size();
+            d[`SMB_PG_LEN]  = entry_size(c) * c.host_tuples.size();
             d[`SMB_PG_META] = 1'b1;
           end else begin
             d[`SMB_PG_ADDR] = c.pg_addr[p];
@@ -857,17 +930,19 @@ module tb_smb_h2d;
       if (aw_q.size() == 0) fail("W beat without AW");
       else if (aw_q[0].meta) begin
         longint unsigned a = aw_q[0].addr;
-        int tag = int'((a - META_BASE) >> 11);
-        int blk = int'(((a - META_BASE) & 64'h7ff) / 64);
+        int tag = int'((a - META_BASE) >> 12);
+        int blk = int'(((a - META_BASE) & 64'hfff) / 64);
         if (!by_tag.exists(tag)) fail($sformatf("metadata write outside any live slot %h", a));
         else begin
           Cmd c = by_tag[tag];
           int sectors = c.bytes / (c.lba4k ? 4096 : 512);
-          int n = sectors - 8 * blk;
+          int es = entry_size(c);
+          int per = 64 / es;
+          int n = sectors - per * blk;
           logic [63:0] strb;
-          if (n > 8) n = 8;
+          if (n > per) n = per;
           strb = '0;
-          for (int l = 0; l < n; l++) strb[l*8+:8] = 8'hff;
+          for (int l = 0; l < n * es; l++) strb[l] = 1'b1;
           if (!(c.pi || c.host) || n <= 0)
             fail($sformatf("tag %0d metadata block %0d not expected", tag, blk));
           else begin
@@ -875,13 +950,13 @@ module tb_smb_h2d;
             if (m_dram_wstrb != strb)
               fail($sformatf("tag %0d metadata block %0d strobe %h", tag, blk, m_dram_wstrb));
             for (int l = 0; l < n; l++)
-            if (m_dram_wdata[l*64+:64] != c.tuples[8*blk+l])
+            if (entry_of(m_dram_wdata, l, es) != c.tuples[per*blk+l])
               fail($sformatf(
                    "tag %0d sector %0d tuple %h, expected %h (fault %0d on sector %0d, once %0d, fails %0d, prchk %b, type %0d)",
                    tag,
-                   8 * blk + l,
-                   m_dram_wdata[l*64+:64],
-                   c.tuples[8*blk+l],
+                   per * blk + l,
+                   entry_of(m_dram_wdata, l, es),
+                   c.tuples[per*blk+l],
                    c.fault,
                    c.fault_sec,
                    c.fault_once,
@@ -891,7 +966,7 @@ module tb_smb_h2d;
                    ));
             if (page_failed(
                     c
-                ) && ((8 * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
+                ) && ((per * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
               fail($sformatf("tag %0d tuple of a failed page reached DRAM", tag));
           end
           if (c.meta_written.exists(blk))
@@ -1197,16 +1272,35 @@ module tb_smb_h2d;
       c.pi = 1;
       c.lba4k = lba4k;
       c.pitype = $urandom_range(1, 3);
-      c.reftag = $urandom;
+      pick_format(c, $urandom_range(0, 2));
       c.apptag = $urandom;
       c.tag = -1;
       feed_q.push_back(c);
     end
   endtask
 
+  // Format, storage tag size and initial field of a protected command
+  // STS is drawn within the range of the format, and STC only with a storage tag.
+  function automatic void pick_format(Cmd c, int pif);
+    int lo = (pif == 1) ? 16 : 0;
+    int hi = (pif == 0) ? 32 : (pif == 1) ? 64 : 48;
+    c.pif = pif;
+    c.tuple16 = (pif != 0);
+    case ($urandom_range(0, 3))
+      0: c.sts = lo;
+      1: c.sts = hi;
+      default: c.sts = $urandom_range(lo, hi);
+    endcase
+    c.stc = (c.sts != 0) && $urandom_range(0, 1);
+    c.srt = {$urandom, $urandom, $urandom};
+    c.srt &= ref_mask_of(c) | st_mask_of(c);
+    // Start some reference tags at the top of their width to cover the wrap
+    if ($urandom_range(0, 3) == 0) c.srt |= ref_mask_of(c) & ~80'h1f;
+  endfunction
+
   // Metadata buffer of a command, contiguous in host memory
   function automatic void place_meta(Cmd c, bit byte_aligned);
-    int len = 8 * (c.bytes / (c.lba4k ? 4096 : 512));
+    int len = entry_size(c) * (c.bytes / (c.lba4k ? 4096 : 512));
     longint unsigned a = new_frame();
     longint unsigned f;
     c.meta_addr = a + (byte_aligned ? $urandom_range(0, 4095) : 4 * $urandom_range(0, 1023));
@@ -1223,12 +1317,13 @@ module tb_smb_h2d;
     Cmd c = make_cmd(bytes, $urandom_range(0, 1), mode, 0, 0);
     int size = lba4k ? 4096 : 512;
     c.host = 1;
-    c.ms8 = 1;
+    c.meta = 1;
     c.lba4k = lba4k;
     c.pitype = pitype;
     c.pract = (pitype == 0) ? $urandom_range(0, 1) : 0;
     c.prchk = $urandom_range(0, 7);
-    c.reftag = $urandom;
+    if (pitype != 0) pick_format(c, $urandom_range(0, 2));
+    else c.tuple16 = $urandom_range(0, 1);
     c.apptag = $urandom;
     c.appmask = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
     c.tag = -1;
@@ -1240,6 +1335,7 @@ module tb_smb_h2d;
           FAULT_GUARD, FAULT_ESC_APP, FAULT_ESC_BOTH, FAULT_ESC_REF:
           c.prchk[`SMB_PRCHK_GUARD] = 1'b1;
           FAULT_APP, FAULT_APP_UNMASKED: c.prchk[`SMB_PRCHK_APP] = 1'b1;
+          FAULT_STORAGE: c.stc = (c.sts != 0);
           default: c.prchk[`SMB_PRCHK_REF] = 1'b1;
         endcase
       end
@@ -1250,7 +1346,7 @@ module tb_smb_h2d;
       int last_byte = (c.fault_sec + 1) * size - 1;
       foreach (c.pg_off[p])
       if ((last_byte >= c.pg_off[p]) && (last_byte < c.pg_off[p] + c.pg_len[p])) c.inj_page = p;
-      c.fault_read = c.meta_addr + 8 * (c.pg_off[c.inj_page] / size);
+      c.fault_read = c.meta_addr + entry_size(c) * (c.pg_off[c.inj_page] / size);
     end
     // Metadata read errors: a beat of the entries read ahead of one data page
     if ((mode == MODE_META_SINGLE) || (mode == MODE_META_DOUBLE)) begin
@@ -1268,9 +1364,10 @@ module tb_smb_h2d;
         first_sec = c.pg_off[c.inj_page] / size;
         end_sec = (c.pg_off[c.inj_page] + c.pg_len[c.inj_page]) / size;
       end
-      c.inj_beat = ((c.meta_addr + 8 * ($urandom_range(0, 1) ? first_sec : end_sec - 1)) & ~64'd63);
-      c.inj_start_lo = c.meta_addr + 8 * first_sec;
-      c.inj_start_hi = c.meta_addr + 8 * end_sec;
+      c.inj_beat = ((c.meta_addr + entry_size(c) * ($urandom_range(0, 1) ? first_sec : end_sec - 1)) &
+                    ~64'd63);
+      c.inj_start_lo = c.meta_addr + entry_size(c) * first_sec;
+      c.inj_start_hi = c.meta_addr + entry_size(c) * end_sec;
       c.inj_slverr = $urandom_range(0, 1);
       c.inj_decerr = c.inj_slverr && ($urandom_range(0, 1) == 0);
       c.inj_left = (mode == MODE_META_DOUBLE) ? 2 : 1;
@@ -1421,13 +1518,14 @@ module tb_smb_h2d;
     dram_beats_counted = 0;
   endtask
 
+  // Reset for a number of cycles, returning at the edge that releases it
   task automatic do_reset(int cycles);
     models_on = 0;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     models_clear();
-    @(negedge clk);
-    rst_n = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
   endtask
 
   int pass = 0;
@@ -1536,7 +1634,7 @@ module tb_smb_h2d;
         c.prchk = 3'b111;
         make_host_tuples(c, FAULT_GUARD, 0, 32 + $urandom_range(0, 7));
         c.inj_page = 4;
-        c.fault_read = c.meta_addr + 8 * (c.pg_off[4] / 512);
+        c.fault_read = c.meta_addr + entry_size(c) * (c.pg_off[4] / 512);
       end
       3, 4: c = make_cmd(4096, 1, MODE_STOP, 0, 0);
       5: c = make_cmd(4096, 1, MODE_DELETE, 0, 0);
@@ -1654,11 +1752,169 @@ module tb_smb_h2d;
     default_knobs();
   endtask
 
-  // Cases of the later design review, run alone under +REVIEW
+  // Place a command's metadata buffer at an offset into a fresh frame
+  function automatic void place_meta_at(Cmd c, int offset);
+    int len = entry_size(c) * (c.bytes / (c.lba4k ? 4096 : 512));
+    c.meta_addr = new_frame() + offset;
+    for (longint unsigned f = c.meta_addr >> 12; f <= (c.meta_addr + len - 1) >> 12; f++) begin
+      meta_by_frame[f] = c;
+      by_frame[f] = c;
+    end
+    frame_next = frame_next + 2;
+  endfunction
+
+  // Write of 512-byte sectors with host tuples checked in one format, pages from a first
+  // page of the given length, and a bad guard in one sector
+  function automatic Cmd make_guard_write(int pif, int pages, int first_len, int sec, bit once);
+    Cmd c = make_host_cmd(512, 0, $urandom_range(1, 3), MODE_CHECK, FAULT_NONE, 0, 0);
+    int size = 512;
+    int left;
+    pick_format(c, pif);
+    c.pract = 0;
+    c.prchk = 3'b111;
+    c.pg_addr.delete();
+    c.pg_len.delete();
+    c.pg_off.delete();
+    c.bytes = 4096 * pages;
+    left = c.bytes;
+    for (int p = 0; left > 0; p++) begin
+      int len = (p == 0) ? first_len : (left < 4096 ? left : 4096);
+      add_page(c, new_frame() + ((p == 0) ? 4096 - first_len : 0), len, c.bytes - left);
+      left -= len;
+    end
+    place_meta(c, 0);
+    make_host_tuples(c, FAULT_GUARD, once, sec);
+    foreach (c.pg_off[p])
+    if (((sec + 1) * size - 1 >= c.pg_off[p]) && ((sec + 1) * size - 1 < c.pg_off[p] + c.pg_len[p]))
+      c.inj_page = p;
+    c.fault_read = c.meta_addr + entry_size(c) * (c.pg_off[c.inj_page] / size);
+    return c;
+  endfunction
+
+  // Bad guards where the page commit must wait for them, in every format
+  // The last sector of a page ends in the page's last beat, whose commit lands two cycles
+  // later. A sector that crosses a page is checked in the next page, after the running
+  // guard of the committed part was restored.
+  task automatic guard_commit_cases();
+    string formats[3] = '{"16b", "32b", "64b"};
+    for (int pif = 0; pif < 3; pif++) begin
+      string name = {"guard_commit_", formats[pif]};
+      Cmd cases[$];
+      start_phase(name);
+      for (int once = 0; once < 2; once++) begin
+        int p = $urandom_range(0, 3);
+        cases.push_back(make_guard_write(pif, 6, 4096, 8 * p + 7, once));
+        cases.push_back(make_guard_write(pif, 6, 3840, 8 * p + 7, once));
+      end
+      foreach (cases[i]) begin
+        cases[i].tag = -1;
+        feed_q.push_back(cases[i]);
+      end
+      finish_phase(name, 200000, pass, failed);
+      begin
+        int errors_before = errors;
+        foreach (cases[i]) begin
+          Cmd c = cases[i];
+          int cut = c.pg_off[c.inj_page];
+          int limit = cut / 64 + ((cut / 512) * entry_size(c) + 63) / 64;
+          int want = c.fault_once ? `SMB_ST_SUCCESS : `SMB_ST_GUARD_ERROR;
+          $display("[%0t] %s: sector %0d ends in page %0d at offset %0d, %s, status %h, %0d blocks",
+                   $time, name, c.fault_sec, c.inj_page, cut, c.fault_once ? "once" : "twice",
+                   c.done_status, c.dd_blocks);
+          if (c.done_status != want)
+            fail($sformatf("%s: tag %0d status %h, expected %h", name, c.tag, c.done_status, want));
+          if (!c.fault_once) begin
+            foreach (c.written[b])
+            if (64 * b + 64 > cut)
+              fail($sformatf("%s: tag %0d beat at %0d of the failed page in DRAM", name, c.tag,
+                             64 * b));
+            if (c.dd_blocks > limit)
+              fail($sformatf("%s: tag %0d consumed %0d blocks, at most %0d before the failed page",
+                             name, c.tag, c.dd_blocks, limit));
+          end
+        end
+        retract_pass(errors_before);
+      end
+    end
+  endtask
+
+  // 128 KiB Writes of 512-byte sectors with 16-byte host entries at awkward MPTR offsets
+  // Dword offsets stand for a contiguous buffer and byte offsets for SGL metadata. Every
+  // PRCHK value is used, and plain 16-byte metadata takes the same offsets.
+  task automatic mptr_offset_cases();
+    int offsets[5] = '{0, 'h03C, 'hFFC, 'h03D, 'hFFF};
+    int n = 0;
+    start_phase("mptr_offsets_16_byte");
+    foreach (offsets[i]) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        Cmd c = make_host_cmd(512, 0, (kind == 2) ? 0 : $urandom_range(1, 3), MODE_NONE,
+                              FAULT_NONE, 0, 0);
+        if (kind == 2) c.tuple16 = 1;
+        else pick_format(c, kind + 1);
+        c.prchk = n % 8;
+        set_frames(c, 32);
+        place_meta_at(c, offsets[i]);
+        make_host_tuples(c, FAULT_NONE, 0);
+        c.tag = -1;
+        feed_q.push_back(c);
+        n++;
+      end
+    end
+    finish_phase("mptr_offsets_16_byte", 600000, pass, failed);
+  endtask
+
+  // Storage tag mismatches in every format, once and for good, and a reference tag
+  // mismatch that wins over a storage tag mismatch of the same sector
+  task automatic storage_tag_cases();
+    Cmd cases[$];
+    start_phase("storage_tag");
+    for (int pif = 0; pif < 3; pif++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        Cmd c = make_host_cmd(512 * $urandom_range(8, 40), $urandom_range(0, 1), $urandom_range(1, 2),
+                              MODE_CHECK, FAULT_NONE, 0, 0);
+        pick_format(c, pif);
+        while (c.sts == 0) pick_format(c, pif);
+        if (field_width(pif) - c.sts == 0) c.sts = c.sts - 1;
+        c.srt &= ref_mask_of(c) | st_mask_of(c);
+        c.stc = 1;
+        c.prchk = (kind == 2) ? 3'b001 : $urandom_range(0, 7);
+        place_meta(c, kind == 1);
+        make_host_tuples(c, (kind == 2) ? FAULT_REF_STORAGE : FAULT_STORAGE, kind == 0);
+        if (c.fault_sec >= 0) begin
+          int size = c.lba4k ? 4096 : 512;
+          int last_byte = (c.fault_sec + 1) * size - 1;
+          foreach (c.pg_off[p])
+          if ((last_byte >= c.pg_off[p]) && (last_byte < c.pg_off[p] + c.pg_len[p])) c.inj_page = p;
+          c.fault_read = c.meta_addr + entry_size(c) * (c.pg_off[c.inj_page] / size);
+        end
+        c.tag = -1;
+        cases.push_back(c);
+        feed_q.push_back(c);
+      end
+    end
+    finish_phase("storage_tag", 400000, pass, failed);
+    begin
+      int errors_before = errors;
+      foreach (cases[i]) begin
+        int want = (cases[i].fault == FAULT_REF_STORAGE) ? `SMB_ST_REFTAG_ERROR : `SMB_ST_STORTAG_ERROR;
+        $display("[%0t] storage_tag: format %0d STS %0d fault %0d once %0d status %h", $time,
+                 cases[i].pif, cases[i].sts, cases[i].fault, cases[i].fault_once,
+                 cases[i].done_status);
+        if (cases[i].want_status != want)
+          fail($sformatf("storage_tag: the model gives %h for fault %0d, expected %h",
+                         cases[i].want_status, cases[i].fault, want));
+      end
+      retract_pass(errors_before);
+    end
+  endtask
+
+  // Cases of the later design reviews, run alone under +REVIEW
   task automatic review_phases();
     for (int cause = 0; cause < 6; cause++) same_stream_after_failure(cause);
     commit_meets_poison(0);
     commit_meets_poison(1);
+    guard_commit_cases();
+    mptr_offset_cases();
   endtask
 
   // Watchdog
@@ -1668,38 +1924,37 @@ module tb_smb_h2d;
   end
 
   initial begin
-    rst_n = 1'b0;
-    qsc_stop = 1'b0;
-    qsc_clear = 1'b0;
-    urgent_active = 1'b0;
-    sq_deleting = '0;
-    stop_valid = 1'b0;
-    stop_tag = '0;
-    stop_status = '0;
-    h2dq_valid = 1'b0;
-    h2dq_xfer = '0;
-    walk_ready = 1'b0;
-    pg_valid = 1'b0;
-    pg_stream = '0;
-    pg_data = '0;
-    ar_ready = 1'b0;
-    r_valid = 1'b0;
-    r_id = '0;
-    r_data = '0;
-    r_last = 1'b0;
-    r_resp = '0;
-    r_poison = 1'b0;
-    m_dram_awready = 1'b0;
-    m_dram_wready = 1'b0;
-    m_dram_bvalid = 1'b0;
-    m_dram_bid = '0;
-    m_dram_bresp = '0;
-    crd_rsv_ready = 1'b0;
-    dd_ready = 1'b0;
+    rst_n <= 1'b0;
+    qsc_stop <= 1'b0;
+    qsc_clear <= 1'b0;
+    urgent_active <= 1'b0;
+    sq_deleting <= '0;
+    stop_valid <= 1'b0;
+    stop_tag <= '0;
+    stop_status <= '0;
+    h2dq_valid <= 1'b0;
+    h2dq_xfer <= '0;
+    walk_ready <= 1'b0;
+    pg_valid <= 1'b0;
+    pg_stream <= '0;
+    pg_data <= '0;
+    ar_ready <= 1'b0;
+    r_valid <= 1'b0;
+    r_id <= '0;
+    r_data <= '0;
+    r_last <= 1'b0;
+    r_resp <= '0;
+    r_poison <= 1'b0;
+    m_dram_awready <= 1'b0;
+    m_dram_wready <= 1'b0;
+    m_dram_bvalid <= 1'b0;
+    m_dram_bid <= '0;
+    m_dram_bresp <= '0;
+    crd_rsv_ready <= 1'b0;
+    dd_ready <= 1'b0;
     models_clear();
     repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     models_on = 1;
 
     if ($test$plusargs("REVIEW")) begin
@@ -1747,7 +2002,7 @@ module tb_smb_h2d;
     finish_phase("sq_delete", 200000, pass, failed);
 
     start_phase("moves_urgent");
-    urgent_active = 1'b1;
+    urgent_active <= 1'b1;
     for (int i = 0; i < 12; i++) begin
       Cmd c;
       if (i % 3 == 0)
@@ -1763,7 +2018,7 @@ module tb_smb_h2d;
       feed_q.push_back(c);
     end
     finish_phase("moves_urgent", 200000, pass, failed);
-    urgent_active = 1'b0;
+    urgent_active <= 1'b0;
 
     // Moves of any dword offset and length, among Writes, some with a refetched page
     start_phase("moves_dword");
@@ -1803,7 +2058,7 @@ module tb_smb_h2d;
       c.pi = 1;
       c.lba4k = 1;
       c.pitype = 1;
-      c.reftag = $urandom;
+      pick_format(c, $urandom_range(0, 2));
       c.apptag = $urandom;
       poison_last_beat(c);
       c.tag = -1;
@@ -1829,7 +2084,7 @@ module tb_smb_h2d;
     finish_phase("host_metadata", 400000, pass, failed);
 
     // Each tuple fault against random PRCHK, masks and types, once and for good
-    for (int fault = FAULT_GUARD; fault <= FAULT_ESC_REF; fault++) begin
+    for (int fault = FAULT_GUARD; fault <= FAULT_REF_STORAGE; fault++) begin
       automatic string name = $sformatf("tuple_check_fault%0d", fault);
       automatic int fails;
       start_phase(name);
@@ -1842,6 +2097,8 @@ module tb_smb_h2d;
       finish_phase(name, 400000, pass, failed);
       $display("[%0t] %s: %0d of the faulted commands fail their check", $time, name, fails);
     end
+
+    storage_tag_cases();
 
     // Poison, SLVERR and DECERR on metadata reads, once and twice
     start_phase("metadata_read_errors");
@@ -2007,14 +2264,14 @@ module tb_smb_h2d;
       c = make_cmd(4096, 1, MODE_NONE, 0, 0);
       c.tag = free_tags.pop_front();
       by_tag[c.tag] = c;
-      h2dq_xfer = xfer_of(c);
-      h2dq_valid = 1'b1;
-      #0.1;
-      if (h2dq_ready) fail("intake open in the first cycle after reset");
-      @(negedge clk);
-      if (!h2dq_ready) fail("record not accepted in the second cycle after reset");
+      h2dq_xfer  <= xfer_of(c);
+      h2dq_valid <= 1'b1;
       feed_q.push_back(c);
+      @(posedge clk);
+      if (h2dq_ready) fail("intake open in the first cycle after reset");
       models_on = 1;
+      @(posedge clk);
+      if (!h2dq_ready) fail("record not accepted in the second cycle after reset");
     end
     add_cmds(6, MODE_SINGLE, 16, 0);
     finish_phase("reset_mid_traffic", 200000, pass, failed);
@@ -2025,8 +2282,7 @@ module tb_smb_h2d;
     add_host_cmds(4, MODE_NONE, FAULT_NONE, 0, 1);
     feed_q.shuffle();
     repeat (3000) @(posedge clk);
-    @(negedge clk);
-    qsc_stop = 1'b1;
+    qsc_stop <= 1'b1;
     begin
       longint unsigned t0;
       int ar_after;
@@ -2048,11 +2304,11 @@ module tb_smb_h2d;
       if (ar_after > 1) fail("quiesce: new reads after stop");
     end
     models_on = 0;
-    @(negedge clk);
-    qsc_clear = 1'b1;
-    @(negedge clk);
-    qsc_clear = 1'b0;
-    qsc_stop  = 1'b0;
+    @(posedge clk);
+    qsc_clear <= 1'b1;
+    @(posedge clk);
+    qsc_clear <= 1'b0;
+    qsc_stop  <= 1'b0;
     models_clear();
     models_on = 1;
     continue_phase("quiesce");
