@@ -611,7 +611,8 @@ smb_h2d
 ``smb_h2d`` runs eight streams, each with its own read ID and a 64-entry segment of
 the staging SRAM, a metadata unit that builds the tuples of the metadata slot, and one
 drain that writes committed beats and tuple blocks to buffer DRAM. The top module
-registers the returning read beats and the data base, and wires the modules below.
+holds the run register, registers the returning read beats and the data base, and wires
+the modules below.
 
 .. list-table:: Modules of ``smb_h2d``
    :header-rows: 1
@@ -647,11 +648,12 @@ registers the returning read beats and the data base, and wires the modules belo
      - 512 x 512 bits
      - Stream s owns entries 64s to 64s + 63
    * - Tuple buffer
-     - 256 x 64 bits
-     - Tuples, generated or taken from the host, waiting for their metadata block
+     - 256 x 128 bits
+     - Metadata entries of 8 or 16 bytes, generated or taken from the host, waiting for
+       their metadata block
    * - Host metadata blocks
-     - 8 x 512 bits, flops
-     - The host tuples of the page a stream is taking
+     - 8 x 1024 bits, flops
+     - The host entries of the page a stream is taking, in two 512-bit halves
 
 A stream holds up to four commands that are not yet done (32 command places in all),
 and takes a new command only once the previous command's last page has committed and
@@ -659,9 +661,9 @@ its beats in flight have returned. Urgent records take the highest free stream a
 normal records the lowest. A record first reserves its credit, then starts its walk.
 
 No output of ``smb_h2d`` depends combinationally on an input, ``rst_n`` included.
-``h2dq_ready`` comes from the intake state and a run register, which is cleared in
-reset and set at the end of the first cycle after it, so the intake is first offered
-in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
+``h2dq_ready`` comes from the intake state and the unit's run register, which is
+cleared in reset and set at the end of the first cycle after it, so the intake is
+first offered in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
 ``h2dq_valid`` low during a stop. ``pg_ready`` is the room bit of each stream, which
 is low after reset because every stream is idle. The buffer-DRAM write channels carry
 no reset term in the unit. ``smb_hif`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
@@ -680,10 +682,14 @@ to 4 KiB.
 Each page is cut into reads that never cross 512 bytes. When the command has host
 metadata, the walker first sends the metadata page request, whose address the stream
 keeps. Before the data of each page, the stream then reads the entries of the sectors
-whose last byte lies in that page, from that address plus 8 times the index of the
-first such sector. They are at most 64 bytes, so one or two reads. Their beats are
-rotated by the same rotator as data into the stream's host metadata block, and never
-enter staging.
+whose last byte lies in that page, from that address plus the entry size (8 or 16
+bytes) times the index of the first such sector. A page of 512-byte sectors brings at
+most 128 bytes of entries, which arrive in one or two reads and up to three beats at
+any byte alignment. Their beats are rotated by the same rotator as data into the
+stream's host metadata block and never enter staging. The block has a fill level from
+0 to 128. Below 64 a beat merges into the low half and its rotated copy is written to
+the high half, which takes the bytes that wrap past lane 63. From 64 on, beats merge
+into the high half.
 
 Incoming data beats are rotated from host to command alignment, with a carry register
 per stream for the partial last beat of a page. A stream keeps a write pointer, a
@@ -721,20 +727,57 @@ that page, and both pages are read again.
      - The page whose entries were read
      - Rollback, event 20h
      - Data Transfer Error, event 21h
-   * - Guard, application tag or reference tag check
+   * - Guard, application tag, reference tag or storage tag check
      - The page that holds the sector's last byte
      - Rollback, event 26h
-     - 2/82h, 2/83h or 2/84h, event 27h
+     - 2/82h, 2/83h, 2/84h or 2/88h, event 27h
 
-The metadata unit sees each staging write one cycle late and feeds it to ``smb_pi``.
-With PRACT set on a protected namespace it generates the tuples. With host metadata
-it passes the stream's host tuple for each finished sector to the check, in order from
-the first entry of the block, and the engine's write side stores that tuple unchanged.
-PI type 0 takes the same path with no check. The entry count, running guard and tuple
-count after each write are kept in a two-stage snapshot and become the stream's
+The metadata unit sees each staging write one cycle late and feeds it to ``smb_pi``,
+which registers its result one cycle later. The error bits of a beat therefore arrive
+two cycles after its staging write in every format, which is exactly the wait of the
+page commit. With PRACT set on a protected namespace the engine generates the tuples.
+With host metadata the unit passes the stream's host entry for each finished sector to
+the check, in order from the first entry of the block, and the engine's write side
+stores that entry unchanged. PI type 0 takes the same path with no check, for 8-byte
+and 16-byte metadata alike.
+
+Each stream keeps the command's PI type, format, STS, STC, PRCHK, LBAT and LBATM, and
+the following state, which is checkpointed together:
+
+.. list-table:: Checkpointed protection state of a stream
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Use
+   * - Entry count
+     - 11 bits
+     - Staging entries of the command written so far, giving the sector boundaries
+   * - Running guard
+     - 64 bits
+     - The engine's raw state after the last beat, zero-extended for the narrower guards
+   * - Expected field
+     - 80 bits
+     - The storage and reference field of the current sector. ``smb_pi_field`` steps it
+       at each sector end for types 1 and 2 and keeps its storage bits. Type 3 keeps
+       it unchanged.
+   * - Tuple count
+     - 6 bits
+     - Tuples written to the stream's part of the tuple buffer
+
+The values after each write are kept in a two-stage snapshot and become the stream's
 checkpoint when the stream commits that beat, so a sector that spans pages keeps the
-guard of its committed pages across a rollback of its last page. Tuples above the
-checkpoint never reach a metadata block.
+guard of its committed pages across a rollback of its last page. A failure restores
+all four, and a rollback with a commit in the same cycle takes the snapshot instead.
+Tuples above the checkpoint never reach a metadata block.
+
+The metadata unit writes each command's entries to its 4 KiB metadata slot at
+META_BASE + tag x 4 KiB. Block b of the slot holds entries 8b to 8b + 7 of 8 bytes or
+4b to 4b + 3 of 16 bytes, and is written in one beat once every entry of it has been
+committed, with strobes over the entries present. A command therefore writes and
+consumes ceil(sectors x entry size / 64) metadata blocks, which is what the intake
+reserves. Because META_BASE is 4 KiB aligned and every write is a single beat, no
+metadata write crosses a 4 KiB boundary.
 
 A deletion sweep visits one command place per cycle, so a command of a deleting SQ is
 marked failed within 32 cycles. A stop from ``smb_ctag``, for an Abort or a command
