@@ -35,6 +35,7 @@ rtl/smb_dptr_sgl.v
 rtl/smb_dptr_line.v
 rtl/smb_dptr_page.v
 rtl/smb_pi.v
+rtl/smb_pi_field.v
 rtl/smb_h2d.v
 rtl/smb_h2d_intake.v
 rtl/smb_h2d_streams.v
