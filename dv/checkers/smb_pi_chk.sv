@@ -9,29 +9,33 @@ module smb_pi_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire                   in_valid,
-    input wire [`SMB_DATA_W-1:0] in_data,
-    input wire                   in_first,
-    input wire                   in_last,
-    input wire [           15:0] in_guard,
-    input wire                   in_check,
-    input wire [           63:0] in_tuple,
-    input wire [           31:0] in_reftag,
-    input wire [           15:0] in_apptag,
-    input wire [           15:0] in_appmask,
-    input wire [            1:0] in_pitype,
-    input wire [            2:0] in_prchk,
-    input wire [     USER_W-1:0] in_user,
+    input wire                    in_valid,
+    input wire [ `SMB_DATA_W-1:0] in_data,
+    input wire                    in_first,
+    input wire                    in_last,
+    input wire [`SMB_GUARD_W-1:0] in_guard,
+    input wire                    in_check,
+    input wire [`SMB_TUPLE_W-1:0] in_tuple,
+    input wire [  `SMB_SRT_W-1:0] in_srt,
+    input wire [            15:0] in_apptag,
+    input wire [            15:0] in_appmask,
+    input wire [             1:0] in_pitype,
+    input wire [  `SMB_PIF_W-1:0] in_pif,
+    input wire [  `SMB_STS_W-1:0] in_sts,
+    input wire [             2:0] in_prchk,
+    input wire                    in_stc,
+    input wire [      USER_W-1:0] in_user,
 
-    input wire                   out_valid,
-    input wire [`SMB_DATA_W-1:0] out_data,
-    input wire                   out_last,
-    input wire [           15:0] out_guard,
-    input wire [           63:0] out_tuple,
-    input wire                   out_guard_err,
-    input wire                   out_app_err,
-    input wire                   out_ref_err,
-    input wire [     USER_W-1:0] out_user
+    input wire                    out_valid,
+    input wire [ `SMB_DATA_W-1:0] out_data,
+    input wire                    out_last,
+    input wire [`SMB_GUARD_W-1:0] out_guard,
+    input wire [`SMB_TUPLE_W-1:0] out_tuple,
+    input wire                    out_guard_err,
+    input wire                    out_app_err,
+    input wire                    out_ref_err,
+    input wire                    out_st_err,
+    input wire [      USER_W-1:0] out_user
 );
 
   // The disable reads rst_n after the edge, so it does not cover the edge that ends a
@@ -63,41 +67,81 @@ module smb_pi_chk #(
   a_ref_err_at_last :
   assert property (@(posedge clk) disable iff (!rst_n) out_ref_err |-> out_last);
 
+  a_st_err_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_st_err |-> out_last);
+
   // No checks without a request
   a_unchecked_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (in_valid && (!in_check || in_pitype == 2'd0)) |=>
-      !(out_guard_err || out_app_err || out_ref_err));
+      !(out_guard_err || out_app_err || out_ref_err || out_st_err));
   a_type3_no_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (in_valid && in_pitype == 2'd3) |=> !out_ref_err);
+  a_no_st_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (in_valid && (!in_stc || in_sts == '0)) |=> !out_st_err);
 
-  // Generated tuple carries the tags
+  // Tuple size of the format
+  wire is_16 = (in_pif == `SMB_PIF_16);
+  wire is_32 = (in_pif == `SMB_PIF_32);
+  wire [`SMB_TUPLE_W-1:0] tuple_mask = is_16 ? {{64{1'b0}}, {64{1'b1}}} : {128{1'b1}};
+
+  // Place the tags of a generated tuple, big endian per field
+  function automatic [`SMB_TUPLE_W-1:0] tags_of(input logic [`SMB_PIF_W-1:0] pif,
+                                                input logic [15:0] apptag,
+                                                input logic [`SMB_SRT_W-1:0] srt);
+    logic [`SMB_TUPLE_W-1:0] be;
+    case (pif)
+      `SMB_PIF_16: be = {16'h0, apptag, srt[31:0], 64'h0};
+      `SMB_PIF_32: be = {32'h0, apptag, srt};
+      default: be = {64'h0, apptag, srt[47:0]};
+    endcase
+    for (int k = 0; k < `SMB_TUPLE_W / 8; k++) tags_of[8*k+:8] = be[`SMB_TUPLE_W-1-8*k-:8];
+  endfunction
+
+  // Bytes of the generated tuple that hold tags rather than the guard
+  function automatic [`SMB_TUPLE_W-1:0] tag_bytes(input logic [`SMB_PIF_W-1:0] pif);
+    case (pif)
+      `SMB_PIF_16: tag_bytes = {{64{1'b0}}, {48{1'b1}}, {16{1'b0}}};
+      `SMB_PIF_32: tag_bytes = {{96{1'b1}}, {32{1'b0}}};
+      default: tag_bytes = {{64{1'b1}}, {64{1'b0}}};
+    endcase
+  endfunction
+
+  // Generated tuple carries the tags and nothing above its size
   wire keep = (WRITE_SIDE != 0) && in_check;
 
   a_tuple_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last && !keep) |=> (out_tuple[63:16] == {
-        $past(
-      in_reftag[7:0]
-  ), $past(
-      in_reftag[15:8]
-  ), $past(
-      in_reftag[23:16]
-  ), $past(
-      in_reftag[31:24]
-  ), $past(
-      in_apptag[7:0]
-  ), $past(
-      in_apptag[15:8]
-  )}));
+      rst_n && (in_valid && in_last && !keep) |=>
+      ((out_tuple & $past(
+      tag_bytes(in_pif)
+  )) == $past(
+      tags_of(in_pif, in_apptag, in_srt)
+  )));
+  a_tuple_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (in_valid && in_last) |=> ((out_tuple & ~$past(
+      tuple_mask
+  )) == '0));
 
   // Host tuple passes unchanged on the write side
   a_tuple_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last && keep) |=> (out_tuple == $past(
-      in_tuple
+      rst_n && (in_valid && in_last && keep) |=>
+      (out_tuple == $past(
+      in_tuple & tuple_mask
   )));
+
+  // Running guard is zero above the format's width
+  wire [`SMB_GUARD_W-1:0] guard_mask = is_16 ? 64'h0000_0000_0000_FFFF :
+      (is_32 ? 64'h0000_0000_FFFF_FFFF : {64{1'b1}});
+
+  a_guard_width :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> ((out_guard & ~$past(
+      guard_mask
+  )) == '0));
 
   // Guard holds between beats
   a_guard_holds :
