@@ -874,13 +874,70 @@ does not withdraw a host write address. It stays up until ``qsc_clear``, and
 smb_pi
 ------
 
-``smb_pi`` computes the CRC-16 guard of one 512-bit beat per cycle as a parity tree
-per guard bit, seeded with the running guard. It generates the tuple at the end of
-each sector or checks the stored one against the guard, the masked application tag and
-the reference tag. One instance serves the streams of ``smb_h2d`` and one checks tuples
-for the contexts of ``smb_d2h``. Its outputs are registered, the running guard holds
-between beats, and the error bits and tuple are valid only with the sector's last
-beat.
+``smb_pi`` computes the guard of one 512-bit beat per cycle in the namespace's
+protection information format and checks or generates the tuple at the end of each
+sector. One instance serves the streams of ``smb_h2d`` and one checks tuples for the
+contexts of ``smb_d2h``. The engine holds no sector state of its own. The running
+guard leaves on ``out_guard``, and you pass it back on ``in_guard`` with the next
+beat of the same sector. Streams and contexts can therefore interleave their beats
+freely.
+
+.. list-table:: Ports of ``smb_pi``
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``in_valid``
+     - 1
+     - A beat is presented this cycle
+   * - ``in_data``
+     - 512
+     - Beat data, byte 0 in bits 7:0 and first in the guard
+   * - ``in_first``, ``in_last``
+     - 1
+     - First beat of a sector (the guard starts from its initial value) and last beat
+       (the tuple is checked and built)
+   * - ``in_guard``
+     - 64
+     - Running state after the sector's previous beat, as ``out_guard`` gave it
+   * - ``in_check``
+     - 1
+     - Check ``in_tuple`` on the last beat
+   * - ``in_tuple``
+     - 128
+     - Stored tuple, tuple byte k in bits 8k+7:8k. Bits 127:64 are ignored with
+       16b Guard.
+   * - ``in_srt``
+     - 80
+     - Expected storage and reference field of the sector, right-aligned and zero above
+       the format's field width
+   * - ``in_apptag``, ``in_appmask``
+     - 16
+     - LBAT and LBATM
+   * - ``in_pitype``, ``in_pif``, ``in_sts``
+     - 2, 2, 7
+     - PI type, format and storage tag size of the namespace. A format code of 3 acts
+       as 64b Guard.
+   * - ``in_prchk``, ``in_stc``
+     - 3, 1
+     - PRCHK and the storage tag check
+   * - ``in_user``
+     - ``USER_W``
+     - Tag that travels with the beat
+   * - ``out_valid``, ``out_data``, ``out_last``, ``out_user``
+     - 1, 512, 1, ``USER_W``
+     - The beat, one cycle later
+   * - ``out_guard``
+     - 64
+     - Running state after this beat, zero above the guard width. It holds while no
+       beat is presented.
+   * - ``out_tuple``
+     - 128
+     - Tuple of the sector with ``out_last``, zero above the tuple size
+   * - ``out_guard_err``, ``out_app_err``, ``out_ref_err``, ``out_st_err``
+     - 1 each
+     - Mismatches of the sector, only with ``out_last``
 
 .. list-table:: Parameters of ``smb_pi``
    :header-rows: 1
@@ -896,6 +953,85 @@ beat.
      - When 1, a sector with ``in_check`` set outputs ``in_tuple`` unchanged as its
        tuple, so the host's tuple is stored after its check. When 0, the tuple is always
        the generated one.
+
+Guard matrices
+~~~~~~~~~~~~~~
+
+Each CRC is linear, so the state after a beat is a matrix product over GF(2), with
+``D`` the data matrix and ``S`` the state matrix of the format::
+
+    next = D x in_data  XOR  S x seed
+
+The seed is the initial value on a sector's first beat and ``in_guard`` otherwise.
+The engine keeps the raw register of each CRC, reflected for 32b and 64b Guard, so
+the final XOR is applied only where the guard leaves the engine in a tuple or is
+compared. For the compare the final XOR is applied to the stored guard instead, which
+keeps it off the XOR trees.
+
+.. list-table:: Guard matrices
+   :header-rows: 1
+
+   * - Format
+     - ``D``
+     - ``S``
+     - Inputs per state bit (mean, largest)
+     - Bit order
+   * - 16b Guard
+     - 16 x 512
+     - 16 x 16
+     - 268, 281
+     - Bit 7 of each byte first, shift left
+   * - 32b Guard
+     - 32 x 512
+     - 32 x 32
+     - 272, 293
+     - Bit 0 of each byte first, shift right
+   * - 64b Guard
+     - 64 x 512
+     - 64 x 64
+     - 286, 323
+     - Bit 0 of each byte first, shift right
+
+The matrices are constants computed by functions at elaboration. Row r of ``D``
+is found by stepping one set bit backwards through the beat with zero data. Row r of
+``S`` is not computed separately, because a state bit enters the feedback together
+with one of the first bits of the beat, so ``S`` is ``D`` read at the first 16, 32
+or 64 bits in the order the CRC takes them. All three trees run on every beat and
+``in_pif`` selects the result, so the format select stays off the trees. The
+longest tree is 9 levels of two-input XOR.
+
+Checks
+~~~~~~
+
+On a last beat with ``in_check`` set, a PI type other than 0 and no escape, the
+engine compares the guard whole, the application tag under ``in_appmask``, the
+reference tag (types 1 and 2) and the storage tag (with ``in_stc`` set and STS not 0).
+Each compare is gated by its PRCHK bit and reported on its own flag. When several
+flags are set, you take the first in the order of the check table. The reference tag is the low w
+bits of the field and the storage tag the STS bits above them. ``smb_pi_field``
+gives both masks from the format and STS, and the engine uses it in the same way as
+``smb_h2d``, ``smb_d2h`` and ``smb_ctag``.
+
+``smb_pi_field`` also gives the next sector's expected field for types 1 and 2, with
+the storage tag kept and the reference tag incremented within w bits. The increment
+is 64 bits wide, because no format has a wider reference tag. An STS above the field
+width leaves no reference tag, so the masks never reach past the field.
+
+Latency
+~~~~~~~
+
+Every output is registered exactly one cycle after its beat, in every format. The
+page commit of ``smb_h2d`` lands two cycles after a page's last clean beat and its
+checkpoint snapshot is two stages deep, which covers the cycle in which the metadata
+unit sees the staging write and this one. A further stage would let a bad guard in the
+last sector of a page arrive after the page has committed. If the trees ever miss the
+cycle, the data-only product ``D x in_data`` can move into the staging-write cycle
+and leave the latency unchanged. A longer latency needs the commit wait and snapshot
+depth to follow it from one parameter and the commit protocol model to be rerun.
+
+At the slow corner, synthesized alone, the engine has 17,120 cells and 718 flops. Its
+worst path runs from ``in_data`` through the 64b Guard tree and compare into the
+guard error flop, with 17 ps of slack above the synthesis margin.
 
 smb_cq
 ------
