@@ -934,7 +934,8 @@ freely.
        beat is presented.
    * - ``out_tuple``
      - 128
-     - Tuple of the sector with ``out_last``, zero above the tuple size
+     - Tuple of the sector with ``out_last``, zero above the tuple size except for
+       plain metadata kept by the write side
    * - ``out_guard_err``, ``out_app_err``, ``out_ref_err``, ``out_st_err``
      - 1 each
      - Mismatches of the sector, only with ``out_last``
@@ -951,8 +952,9 @@ freely.
    * - ``WRITE_SIDE``
      - 0
      - When 1, a sector with ``in_check`` set outputs ``in_tuple`` unchanged as its
-       tuple, so the host's tuple is stored after its check. When 0, the tuple is always
-       the generated one.
+       tuple, so the host's tuple is stored after its check. With PI type 0 all 16
+       bytes pass, because plain metadata can be 16 bytes in any format. When 0, the
+       tuple is always the generated one.
 
 Guard matrices
 ~~~~~~~~~~~~~~

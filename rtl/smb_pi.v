@@ -49,7 +49,7 @@ module smb_pi #(
   localparam [1:0] PITYPE_1 = 2'd1;
   localparam [1:0] PITYPE_2 = 2'd2;
 
-  // Format constants, indexed by the PIF code
+  // Describe each format by its PIF code
   /* verilator coverage_off */
 
   function integer guard_width;
@@ -63,7 +63,7 @@ module smb_pi #(
     end
   endfunction
 
-  // Polynomial as shifted, bit-reversed for the reflected formats
+  // Order the polynomial as the register shifts, reversed for the reflected formats
   function [GUARD_W-1:0] shift_poly;
     input integer format;
     integer bit_index;
@@ -135,7 +135,7 @@ module smb_pi #(
 
   /* verilator coverage_on */
 
-  // Format of the namespace
+  // Decode the format
   wire is_16 = (in_pif == `SMB_PIF_16);
   wire is_32 = (in_pif == `SMB_PIF_32);
 
@@ -178,7 +178,7 @@ module smb_pi #(
 
   // Unpack the stored tuple, each field big endian from byte 0
   wire [TUPLE_W-1:0] tuple_be;
-  wire [TUPLE_W-1:0] built_be;
+  reg  [TUPLE_W-1:0] built_be;
   wire [TUPLE_W-1:0] built_tuple;
 
   genvar byte_index;
@@ -261,23 +261,23 @@ module smb_pi #(
   wire [15:0] final_16 = next_16[15:0];
   wire [31:0] final_32 = ~next_32[31:0];
   wire [63:0] final_64 = ~next_64;
-  reg [TUPLE_W-1:0] generated_be;
 
   always @(*) begin
     if (is_16) begin
-      generated_be = {final_16, in_apptag, in_srt[31:0], 64'd0};
+      built_be = {final_16, in_apptag, in_srt[31:0], 64'd0};
     end else if (is_32) begin
-      generated_be = {final_32, in_apptag, in_srt};
+      built_be = {final_32, in_apptag, in_srt};
     end else begin
-      generated_be = {final_64, in_apptag, in_srt[47:0]};
+      built_be = {final_64, in_apptag, in_srt[47:0]};
     end
   end
 
-  assign built_be = generated_be;
-
   // On the write side a checked tuple is the host's and is stored unchanged
+  // Plain metadata of PI type 0 passes whole, because its size is not known
+  // here and may be 16 bytes whatever the format field holds.
   wire keep_tuple = (WRITE_SIDE != 0) && in_check;
-  wire [TUPLE_W-1:0] kept_tuple = is_16 ? {64'd0, in_tuple[63:0]} : in_tuple;
+  wire short_tuple = is_16 && (in_pitype != PITYPE_NONE);
+  wire [TUPLE_W-1:0] kept_tuple = short_tuple ? {64'd0, in_tuple[63:0]} : in_tuple;
   wire [TUPLE_W-1:0] tuple_next = keep_tuple ? kept_tuple : built_tuple;
 
   // Register the outputs

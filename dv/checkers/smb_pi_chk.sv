@@ -111,27 +111,30 @@ module smb_pi_chk #(
 
   // Generated tuple carries the tags and nothing above its size
   wire keep = (WRITE_SIDE != 0) && in_check;
+  wire [`SMB_TUPLE_W-1:0] tag_select = tag_bytes(in_pif);
+  wire [`SMB_TUPLE_W-1:0] expected_tags = tags_of(in_pif, in_apptag, in_srt);
+  wire [`SMB_TUPLE_W-1:0] kept_mask = (in_pitype == 2'd0) ? {128{1'b1}} : tuple_mask;
+  wire [`SMB_TUPLE_W-1:0] kept_tuple = in_tuple & kept_mask;
 
   a_tuple_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && (in_valid && in_last && !keep) |=>
       ((out_tuple & $past(
-      tag_bytes(in_pif)
+      tag_select
   )) == $past(
-      tags_of(in_pif, in_apptag, in_srt)
+      expected_tags
   )));
   a_tuple_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last) |=> ((out_tuple & ~$past(
+      rst_n && (in_valid && in_last && !keep) |=> ((out_tuple & ~$past(
       tuple_mask
   )) == '0));
 
-  // Host tuple passes unchanged on the write side
+  // Host tuple passes unchanged on the write side, plain metadata whole
   a_tuple_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last && keep) |=>
-      (out_tuple == $past(
-      in_tuple & tuple_mask
+      rst_n && (in_valid && in_last && keep) |=> (out_tuple == $past(
+      kept_tuple
   )));
 
   // Running guard is zero above the format's width
