@@ -81,16 +81,16 @@ module tb_smb_h2d;
     int sts;
     bit stc;
     bit tuple16;
-    logic [79:0] srt;
-    logic [15:0] apptag;
+    logic [79:0] srt = '0;
+    logic [15:0] apptag = '0;
     logic [127:0] tuples[$];
     bit meta_written[int];
     int mblocks;
     bit host;
     bit meta;
     bit pract;
-    logic [2:0] prchk;
-    logic [15:0] appmask;
+    logic [2:0] prchk = '0;
+    logic [15:0] appmask = '0;
     longint unsigned meta_addr;
     logic [127:0] host_tuples[$];
     int fault;
@@ -947,10 +947,10 @@ module tb_smb_h2d;
             fail($sformatf("tag %0d metadata block %0d not expected", tag, blk));
           else begin
             if (c.tuples.size() == 0) make_tuples(c);
-            if (m_dram_wstrb != strb)
+            if (m_dram_wstrb !== strb)
               fail($sformatf("tag %0d metadata block %0d strobe %h", tag, blk, m_dram_wstrb));
             for (int l = 0; l < n; l++)
-            if (entry_of(m_dram_wdata, l, es) != c.tuples[per*blk+l])
+            if (entry_of(m_dram_wdata, l, es) !== c.tuples[per*blk+l])
               fail($sformatf(
                    "tag %0d sector %0d tuple %h, expected %h (fault %0d on sector %0d, once %0d, fails %0d, prchk %b, type %0d)",
                    tag,
@@ -1004,11 +1004,11 @@ module tb_smb_h2d;
           want_data = expect_beat(c, off);
           if (want_strb == '0)
             fail($sformatf("tag %0d write at offset %0d outside the command", tag, off));
-          else if (m_dram_wstrb != want_strb)
+          else if (m_dram_wstrb !== want_strb)
             fail($sformatf(
                  "tag %0d strobe %h at offset %0d, expected %h", tag, m_dram_wstrb, off, want_strb
                  ));
-          else if ((m_dram_wdata & lane_mask) != (want_data & lane_mask))
+          else if ((m_dram_wdata & lane_mask) !== (want_data & lane_mask))
             fail($sformatf("tag %0d data mismatch at offset %0d", tag, off));
           if (c.written.exists(off / 64))
             fail($sformatf("tag %0d offset %0d written twice", tag, off));
@@ -1323,7 +1323,10 @@ module tb_smb_h2d;
     c.pract = (pitype == 0) ? $urandom_range(0, 1) : 0;
     c.prchk = $urandom_range(0, 7);
     if (pitype != 0) pick_format(c, $urandom_range(0, 2));
-    else c.tuple16 = $urandom_range(0, 1);
+    else begin
+      c.tuple16 = $urandom_range(0, 1);
+      c.srt = {$urandom, $urandom, $urandom};
+    end
     c.apptag = $urandom;
     c.appmask = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
     c.tag = -1;
