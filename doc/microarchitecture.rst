@@ -572,9 +572,13 @@ The SGL rules that the interface specification leaves open are settled as follow
   to the end of the move must be described.
 
 An I/O command with host metadata first gets one page request with ``PG_META`` set.
-With PSDT 00b and 01b its address is MPTR and it is sent at once. With PSDT 10b the
-walker first reads the descriptor at MPTR as a segment of one descriptor, and only then
-sends the metadata page, or the error page, before it decodes SGL1.
+Its length is the number of sectors times the metadata entry size, 8 bytes, or 16 when
+``XF_TUPLE16`` is set, so it is at most 4,096 bytes. With PSDT 00b and 01b its address
+is MPTR and it is sent at once. With PSDT 10b the walker first reads the descriptor at
+MPTR as a segment of one descriptor, and only then sends the metadata page, or the
+error page, before it decodes SGL1. A metadata Data Block shorter than the page length
+ends the walk with SGL Metadata Length Invalid (0/10h). The walker does not cut the
+metadata page at host pages.
 
 .. list-table:: Limits of ``smb_dptr``
    :header-rows: 1
@@ -601,9 +605,6 @@ group sends about 63.8 bytes of pages per cycle. With one 4 KiB block per segmen
 chain of 32 segments it sends 49.7, because the next segment is read only once its
 Segment descriptor has been decoded, and the one block ahead covers only part of the
 320-cycle read. All three stay above the 40 bytes per cycle of the sequential target.
-SGL walks and metadata pages have so far run only in the unit testbench, because
-admission still refuses PSDT 01b and 10b and no transfer record yet carries
-``XF_MS8`` or ``XF_TOTAL``.
 
 smb_h2d
 -------

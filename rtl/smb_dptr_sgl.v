@@ -18,7 +18,7 @@ module smb_dptr_sgl #(
     input wire [            63:3] start_mptr,
     input wire [`SMB_BYTES_W-1:0] start_offset,
     input wire [`SMB_BYTES_W-1:0] start_bytes,
-    input wire [            11:0] start_meta_len,
+    input wire [            12:0] start_meta_len,
     input wire [           N-1:0] live,
 
     // SGL1 of the walker being decoded
@@ -96,7 +96,7 @@ module smb_dptr_sgl #(
   reg     [      BYTES_W-1:0] skip_reg       [    0:N-1];
   reg     [      BYTES_W-1:0] need_reg       [    0:N-1];
   reg     [       SPAN_W-1:0] span_reg       [    0:N-1];
-  reg     [             11:0] meta_len_reg   [    0:N-1];
+  reg     [             12:0] meta_len_reg   [    0:N-1];
 
   // Queue of two pieces per walker, entry 0 at the head
   reg     [            N-1:0] q0_valid_reg;
@@ -254,7 +254,7 @@ module smb_dptr_sgl #(
   wire [SPAN_W-1:0] d2_span = span_reg[d2_idx_reg];
   wire [SEG_W-1:0] d2_seg_left = seg_left_reg[d2_idx_reg];
   wire d2_meta = meta_reg[d2_idx_reg];
-  wire [11:0] d2_meta_len = meta_len_reg[d2_idx_reg];
+  wire [12:0] d2_meta_len = meta_len_reg[d2_idx_reg];
   wire d2_is_data = (d2_type == `SMB_SGLT_DATA);
   wire d2_is_bucket = (d2_type == `SMB_SGLT_BUCKET);
   wire d2_is_seg = (d2_type == `SMB_SGLT_SEGMENT) || (d2_type == `SMB_SGLT_LAST);
@@ -265,7 +265,7 @@ module smb_dptr_sgl #(
   wire d2_count_bad = (d2_len == 32'd0) || (d2_len[3:0] != 4'h0);
   wire d2_offset_bad = (d2_addr[2:0] != 3'b000);
   wire d2_meta_type_bad = !d2_is_data || (d2_subtype != `SMB_SGLS_ADDRESS);
-  wire d2_meta_short = (d2_len < {20'd0, d2_meta_len});
+  wire d2_meta_short = (d2_len < {19'd0, d2_meta_len});
 
   // Place the block against the bytes still to skip and to cover
   wire d2_len_small = (d2_len[31:SPAN_W] == {(32 - SPAN_W) {1'b0}});
@@ -315,7 +315,7 @@ module smb_dptr_sgl #(
       end else begin
         d2_kind       = KIND_META;
         d2_entry_addr = d2_addr;
-        d2_entry_len  = {{(BYTES_W - 12) {1'b0}}, d2_meta_len};
+        d2_entry_len  = {{(BYTES_W - 13) {1'b0}}, d2_meta_len};
         d2_entry_last = 1'b0;
         d2_to_sgl1    = 1'b1;
       end

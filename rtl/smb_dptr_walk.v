@@ -89,7 +89,7 @@ module smb_dptr_walk #(
   reg     [        POS_W-1:0] end_reg         [    0:N-1];
   reg     [        POS_W-1:0] total_end_reg   [    0:N-1];
   reg     [             63:0] mptr_reg        [    0:N-1];
-  reg     [             11:0] meta_len_reg    [    0:N-1];
+  reg     [             12:0] meta_len_reg    [    0:N-1];
   reg     [   `SMB_TAG_W-1:0] tag_reg         [    0:N-1];
   reg     [   `SMB_QID_W-1:0] qid_reg         [    0:N-1];
   reg     [      LADDR_W-1:0] fetch_addr_reg  [    0:N-1];
@@ -168,11 +168,13 @@ module smb_dptr_walk #(
   wire [63:0] walk_mptr = walk_xfer[`SMB_XF_MPTR];
   wire walk_sgl = (walk_xfer[`SMB_XF_PSDT] != `SMB_PSDT_PRP);
 
-  // Find host metadata, one 8-byte entry per sector
-  wire walk_host_meta = !walk_xfer[`SMB_XF_MOVE] && walk_xfer[`SMB_XF_MS8] &&
+  // Find host metadata, one 8-byte or 16-byte entry per sector
+  wire walk_host_meta = !walk_xfer[`SMB_XF_MOVE] && walk_xfer[`SMB_XF_META] &&
       ((walk_xfer[`SMB_XF_PITYPE] == 2'd0) || !walk_xfer[`SMB_XF_PRACT]);
   wire [`SMB_BYTES_W-1:0] walk_bytes = walk_xfer[`SMB_XF_BYTES];
-  wire [11:0] walk_meta_len = walk_xfer[`SMB_XF_LBA4K] ? {3'd0, walk_bytes[17:12], 3'b000} : {walk_bytes[17:9], 3'b000};
+  wire [8:0] walk_sectors = walk_xfer[`SMB_XF_LBA4K] ? {3'd0, walk_bytes[17:12]} : walk_bytes[17:9];
+  wire [12:0] walk_meta_len = walk_xfer[`SMB_XF_TUPLE16] ? {walk_sectors, 4'b0000} :
+      {1'b0, walk_sectors, 3'b000};
   wire walk_meta_sgl = walk_host_meta && (walk_xfer[`SMB_XF_PSDT] == `SMB_PSDT_SGL_MSGL);
 
   // Set up the list fetch one cycle after the walk is taken
@@ -334,7 +336,7 @@ module smb_dptr_walk #(
     page_direct_data = {`SMB_PG_W{1'b0}};
     if (page_meta) begin
       page_direct_data[`SMB_PG_ADDR] = mptr_reg[page_idx];
-      page_direct_data[`SMB_PG_LEN]  = {1'b0, meta_len_reg[page_idx]};
+      page_direct_data[`SMB_PG_LEN]  = meta_len_reg[page_idx];
       page_direct_data[`SMB_PG_META] = 1'b1;
     end else begin
       page_direct_data[`SMB_PG_ADDR] = sgl_pick_err ? 64'd0 : sgl_pick_addr;

@@ -63,12 +63,14 @@ module smb_dptr_walk_chk #(
       (((pg_data[`SMB_PG_LEN] != 13'd0) || pg_data[`SMB_PG_LAST]) &&
       ({1'b0, pg_data[11:0]} + pg_data[`SMB_PG_LEN] <= 13'd4096)));
 
-  // The metadata page is neither the last nor an error, and covers at most 256 sectors
+  // The metadata page is neither the last nor an error, and holds whole 8-byte entries of
+  // at most 256 sectors of 16 bytes
   a_meta_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pg_valid && pg_data[`SMB_PG_META]) |->
       (!pg_data[`SMB_PG_LAST] && !pg_data[`SMB_PG_ERR] && (pg_data[`SMB_PG_OFFSET] == '0) &&
-      (pg_data[`SMB_PG_LEN] != 13'd0) && (pg_data[`SMB_PG_LEN] <= 13'd2048)));
+      (pg_data[`SMB_PG_LEN] != 13'd0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
+      (pg_data[`SMB_PG_LEN] % 8 == 0)));
 
   // Pages belong to a walk, and a metadata page comes only first
   logic [N-1:0] walk_open;

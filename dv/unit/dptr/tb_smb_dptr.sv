@@ -129,8 +129,10 @@ module tb_smb_dptr;
     logic [1:0] psdt;
     int total;
     bit move;
-    bit ms8;
+    bit meta;
+    bit tuple16;
     logic [1:0] pitype;
+    logic [1:0] pif;
     bit pract;
     bit lba4k;
     logic [63:0] mptr;
@@ -149,12 +151,14 @@ module tb_smb_dptr;
       value[`SMB_XF_PRP2] = prp2;
       value[`SMB_XF_MOVE] = move;
       value[`SMB_XF_TOTAL] = 18'(total);
-      value[`SMB_XF_MS8] = ms8;
+      value[`SMB_XF_META] = meta;
+      value[`SMB_XF_TUPLE16] = tuple16;
+      value[`SMB_XF_PIF] = pif;
       value[`SMB_XF_PITYPE] = pitype;
       value[`SMB_XF_PRACT] = pract;
       value[`SMB_XF_LBA4K] = lba4k;
       value[`SMB_XF_MPTR] = mptr;
-      value[`SMB_XF_REFTAG] = $urandom;
+      value[`SMB_XF_SRT] = 80'({$urandom, $urandom, $urandom});
       value[`SMB_XF_APPTAG] = 16'($urandom);
       return value;
     endfunction
@@ -274,11 +278,11 @@ module tb_smb_dptr;
       `SMB_ST_DATA_XFER_ERROR
   };
   function automatic bit host_meta(transfer_t t);
-    return !t.move && t.ms8 && (t.pitype == 2'd0 || !t.pract);
+    return !t.move && t.meta && (t.pitype == 2'd0 || !t.pract);
   endfunction
 
   function automatic int meta_bytes(transfer_t t);
-    return 8 * (t.lba4k ? t.bytes / 4096 : t.bytes / 512);
+    return (t.tuple16 ? 16 : 8) * (t.lba4k ? t.bytes / 4096 : t.bytes / 512);
   endfunction
 
   function automatic logic [127:0] desc_read(logic [63:0] addr);
@@ -316,6 +320,13 @@ module tb_smb_dptr;
     page.bucket = 1'b0;
     page.meta = 1'b0;
     t.expected.push_back(page);
+  endfunction
+
+  // Draw the metadata entry size (0 for either) and a PI format that fits it
+  function automatic void draw_format(transfer_t t, int entry);
+    t.tuple16 = (entry == 16) || (entry == 0 && $urandom_range(0, 1) == 1);
+    t.pitype = 2'($urandom_range(0, 3));
+    t.pif = (t.pitype == 2'd0 || !t.tuple16) ? `SMB_PIF_16 : 2'($urandom_range(1, 2));
   endfunction
 
   // The metadata page, or an error page that ends the walk (returns 0)
@@ -442,7 +453,7 @@ module tb_smb_dptr;
   // Styles: 0 one block, 1 one block per 4 KiB, 2 random blocks, 3 tiny blocks
   function automatic transfer_t build_sgl(
       int walker, int bytes, int move_offset, int total, int style, int fault, bit meta = 1'b0,
-      logic [1:0] psdt = 2'b01, bit one_segment = 1'b0, int chain = 0);
+      logic [1:0] psdt = 2'b01, bit one_segment = 1'b0, int chain = 0, int entry = 0);
     transfer_t t = new();
     logic [63:0] base = 64'h0000_0080_0000_0000 + 64'(sgl_region) * 64'h1_0000;
     block_t blocks[$];
@@ -465,8 +476,8 @@ module tb_smb_dptr;
     t.total = total;
     t.move = (move_offset != 0 || total != 0);
     t.psdt = psdt;
-    t.ms8 = meta;
-    t.pitype = meta ? 2'($urandom_range(0, 3)) : 2'd0;
+    t.meta = meta;
+    if (meta) draw_format(t, entry);
     t.pract = 1'b0;
     t.lba4k = meta && (bytes % 4096 == 0) && $urandom_range(0, 1);
     covered = t.move ? ((total != 0) ? total : move_offset + bytes) : bytes;
@@ -637,6 +648,10 @@ module tb_smb_dptr;
       14: if (psdt == 2'b10) line_failures[{t.mptr[63:6], 6'b0}] = 1;
       15: if (desc_addr.size() != 0) line_failures[{desc_addr[0][63:6], 6'b0}] = 1;
       16: if (desc_addr.size() != 0) line_failures[{desc_addr[0][63:6], 6'b0}] = 2;
+      17:
+      if (psdt == 2'b10)
+        host_mem[t.mptr+8][31:0] = 32'(t.tuple16 ? meta_bytes(t) / 2 : meta_bytes(t) - 8);
+      18: if (psdt == 2'b10) host_mem[t.mptr+8][31:0] = 32'(meta_bytes(t));
       default: ;
     endcase
     model_sgl(t);
@@ -648,7 +663,7 @@ module tb_smb_dptr;
   endfunction
 
   function automatic transfer_t build(int walker, int bytes, int prp1_offset, int list_slot,
-                                      int move_offset, int fault, int buffer = 0);
+                                      int move_offset, int fault, int buffer = 0, int entry = 0);
     transfer_t t = new();
     int off1 = prp1_offset;
     int total;
@@ -692,8 +707,8 @@ module tb_smb_dptr;
     case (fault)
       1:
       if (!t.move && bytes >= 512) begin
-        t.ms8 = 1'b1;
-        t.pitype = 2'($urandom_range(0, 3));
+        t.meta = 1'b1;
+        draw_format(t, entry);
         t.pract = (t.pitype != 0) && $urandom_range(0, 1);
         t.lba4k = (bytes % 4096 == 0) && $urandom_range(0, 1);
       end
@@ -783,6 +798,7 @@ module tb_smb_dptr;
   int failed = 0;
   int pg_ready_pct = 80;
   bit pages_held = 1'b0;
+  bit release_walk = 1'b0;
 
   // Data movers that take 64 bytes per cycle, for the throughput cases
   localparam int MoverRate = 64;
@@ -857,7 +873,11 @@ module tb_smb_dptr;
   // Drive walks, credits and ready; check pages
   always @(posedge clk) begin
     if (!rst_n) begin
-      h2d_walk_valid <= 1'b0;
+      h2d_walk_valid <= release_walk;
+      if (release_walk) begin
+        h2d_walk_stream <= '0;
+        h2d_walk_xfer   <= queued[0][0].record();
+      end
       d2h_walk_valid <= 1'b0;
       h2d_pg_ready <= 1'b0;
       d2h_pg_ready <= 1'b0;
@@ -1142,6 +1162,24 @@ module tb_smb_dptr;
     wait_done();
     $display("  metadata: %0d passed", passed - start_passed);
 
+    // 16-byte entries: a whole 4 KiB of tuples, contiguous and through a metadata SGL, and a
+    // metadata Data Block that holds only 8 bytes per sector or exactly 16
+    enqueue(build(3, 131072, 512, 100, 0, 1, 0, 16));
+    enqueue(build(10, 131072, 0, 0, 0, 1, 0, 16));
+    enqueue(build(2, 4096, 0, 0, 0, 1, 0, 16));
+    enqueue(build(11, 65536, 4, 0, 0, 1, 0, 8));
+    enqueue(build_sgl(4, 131072, 0, 0, 1, 0, 1'b1, 2'b01, 1'b0, 0, 16));
+    enqueue(build_sgl(5, 131072, 0, 0, 1, 0, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(9, 131072, 0, 0, 2, 0, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(6, 131072, 0, 0, 1, 17, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(8, 65536, 0, 0, 2, 17, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(1, 8192, 0, 0, 1, 17, 1'b1, 2'b10, 1'b0, 0, 8));
+    enqueue(build_sgl(7, 131072, 0, 0, 1, 18, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(10, 4096, 0, 0, 0, 18, 1'b1, 2'b10, 1'b0, 0, 16));
+    enqueue(build_sgl(11, 4096, 0, 0, 0, 12, 1'b1, 2'b10, 1'b0, 0, 16));
+    wait_done();
+    $display("  16-byte metadata: %0d passed", passed - start_passed);
+
     // Each rule break on both walker groups
     for (int fault = 1; fault <= 14; fault++) begin
       for (int side = 0; side < 2; side++) begin
@@ -1281,28 +1319,29 @@ module tb_smb_dptr;
     end
     repeat ($urandom_range(20, 600)) @(posedge clk);
     rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
     for (int w = 0; w < NumWalker; w++) begin
       current[w] = null;
       queued[w].delete();
       credit[w] = 0;
     end
+
     // Present a walk in the first cycle out of reset, where it must wait one cycle
     enqueue(build(0, 65536, 1024, 500, 0, 0));
     enqueue(build(8, 16384, 0, 0, 0, 0));
-    #1;
-    h2d_walk_valid = 1'b1;
-    h2d_walk_stream = '0;
-    h2d_walk_xfer = queued[0][0].record();
-    rst_n = 1'b1;
+    release_walk = 1'b1;
     @(posedge clk);
-    #1;
+    rst_n <= 1'b1;
+
+    // Look between the edges, once the driver has seen each one
+    @(negedge clk);
+    release_walk = 1'b0;
+    @(negedge clk);
     if (current[0] != null) begin
       $error("walk taken in the first cycle after reset");
       failed++;
     end
-    @(posedge clk);
-    #1;
+    @(negedge clk);
     if (current[0] == null) begin
       $error("walk refused in the second cycle after reset");
       failed++;
