@@ -92,6 +92,7 @@ module smb_d2h (
   wire [NCTX-1:0] ctx_check;
   wire [NCTX-1:0] ctx_meta;
   wire [NCTX-1:0] ctx_lba4k;
+  wire [NCTX-1:0] ctx_tuple16;
   wire [NCTX-1:0] ctx_stop;
   wire [NCTX-1:0] ctx_pages_done;
   wire [NCTX-1:0] stop_hit;
@@ -102,13 +103,16 @@ module smb_d2h (
   wire [NCTX*BCNT_W-1:0] retire_count;
   wire [NCTX*2-1:0] pitype_all;
   wire [NCTX*3-1:0] prchk_all;
-  wire [NCTX*32-1:0] reftag_all;
+  wire [NCTX*`SMB_PIF_W-1:0] pif_all;
+  wire [NCTX*`SMB_STS_W-1:0] sts_all;
+  wire [NCTX-1:0] stc_all;
+  wire [NCTX*`SMB_SRT_W-1:0] srt_all;
   wire [NCTX*16-1:0] apptag_all;
   wire [NCTX*16-1:0] appmask_all;
   wire [NCTX*BEAT_W-1:0] rx_beat_all;
   wire [NCTX*BEAT_W-1:0] arr_beat_all;
   wire [NCTX*BEAT_W-1:0] rel_beat_all;
-  wire [NCTX*6-1:0] meta_rx_all;
+  wire [NCTX*7-1:0] meta_rx_all;
   wire [NCTX*BCNT_W-1:0] unsent_all;
 
   genvar g;
@@ -135,9 +139,10 @@ module smb_d2h (
   wire in_lba4k;
   wire in_check;
   wire in_host_meta;
+  wire in_tuple16;
   wire [BEAT_W-1:0] in_start_beat;
   wire [BEAT_W-1:0] in_end_beat;
-  wire [4:0] in_meta_last;
+  wire [5:0] in_meta_last;
 
   smb_d2h_intake #(
       .BEAT_W(BEAT_W)
@@ -163,6 +168,7 @@ module smb_d2h (
       .in_lba4k     (in_lba4k),
       .in_check     (in_check),
       .in_host_meta (in_host_meta),
+      .in_tuple16   (in_tuple16),
       .in_start_beat(in_start_beat),
       .in_end_beat  (in_end_beat),
       .in_meta_last (in_meta_last)
@@ -179,9 +185,13 @@ module smb_d2h (
   wire [BEAT_W-1:0] req_beat[0:NCTX-1];
 
   // Slot addresses of a new record
+  // The metadata base is taken as 4 KiB aligned, so no slot read can cross 4 KiB.
+  localparam MSLOT_W = `SMB_TAG_W + `SMB_MSLOT_SHIFT;
   wire [`SMB_DADDR_W-1:0] in_data_addr =
       data_base + {{(`SMB_DADDR_W - 27) {1'b0}}, in_tag, in_start_beat[10:0], 6'd0};
-  wire [`SMB_DADDR_W-1:0] in_meta_addr = meta_base + {{(`SMB_DADDR_W - 21) {1'b0}}, in_tag, 11'd0};
+  wire [`SMB_DADDR_W-1:0] in_meta_addr =
+      {meta_base[`SMB_DADDR_W-1:`SMB_MSLOT_SHIFT], {`SMB_MSLOT_SHIFT{1'b0}}} +
+      {{(`SMB_DADDR_W - MSLOT_W) {1'b0}}, in_tag, {`SMB_MSLOT_SHIFT{1'b0}}};
 
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_req_beat
@@ -234,6 +244,8 @@ module smb_d2h (
   wire pc_guard_bad;
   wire pc_app_bad;
   wire pc_ref_bad;
+  wire pc_st_bad;
+  wire r_sector_end;
   wire [`SMB_STATUS_W-1:0] pc_pi_status;
   wire pb_valid;
   wire check_rd;
@@ -250,10 +262,14 @@ module smb_d2h (
       .rst_n        (rst_n),
       .qsc_clear    (qsc_clear),
       .lba4k        (ctx_lba4k),
+      .tuple16      (ctx_tuple16),
       .check        (ctx_check),
       .pitype       (pitype_all),
       .prchk        (prchk_all),
-      .reftag       (reftag_all),
+      .pif          (pif_all),
+      .sts          (sts_all),
+      .stc          (stc_all),
+      .srt          (srt_all),
       .apptag       (apptag_all),
       .appmask      (appmask_all),
       .rx_beat      (rx_beat_all),
@@ -267,11 +283,13 @@ module smb_d2h (
       .r_meta       (r_meta),
       .r_ctx        (r_ctx),
       .r_err        (r_err),
+      .r_sector_end (r_sector_end),
       .pc_valid     (pc_valid),
       .pc_ctx       (pc_ctx),
       .pc_guard_bad (pc_guard_bad),
       .pc_app_bad   (pc_app_bad),
       .pc_ref_bad   (pc_ref_bad),
+      .pc_st_bad    (pc_st_bad),
       .pc_pi_status (pc_pi_status),
       .pb_valid     (pb_valid),
       .wseq_rd_en   (wseq_rd_en),
@@ -476,17 +494,20 @@ module smb_d2h (
       .in_lba4k        (in_lba4k),
       .in_check        (in_check),
       .in_host_meta    (in_host_meta),
+      .in_tuple16      (in_tuple16),
       .in_start_beat   (in_start_beat),
       .retire          (retire),
       .r_take          (r_take),
       .r_meta          (r_meta),
       .r_ctx           (r_ctx),
       .r_err           (r_err),
+      .r_sector_end    (r_sector_end),
       .pc_valid        (pc_valid),
       .pc_ctx          (pc_ctx),
       .pc_guard_bad    (pc_guard_bad),
       .pc_app_bad      (pc_app_bad),
       .pc_ref_bad      (pc_ref_bad),
+      .pc_st_bad       (pc_st_bad),
       .pc_pi_status    (pc_pi_status),
       .release_valid   (release_valid),
       .release_meta    (release_meta),
@@ -508,6 +529,7 @@ module smb_d2h (
       .check           (ctx_check),
       .meta            (ctx_meta),
       .lba4k           (ctx_lba4k),
+      .tuple16         (ctx_tuple16),
       .stop            (ctx_stop),
       .pages_done      (ctx_pages_done),
       .stop_hit_all    (stop_hit),
@@ -517,7 +539,10 @@ module smb_d2h (
       .status          (retire_status),
       .pitype          (pitype_all),
       .prchk           (prchk_all),
-      .reftag          (reftag_all),
+      .pif             (pif_all),
+      .sts             (sts_all),
+      .stc             (stc_all),
+      .srt             (srt_all),
       .apptag          (apptag_all),
       .appmask         (appmask_all),
       .rx_beat         (rx_beat_all),
@@ -588,8 +613,8 @@ module smb_d2h (
   assign idle = idle_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Fixed ID bits are not needed here
-  wire unused_bits = &{1'b0, b_resp[0], b_id[4:2]};
+  // Fixed ID bits and the offset bits of the metadata base are not needed here
+  wire unused_bits = &{1'b0, b_resp[0], b_id[4:2], meta_base[`SMB_MSLOT_SHIFT-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

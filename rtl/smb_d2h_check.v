@@ -16,11 +16,15 @@ module smb_d2h_check (
     input wire                   in_first,
     input wire                   in_last,
     input wire [            2:0] in_lane,
-    input wire [           31:0] in_reftag,
+    input wire                   in_tuple16,
+    input wire [ `SMB_SRT_W-1:0] in_srt,
     input wire [           15:0] in_apptag,
     input wire [           15:0] in_appmask,
     input wire [            1:0] in_pitype,
+    input wire [ `SMB_PIF_W-1:0] in_pif,
+    input wire [ `SMB_STS_W-1:0] in_sts,
     input wire [            2:0] in_prchk,
+    input wire                   in_stc,
 
     // Metadata beat, one cycle after the data beat
     input wire [`SMB_DATA_W-1:0] meta_data,
@@ -32,7 +36,8 @@ module smb_d2h_check (
     output wire [`SMB_DATA_W-1:0] out_data,
     output wire                   out_guard_bad,
     output wire                   out_app_bad,
-    output wire                   out_ref_bad
+    output wire                   out_ref_bad,
+    output wire                   out_st_bad
 );
 
   localparam NCTX = `SMB_NCTX;
@@ -46,11 +51,15 @@ module smb_d2h_check (
   reg                   pb_first_reg;
   reg                   pb_last_reg;
   reg [            2:0] pb_lane_reg;
-  reg [           31:0] pb_reftag_reg;
+  reg                   pb_tuple16_reg;
+  reg [ `SMB_SRT_W-1:0] pb_srt_reg;
   reg [           15:0] pb_apptag_reg;
   reg [           15:0] pb_appmask_reg;
   reg [            1:0] pb_pitype_reg;
+  reg [ `SMB_PIF_W-1:0] pb_pif_reg;
+  reg [ `SMB_STS_W-1:0] pb_sts_reg;
   reg [            2:0] pb_prchk_reg;
+  reg                   pb_stc_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -69,15 +78,21 @@ module smb_d2h_check (
       pb_first_reg   <= in_first;
       pb_last_reg    <= in_last;
       pb_lane_reg    <= in_lane;
-      pb_reftag_reg  <= in_reftag;
+      pb_tuple16_reg <= in_tuple16;
+      pb_srt_reg     <= in_srt;
       pb_apptag_reg  <= in_apptag;
       pb_appmask_reg <= in_appmask;
       pb_pitype_reg  <= in_pitype;
+      pb_pif_reg     <= in_pif;
+      pb_sts_reg     <= in_sts;
       pb_prchk_reg   <= in_prchk;
+      pb_stc_reg     <= in_stc;
     end
   end
 
-  wire [63:0] pb_tuple = meta_data[{pb_lane_reg, 6'd0}+:64];
+  // Pick the sector's entry from the metadata beat
+  wire [`SMB_TUPLE_W-1:0] pb_tuple = pb_tuple16_reg ? meta_data[{pb_lane_reg[1:0], 7'd0}+:128] :
+      {64'd0, meta_data[{pb_lane_reg, 6'd0}+:64]};
 
   // Check stage
   reg pc_valid_reg;
@@ -86,22 +101,23 @@ module smb_d2h_check (
   reg [`SMB_DATA_W-1:0] pc_data_reg;
   reg pc_pi_reg;
   reg pc_check_reg;
-  reg [15:0] guard_reg[0:NCTX-1];
+  reg [`SMB_GUARD_W-1:0] guard_reg[0:NCTX-1];
   integer i;
 
-  wire [15:0] pi_out_guard;
+  wire [`SMB_GUARD_W-1:0] pi_out_guard;
   wire pi_guard_err;
   wire pi_app_err;
   wire pi_ref_err;
+  wire pi_st_err;
 
   // Take the guard of a beat still in the checker when the next one follows at once
-  wire [15:0] pb_guard = (pc_valid_reg && pc_pi_reg && (pc_ctx_reg == pb_ctx_reg)) ?
+  wire [`SMB_GUARD_W-1:0] pb_guard = (pc_valid_reg && pc_pi_reg && (pc_ctx_reg == pb_ctx_reg)) ?
       pi_out_guard : guard_reg[pb_ctx_reg];
 
   wire pi_out_valid;
   wire [`SMB_DATA_W-1:0] pi_out_data;
   wire pi_out_last;
-  wire [63:0] pi_out_tuple;
+  wire [`SMB_TUPLE_W-1:0] pi_out_tuple;
   wire [7:0] pi_out_user;
 
   smb_pi #(
@@ -116,11 +132,14 @@ module smb_d2h_check (
       .in_guard     (pb_guard),
       .in_check     (pb_pi_reg && pb_last_reg),
       .in_tuple     (pb_tuple),
-      .in_reftag    (pb_reftag_reg),
+      .in_srt       (pb_srt_reg),
       .in_apptag    (pb_apptag_reg),
       .in_appmask   (pb_appmask_reg),
       .in_pitype    (pb_pitype_reg),
+      .in_pif       (pb_pif_reg),
+      .in_sts       (pb_sts_reg),
       .in_prchk     (pb_prchk_reg),
+      .in_stc       (pb_stc_reg),
       .in_user      (8'd0),
       .out_valid    (pi_out_valid),
       .out_data     (pi_out_data),
@@ -130,6 +149,7 @@ module smb_d2h_check (
       .out_guard_err(pi_guard_err),
       .out_app_err  (pi_app_err),
       .out_ref_err  (pi_ref_err),
+      .out_st_err   (pi_st_err),
       .out_user     (pi_out_user)
   );
 
@@ -167,6 +187,7 @@ module smb_d2h_check (
   assign out_guard_bad = pc_valid_reg && pc_check_reg && pi_guard_err;
   assign out_app_bad = pc_valid_reg && pc_check_reg && pi_app_err;
   assign out_ref_bad = pc_valid_reg && pc_check_reg && pi_ref_err;
+  assign out_st_bad = pc_valid_reg && pc_check_reg && pi_st_err;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the check results of the protection engine are used, since the data is already stripped

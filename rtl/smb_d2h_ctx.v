@@ -28,6 +28,7 @@ module smb_d2h_ctx #(
     input wire                  in_lba4k,
     input wire                  in_check,
     input wire                  in_host_meta,
+    input wire                  in_tuple16,
     input wire [    BEAT_W-1:0] in_start_beat,
     input wire [ `SMB_NCTX-1:0] retire,
 
@@ -36,11 +37,13 @@ module smb_d2h_ctx #(
     input wire                     r_meta,
     input wire [   `SMB_CTX_W-1:0] r_ctx,
     input wire                     r_err,
+    input wire                     r_sector_end,
     input wire                     pc_valid,
     input wire [   `SMB_CTX_W-1:0] pc_ctx,
     input wire                     pc_guard_bad,
     input wire                     pc_app_bad,
     input wire                     pc_ref_bad,
+    input wire                     pc_st_bad,
     input wire [`SMB_STATUS_W-1:0] pc_pi_status,
 
     // Pages, bursts and responses
@@ -66,6 +69,7 @@ module smb_d2h_ctx #(
     output wire [              `SMB_NCTX-1:0] check,
     output wire [              `SMB_NCTX-1:0] meta,
     output wire [              `SMB_NCTX-1:0] lba4k,
+    output wire [              `SMB_NCTX-1:0] tuple16,
     output wire [              `SMB_NCTX-1:0] stop,
     output wire [              `SMB_NCTX-1:0] pages_done,
     output wire [              `SMB_NCTX-1:0] stop_hit_all,
@@ -75,13 +79,16 @@ module smb_d2h_ctx #(
     output wire [`SMB_NCTX*`SMB_STATUS_W-1:0] status,
     output wire [            2*`SMB_NCTX-1:0] pitype,
     output wire [            3*`SMB_NCTX-1:0] prchk,
-    output wire [           32*`SMB_NCTX-1:0] reftag,
+    output wire [   `SMB_PIF_W*`SMB_NCTX-1:0] pif,
+    output wire [   `SMB_STS_W*`SMB_NCTX-1:0] sts,
+    output wire [              `SMB_NCTX-1:0] stc,
+    output wire [   `SMB_SRT_W*`SMB_NCTX-1:0] srt,
     output wire [           16*`SMB_NCTX-1:0] apptag,
     output wire [           16*`SMB_NCTX-1:0] appmask,
     output wire [       BEAT_W*`SMB_NCTX-1:0] rx_beat,
     output wire [       BEAT_W*`SMB_NCTX-1:0] arr_beat,
     output wire [       BEAT_W*`SMB_NCTX-1:0] rel_beat,
-    output wire [            6*`SMB_NCTX-1:0] meta_rx,
+    output wire [            7*`SMB_NCTX-1:0] meta_rx,
     output wire [       BCNT_W*`SMB_NCTX-1:0] bcnt,
     output wire [       BCNT_W*`SMB_NCTX-1:0] unsent
 );
@@ -96,6 +103,8 @@ module smb_d2h_ctx #(
   reg [NCTX-1:0] check_reg;
   reg [NCTX-1:0] meta_reg;
   reg [NCTX-1:0] lba4k_reg;
+  reg [NCTX-1:0] tuple16_reg;
+  reg [NCTX-1:0] stc_reg;
   reg [NCTX-1:0] stop_reg;
   reg [NCTX-1:0] pages_done_reg;
   reg [NCTX-1:0] deleting_reg;
@@ -103,14 +112,16 @@ module smb_d2h_ctx #(
   reg [`SMB_QID_W-1:0] qid_reg[0:NCTX-1];
   reg [1:0] pitype_reg[0:NCTX-1];
   reg [2:0] prchk_reg[0:NCTX-1];
-  reg [31:0] reftag_reg[0:NCTX-1];
+  reg [`SMB_PIF_W-1:0] pif_reg[0:NCTX-1];
+  reg [`SMB_STS_W-1:0] sts_reg[0:NCTX-1];
+  reg [`SMB_SRT_W-1:0] srt_reg[0:NCTX-1];
   reg [15:0] apptag_reg[0:NCTX-1];
   reg [15:0] appmask_reg[0:NCTX-1];
   reg [`SMB_STATUS_W-1:0] status_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rx_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] arr_beat_reg[0:NCTX-1];
   reg [BEAT_W-1:0] rel_beat_reg[0:NCTX-1];
-  reg [5:0] meta_rx_reg[0:NCTX-1];
+  reg [6:0] meta_rx_reg[0:NCTX-1];
   reg [BCNT_W-1:0] bcnt_reg[0:NCTX-1];
   reg [BCNT_W-1:0] unsent_reg[0:NCTX-1];
 
@@ -135,7 +146,8 @@ module smb_d2h_ctx #(
     for (g = 0; g < NCTX; g = g + 1) begin : g_error
       wire host_bad = b_current[g] && b_err;
       wire dram_bad = r_take && (r_ctx == g) && r_err;
-      wire pi_bad = pc_valid && (pc_ctx == g) && (pc_guard_bad || pc_app_bad || pc_ref_bad);
+      wire pi_bad = pc_valid && (pc_ctx == g) && (pc_guard_bad || pc_app_bad || pc_ref_bad ||
+          pc_st_bad);
       wire page_bad = page_drop[g] && head_err[g] && !stop_reg[g];
       wire delete_stop = busy_reg[g] && deleting_reg[g] && !move_reg[g] && !stop_reg[g];
       assign error_hit[g] = host_bad || dram_bad || pi_bad || page_bad || delete_stop;
@@ -154,7 +166,7 @@ module smb_d2h_ctx #(
       for (i = 0; i < NCTX; i = i + 1) begin
         bcnt_reg[i]     <= {BCNT_W{1'b0}};
         unsent_reg[i]   <= {BCNT_W{1'b0}};
-        meta_rx_reg[i]  <= 6'd0;
+        meta_rx_reg[i]  <= 7'd0;
         rx_beat_reg[i]  <= {BEAT_W{1'b0}};
         arr_beat_reg[i] <= {BEAT_W{1'b0}};
         rel_beat_reg[i] <= {BEAT_W{1'b0}};
@@ -168,16 +180,19 @@ module smb_d2h_ctx #(
           busy_reg[i] <= 1'b1;
           stop_reg[i] <= 1'b0;
           pages_done_reg[i] <= 1'b0;
-          meta_rx_reg[i] <= 6'd0;
+          meta_rx_reg[i] <= 7'd0;
           tag_reg[i] <= in_tag;
           qid_reg[i] <= d2hq_xfer[`SMB_XF_QID];
           move_reg[i] <= d2hq_xfer[`SMB_XF_MOVE];
           check_reg[i] <= in_check;
           meta_reg[i] <= in_check || in_host_meta;
           lba4k_reg[i] <= in_lba4k;
+          tuple16_reg[i] <= in_tuple16;
           pitype_reg[i] <= d2hq_xfer[`SMB_XF_PITYPE];
           prchk_reg[i] <= d2hq_xfer[`SMB_XF_PRCHK];
-          reftag_reg[i] <= d2hq_xfer[`SMB_XF_REFTAG];
+          pif_reg[i] <= d2hq_xfer[`SMB_XF_PIF];
+          sts_reg[i] <= d2hq_xfer[`SMB_XF_STS];
+          stc_reg[i] <= d2hq_xfer[`SMB_XF_STC];
           apptag_reg[i] <= d2hq_xfer[`SMB_XF_APPTAG];
           appmask_reg[i] <= d2hq_xfer[`SMB_XF_APPMASK];
           status_reg[i] <= `SMB_ST_SUCCESS;
@@ -193,7 +208,7 @@ module smb_d2h_ctx #(
         // DRAM data
         if (r_take && (r_ctx == i[`SMB_CTX_W-1:0])) begin
           if (r_meta) begin
-            meta_rx_reg[i] <= meta_rx_reg[i] + 6'd1;
+            meta_rx_reg[i] <= meta_rx_reg[i] + 7'd1;
           end else begin
             rx_beat_reg[i] <= rx_beat_reg[i] + 12'd1;
           end
@@ -256,6 +271,51 @@ module smb_d2h_ctx #(
     end
   end
 
+  // Cut the initial field of a new record to the width of its format
+  wire [`SMB_SRT_W-1:0] in_srt = d2hq_xfer[`SMB_XF_SRT];
+  reg  [`SMB_SRT_W-1:0] in_srt_cut;
+
+  always @(*) begin
+    case (d2hq_xfer[`SMB_XF_PIF])
+      `SMB_PIF_16: in_srt_cut = {48'd0, in_srt[31:0]};
+      `SMB_PIF_64: in_srt_cut = {32'd0, in_srt[47:0]};
+      default:     in_srt_cut = in_srt;
+    endcase
+  end
+
+  // Step the expected field at the end of each sector
+  // Types 1 and 2 count the reference tag up within its width. Type 3 keeps the field.
+  generate
+    for (g = 0; g < NCTX; g = g + 1) begin : g_srt
+      wire [`SMB_SRT_W-1:0] srt_next;
+      wire [`SMB_SRT_W-1:0] ref_mask;
+      wire [`SMB_SRT_W-1:0] st_mask;
+      wire counting = (pitype_reg[g] == 2'd1) || (pitype_reg[g] == 2'd2);
+
+      smb_pi_field u_field (
+          .pif     (pif_reg[g]),
+          .sts     (sts_reg[g]),
+          .srt     (srt_reg[g]),
+          .ref_mask(ref_mask),
+          .st_mask (st_mask),
+          .srt_next(srt_next)
+      );
+
+      always @(posedge clk) begin
+        if (accept && (pick_ctx == g)) begin
+          srt_reg[g] <= in_srt_cut;
+        end else if (r_sector_end && (r_ctx == g) && counting) begin
+          srt_reg[g] <= srt_next;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The check applies the masks itself
+      wire unused_masks = &{1'b0, ref_mask, st_mask};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // Send the state out
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_out
@@ -265,13 +325,15 @@ module smb_d2h_ctx #(
       assign status[g*`SMB_STATUS_W+:`SMB_STATUS_W] = status_reg[g];
       assign pitype[g*2+:2] = pitype_reg[g];
       assign prchk[g*3+:3] = prchk_reg[g];
-      assign reftag[g*32+:32] = reftag_reg[g];
+      assign pif[g*`SMB_PIF_W+:`SMB_PIF_W] = pif_reg[g];
+      assign sts[g*`SMB_STS_W+:`SMB_STS_W] = sts_reg[g];
+      assign srt[g*`SMB_SRT_W+:`SMB_SRT_W] = srt_reg[g];
       assign apptag[g*16+:16] = apptag_reg[g];
       assign appmask[g*16+:16] = appmask_reg[g];
       assign rx_beat[g*BEAT_W+:BEAT_W] = rx_beat_reg[g];
       assign arr_beat[g*BEAT_W+:BEAT_W] = arr_beat_reg[g];
       assign rel_beat[g*BEAT_W+:BEAT_W] = rel_beat_reg[g];
-      assign meta_rx[g*6+:6] = meta_rx_reg[g];
+      assign meta_rx[g*7+:7] = meta_rx_reg[g];
       assign bcnt[g*BCNT_W+:BCNT_W] = bcnt_reg[g];
       assign unsent[g*BCNT_W+:BCNT_W] = unsent_reg[g];
     end
@@ -282,6 +344,8 @@ module smb_d2h_ctx #(
   assign check = check_reg;
   assign meta = meta_reg;
   assign lba4k = lba4k_reg;
+  assign tuple16 = tuple16_reg;
+  assign stc = stc_reg;
   assign stop = stop_reg;
   assign pages_done = pages_done_reg;
   assign stop_hit_all = stop_hit;

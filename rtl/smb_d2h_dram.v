@@ -17,13 +17,13 @@ module smb_d2h_dram #(
     input wire [      BEAT_W-1:0] load_end_beat,
     input wire [`SMB_DADDR_W-1:0] load_data_addr,
     input wire [`SMB_DADDR_W-1:0] load_meta_addr,
-    input wire [             4:0] load_meta_last,
+    input wire [             5:0] load_meta_last,
 
     // Context state
     input  wire [       `SMB_NCTX-1:0] busy,
     input  wire [       `SMB_NCTX-1:0] stop,
     input  wire [       `SMB_NCTX-1:0] meta_needed,
-    input  wire [     `SMB_NCTX*6-1:0] meta_rx,
+    input  wire [     `SMB_NCTX*7-1:0] meta_rx,
     input  wire [`SMB_NCTX*BEAT_W-1:0] rel_beat,
     output wire [`SMB_NCTX*BEAT_W-1:0] req_beat,
     output wire [       `SMB_NCTX-1:0] meta_issued,
@@ -53,7 +53,7 @@ module smb_d2h_dram #(
   reg [BEAT_W-1:0] req_beat_reg[0:NCTX-1];
   reg [`SMB_DADDR_W-1:0] next_addr_reg[0:NCTX-1];
   reg [`SMB_DADDR_W-1:0] meta_addr_reg[0:NCTX-1];
-  reg [4:0] meta_last_reg[0:NCTX-1];
+  reg [5:0] meta_last_reg[0:NCTX-1];
 
   reg dar_valid_reg;
   reg [`SMB_DID_W-1:0] dar_id_reg;
@@ -72,7 +72,7 @@ module smb_d2h_dram #(
       wire [BEAT_W-1:0] used = req_beat_reg[g] - rel_beat[g*BEAT_W+:BEAT_W];
       wire [6:0] to_boundary = 7'd64 - {1'b0, next_addr_reg[g][11:6]};
       assign data_len[g] = (remain < {5'd0, to_boundary}) ? remain[6:0] : to_boundary;
-      assign meta_done[g] = !meta_needed[g] || (meta_rx[g*6+:6] == {1'b0, meta_last_reg[g]} + 6'd1);
+      assign meta_done[g] = !meta_needed[g] || (meta_rx[g*7+:7] == {1'b0, meta_last_reg[g]} + 7'd1);
       assign meta_cand[g] = busy[g] && !stop[g] && meta_needed[g] && !meta_issued_reg[g];
       assign data_cand[g] = busy[g] && !stop[g] && meta_done[g] &&
           (remain != {BEAT_W{1'b0}}) && ({5'd0, data_len[g]} <= (RING_BEATS[BEAT_W-1:0] - used));
@@ -114,12 +114,15 @@ module smb_d2h_dram #(
     end
   end
 
+  // Read the whole metadata in one burst
+  // The slot is 4 KiB aligned and holds at most 64 beats, so the burst stays within one
+  // 4 KiB block. Data reads stop at every 4 KiB boundary.
   always @(posedge clk) begin
     if (dar_take) begin
       if (dar_meta) begin
         dar_id_reg   <= `SMB_DID_META_READ0 + {2'b00, dar_pick_idx};
         dar_addr_reg <= meta_addr_reg[dar_pick_idx];
-        dar_len_reg  <= {3'b000, meta_last_reg[dar_pick_idx]};
+        dar_len_reg  <= {2'b00, meta_last_reg[dar_pick_idx]};
       end else begin
         dar_id_reg   <= `SMB_DID_READ0 + {2'b00, dar_pick_idx};
         dar_addr_reg <= next_addr_reg[dar_pick_idx];

@@ -33,9 +33,10 @@ module smb_d2h_intake #(
     output wire                  in_lba4k,
     output wire                  in_check,
     output wire                  in_host_meta,
+    output wire                  in_tuple16,
     output wire [    BEAT_W-1:0] in_start_beat,
     output wire [    BEAT_W-1:0] in_end_beat,
-    output wire [           4:0] in_meta_last
+    output wire [           5:0] in_meta_last
 );
 
   localparam NCTX = `SMB_NCTX;
@@ -114,12 +115,13 @@ module smb_d2h_intake #(
   assign in_check = (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) && !in_move;
 
   // Host metadata leaves with the data unless PRACT strips it
-  assign in_host_meta = d2hq_xfer[`SMB_XF_MS8] && !in_move &&
+  assign in_host_meta = d2hq_xfer[`SMB_XF_META] && !in_move &&
       ((d2hq_xfer[`SMB_XF_PITYPE] == 2'd0) || !d2hq_xfer[`SMB_XF_PRACT]);
 
-  // One tuple per sector, eight tuples per metadata beat
+  // Count metadata beats, eight entries of 8 bytes or four of 16 to a beat
+  assign in_tuple16 = d2hq_xfer[`SMB_XF_TUPLE16];
   wire [8:0] in_sectors_m1 = in_lba4k ? {3'b000, in_bytes[17:12]} - 9'd1 : in_bytes[17:9] - 9'd1;
-  assign in_meta_last = in_sectors_m1[7:3];
+  assign in_meta_last = in_tuple16 ? in_sectors_m1[7:2] : {1'b0, in_sectors_m1[7:3]};
 
   // Send the record to the walker
   wire walk_take = walk_valid && walk_ready[walk_ctx_reg];
@@ -161,7 +163,7 @@ module smb_d2h_intake #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Byte-level bits of the end and the sector count below a metadata beat
   wire unused_bits = &{1'b0, in_end_byte[18], in_end_byte[5:0], in_sectors_m1[8],
-                       in_sectors_m1[2:0]};
+                       in_sectors_m1[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -11,15 +11,19 @@ module smb_d2h_rdata #(
     input wire qsc_clear,
 
     // Context fields
-    input wire [       `SMB_NCTX-1:0] lba4k,
-    input wire [       `SMB_NCTX-1:0] check,
-    input wire [     2*`SMB_NCTX-1:0] pitype,
-    input wire [     3*`SMB_NCTX-1:0] prchk,
-    input wire [    32*`SMB_NCTX-1:0] reftag,
-    input wire [    16*`SMB_NCTX-1:0] apptag,
-    input wire [    16*`SMB_NCTX-1:0] appmask,
-    input wire [BEAT_W*`SMB_NCTX-1:0] rx_beat,
-    input wire [     6*`SMB_NCTX-1:0] meta_rx,
+    input wire [           `SMB_NCTX-1:0] lba4k,
+    input wire [           `SMB_NCTX-1:0] tuple16,
+    input wire [           `SMB_NCTX-1:0] check,
+    input wire [         2*`SMB_NCTX-1:0] pitype,
+    input wire [         3*`SMB_NCTX-1:0] prchk,
+    input wire [`SMB_PIF_W*`SMB_NCTX-1:0] pif,
+    input wire [`SMB_STS_W*`SMB_NCTX-1:0] sts,
+    input wire [           `SMB_NCTX-1:0] stc,
+    input wire [`SMB_SRT_W*`SMB_NCTX-1:0] srt,
+    input wire [        16*`SMB_NCTX-1:0] apptag,
+    input wire [        16*`SMB_NCTX-1:0] appmask,
+    input wire [    BEAT_W*`SMB_NCTX-1:0] rx_beat,
+    input wire [         7*`SMB_NCTX-1:0] meta_rx,
 
     // Buffer DRAM read data
     input wire [ `SMB_DID_W-1:0] m_dram_rid,
@@ -33,6 +37,7 @@ module smb_d2h_rdata #(
     output wire                  r_meta,
     output wire [`SMB_CTX_W-1:0] r_ctx,
     output wire                  r_err,
+    output wire                  r_sector_end,
 
     // Checked beat
     output wire                     pc_valid,
@@ -40,6 +45,7 @@ module smb_d2h_rdata #(
     output wire                     pc_guard_bad,
     output wire                     pc_app_bad,
     output wire                     pc_ref_bad,
+    output wire                     pc_st_bad,
     output wire [`SMB_STATUS_W-1:0] pc_pi_status,
     output wire                     pb_valid,
 
@@ -54,24 +60,28 @@ module smb_d2h_rdata #(
   localparam NCTX = `SMB_NCTX;
 
   // Unpack the context fields
-  wire [       1:0] pitype_ctx [0:NCTX-1];
-  wire [       2:0] prchk_ctx  [0:NCTX-1];
-  wire [      31:0] reftag_ctx [0:NCTX-1];
-  wire [      15:0] apptag_ctx [0:NCTX-1];
-  wire [      15:0] appmask_ctx[0:NCTX-1];
-  wire [BEAT_W-1:0] rx_beat_ctx[0:NCTX-1];
-  wire [       5:0] meta_rx_ctx[0:NCTX-1];
+  wire [           1:0] pitype_ctx [0:NCTX-1];
+  wire [           2:0] prchk_ctx  [0:NCTX-1];
+  wire [`SMB_PIF_W-1:0] pif_ctx    [0:NCTX-1];
+  wire [`SMB_STS_W-1:0] sts_ctx    [0:NCTX-1];
+  wire [`SMB_SRT_W-1:0] srt_ctx    [0:NCTX-1];
+  wire [          15:0] apptag_ctx [0:NCTX-1];
+  wire [          15:0] appmask_ctx[0:NCTX-1];
+  wire [    BEAT_W-1:0] rx_beat_ctx[0:NCTX-1];
+  wire [           6:0] meta_rx_ctx[0:NCTX-1];
 
   genvar g;
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_field
       assign pitype_ctx[g]  = pitype[g*2+:2];
       assign prchk_ctx[g]   = prchk[g*3+:3];
-      assign reftag_ctx[g]  = reftag[g*32+:32];
+      assign pif_ctx[g]     = pif[g*`SMB_PIF_W+:`SMB_PIF_W];
+      assign sts_ctx[g]     = sts[g*`SMB_STS_W+:`SMB_STS_W];
+      assign srt_ctx[g]     = srt[g*`SMB_SRT_W+:`SMB_SRT_W];
       assign apptag_ctx[g]  = apptag[g*16+:16];
       assign appmask_ctx[g] = appmask[g*16+:16];
       assign rx_beat_ctx[g] = rx_beat[g*BEAT_W+:BEAT_W];
-      assign meta_rx_ctx[g] = meta_rx[g*6+:6];
+      assign meta_rx_ctx[g] = meta_rx[g*7+:7];
     end
   endgenerate
 
@@ -84,10 +94,16 @@ module smb_d2h_rdata #(
   assign r_ctx  = m_dram_rid[`SMB_CTX_W-1:0];
   assign r_err  = m_dram_rresp[1];
   wire [BEAT_W-1:0] r_beat = rx_beat_ctx[r_ctx];
-  wire [4:0] r_meta_beat = lba4k[r_ctx] ? {2'b00, r_beat[11:9]} : r_beat[10:6];
   wire r_lba4k = lba4k[r_ctx];
+  wire r_tuple16 = tuple16[r_ctx];
   wire r_sector_first = r_lba4k ? (r_beat[5:0] == 6'd0) : (r_beat[2:0] == 3'd0);
   wire r_sector_last = r_lba4k ? (r_beat[5:0] == 6'd63) : (r_beat[2:0] == 3'd7);
+  assign r_sector_end = r_take && !r_meta && r_sector_last;
+
+  // Find the sector's tuple, four 16-byte or eight 8-byte entries to a metadata beat
+  wire [7:0] r_sector = r_lba4k ? {3'd0, r_beat[10:6]} : r_beat[10:3];
+  wire [5:0] r_meta_beat = r_tuple16 ? r_sector[7:2] : {1'b0, r_sector[7:3]};
+  wire [2:0] r_lane = r_tuple16 ? {1'b0, r_sector[1:0]} : r_sector[2:0];
 
   // Share the metadata buffer port between the tuple check and metadata bursts. The check
   // reads only at the last beat of a sector and never waits, so a metadata burst steps
@@ -104,23 +120,18 @@ module smb_d2h_rdata #(
 
   wire [`SMB_DATA_W-1:0] meta_rd_data;
   smb_ram_1r1w #(
-      .DEPTH (NCTX * 32),
+      .DEPTH (NCTX * 64),
       .WIDTH (`SMB_DATA_W),
-      .ADDR_W(`SMB_CTX_W + 5)
+      .ADDR_W(`SMB_CTX_W + 6)
   ) u_meta_ram (
       .clk    (clk),
       .wr_en  (r_take && r_meta),
-      .wr_addr({r_ctx, meta_rx_ctx[r_ctx][4:0]}),
+      .wr_addr({r_ctx, meta_rx_ctx[r_ctx][5:0]}),
       .wr_data(m_dram_rdata),
       .rd_en  (check_rd || meta_burst_rd),
-      .rd_addr(check_rd ? {r_ctx, r_meta_beat} : {wseq_rd_addr[8:7], wseq_rd_addr[4:0]}),
+      .rd_addr(check_rd ? {r_ctx, r_meta_beat} : {wseq_rd_addr[8:7], wseq_rd_addr[5:0]}),
       .rd_data(meta_rd_data)
   );
-
-  // Look up the sector fields as the beat arrives
-  wire [BEAT_W-1:0] r_sector = r_lba4k ? {6'd0, r_beat[11:6]} : {3'd0, r_beat[11:3]};
-  wire [31:0] r_reftag = (pitype_ctx[r_ctx] == 2'd3) ? reftag_ctx[r_ctx] :
-      reftag_ctx[r_ctx] + {20'd0, r_sector};
 
   wire [BEAT_W-1:0] pc_beat;
   wire [`SMB_DATA_W-1:0] pc_data;
@@ -136,12 +147,16 @@ module smb_d2h_rdata #(
       .in_pi        (check[r_ctx]),
       .in_first     (r_sector_first),
       .in_last      (r_sector_last),
-      .in_lane      (r_sector[2:0]),
-      .in_reftag    (r_reftag),
+      .in_lane      (r_lane),
+      .in_tuple16   (r_tuple16),
+      .in_srt       (srt_ctx[r_ctx]),
       .in_apptag    (apptag_ctx[r_ctx]),
       .in_appmask   (appmask_ctx[r_ctx]),
       .in_pitype    (pitype_ctx[r_ctx]),
+      .in_pif       (pif_ctx[r_ctx]),
+      .in_sts       (sts_ctx[r_ctx]),
       .in_prchk     (prchk_ctx[r_ctx]),
+      .in_stc       (stc[r_ctx]),
       .meta_data    (meta_rd_data),
       .out_valid    (pc_valid),
       .out_ctx      (pc_ctx),
@@ -149,11 +164,14 @@ module smb_d2h_rdata #(
       .out_data     (pc_data),
       .out_guard_bad(pc_guard_bad),
       .out_app_bad  (pc_app_bad),
-      .out_ref_bad  (pc_ref_bad)
+      .out_ref_bad  (pc_ref_bad),
+      .out_st_bad   (pc_st_bad)
   );
 
+  // Rank the checks of a sector: guard, application tag, reference tag, storage tag
   assign pc_pi_status = pc_guard_bad ? `SMB_ST_GUARD_ERROR :
-      (pc_app_bad ? `SMB_ST_APPTAG_ERROR : `SMB_ST_REFTAG_ERROR);
+      (pc_app_bad ? `SMB_ST_APPTAG_ERROR :
+      (pc_ref_bad ? `SMB_ST_REFTAG_ERROR : `SMB_ST_STORTAG_ERROR));
 
   // Beats in the check pipeline
   reg pb_valid_reg;
@@ -189,7 +207,7 @@ module smb_d2h_rdata #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Ring index bits, fixed ID bits and the response detail are not needed here
   wire unused_bits = &{1'b0, pc_beat[BEAT_W-1:RING_W], m_dram_rlast, m_dram_rresp[0],
-                       m_dram_rid[`SMB_DID_W-1:3]};
+                       m_dram_rid[`SMB_DID_W-1:3], r_beat[BEAT_W-1:11], meta_rx_ctx[r_ctx][6]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

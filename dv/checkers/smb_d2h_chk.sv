@@ -188,13 +188,30 @@ module smb_d2h_chk (
   a_meta_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(check_rd && meta_burst_rd));
 
-  // A metadata page comes only for a Read whose metadata was read, and holds whole tuples
+  // A metadata page comes only for a Read whose metadata was read, and holds whole entries
   a_meta_page :
   assert property (@(posedge clk) disable iff (!rst_n)
     pg_valid && pg_take && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
       meta_reg[pg_ctx] && !pg_data[`SMB_PG_BUCKET] && (pg_data[`SMB_PG_OFFSET] == 0) &&
-      (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd2048) &&
+      (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       (pg_data[`SMB_PG_LEN] % 8 == 0));
+
+  // A Read with protection information has metadata, and its entry is the tuple of its format
+  a_pi_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !d2hq_xfer[`SMB_XF_MOVE] && (d2hq_xfer[`SMB_XF_PITYPE] != 2'd0) |->
+      d2hq_xfer[`SMB_XF_META] &&
+      (d2hq_xfer[`SMB_XF_TUPLE16] == (d2hq_xfer[`SMB_XF_PIF] != `SMB_PIF_16)));
+
+  // No slot read crosses 4 KiB
+  a_dram_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_dram_arvalid |-> ({1'b0, m_dram_araddr[11:6]} + {1'b0, m_dram_arlen} < 9'd64));
+
+  c_meta_16 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && d2hq_xfer[`SMB_XF_META] && d2hq_xfer[`SMB_XF_TUPLE16] &&
+      (d2hq_xfer[`SMB_XF_BYTES] == `SMB_MDTS_BYTES) && !d2hq_xfer[`SMB_XF_LBA4K]);
 
   // A data page lies within one host page, and a Bit Bucket within 4 KiB
   a_data_page :
@@ -339,7 +356,17 @@ module smb_d2h_chk (
         a_bfifo_overflow : assert (burst_tag_q[c].size() <= 8 * 64);
       end
 
-      // A metadata page holds one tuple per sector of the Read
+      // The metadata read covers the Read's entries from the start of its tag's slot
+      if (m_dram_arvalid && m_dram_arready && m_dram_arid[2]) begin
+        int c;
+        longint unsigned slot;
+        c = int'(m_dram_arid[1:0]);
+        slot = {meta_base[`SMB_DADDR_W-1:12], 12'd0} + (longint'(load_tag[c]) << 12);
+        a_meta_read_addr : assert (m_dram_araddr == `SMB_DADDR_W'(slot));
+        a_meta_read_len : assert (int'(m_dram_arlen) == (meta_bytes[c] + 63) / 64 - 1);
+      end
+
+      // A metadata page holds one entry per sector of the Read
       if (pg_valid && pg_take && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR]) begin
         a_meta_page_tuples : assert (int'(pg_data[`SMB_PG_LEN]) == meta_bytes[pg_ctx]);
       end
@@ -400,8 +427,8 @@ module smb_d2h_chk (
       if (accept) begin
         load_tag[pick_ctx] = d2hq_xfer[`SMB_XF_TAG];
         load_move[pick_ctx] = d2hq_xfer[`SMB_XF_MOVE];
-        meta_bytes[pick_ctx] = 8 * (int'(d2hq_xfer[`SMB_XF_BYTES]) /
-                                    (d2hq_xfer[`SMB_XF_LBA4K] ? 4096 : 512));
+        meta_bytes[pick_ctx] = (d2hq_xfer[`SMB_XF_TUPLE16] ? 16 : 8) *
+            (int'(d2hq_xfer[`SMB_XF_BYTES]) / (d2hq_xfer[`SMB_XF_LBA4K] ? 4096 : 512));
         ctx_stopped[pick_ctx] = 0;
         piece_q[pick_ctx].delete();
       end
