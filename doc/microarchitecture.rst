@@ -790,8 +790,9 @@ finished command to the response tracker and the idle flag.
      - 512 x 512 bits
      - 128 beats per context
    * - Metadata buffer
-     - 128 x 512 bits
-     - 32 beats per context, the whole metadata of a 128 KiB command
+     - 256 x 512 bits
+     - 64 beats per context, the whole metadata of a 128 KiB command with 16-byte
+       entries
 
 Every output of ``smb_d2h`` comes from its own registers, and no input reaches an
 output in the same cycle. A run register, cleared by the reset, holds ``d2hq_ready``
@@ -817,9 +818,12 @@ moves only registers that the reset clears and metadata buffer words that are wr
 again before they are read.
 
 A context needs the metadata slot when its namespace has a PI type other than 0, so
-that the tuples are checked, or when the command has host metadata (8-byte metadata
-with PI type 0 or PRACT clear). It then reads the whole metadata in one burst before
-any data. Each context keeps a queue of four page pieces. A host write address is
+that the tuples are checked, or when the command has host metadata (8-byte or 16-byte
+entries with PI type 0 or PRACT clear). It then reads the whole metadata in one burst
+before any data, of sectors times the entry size rounded up to whole beats. The slot
+address is META_BASE with bits 11:0 taken as 0, plus the tag times 4 KiB, so the burst
+of at most 64 beats never crosses a 4 KiB boundary. Data reads are cut at every 4 KiB
+boundary. Each context keeps a queue of four page pieces. A host write address is
 issued only once every DRAM beat of its page is in the ring, and for a metadata page
 once the whole metadata is in the buffer. A beat shared by two pages stays in the ring
 until the second page has read it, so pages of any byte address and length can follow
@@ -856,6 +860,37 @@ takes no other request in the cycle that it writes the second piece. The tuple c
 reads the metadata buffer only at the last beat of each sector and never waits. A
 metadata burst that needs the read port in that cycle waits one cycle, so the check
 and the burst never meet on the port.
+
+The tuple check runs in ``smb_d2h_check`` with one ``smb_pi`` for all contexts. At the
+last beat of a sector it reads the metadata beat that holds the sector's entry, which
+is one of eight 8-byte entries or four 16-byte entries, and passes it to the engine
+with the command's format, STS, STC, PRCHK, application tag and mask. The running
+guard of each context is kept as the engine's raw 64-bit state, so a context can
+switch with every beat.
+
+The expected storage and reference field of each context is loaded from ``XF_SRT``
+with the bits above the format's width cleared. It steps through ``smb_pi_field`` at
+the last beat of each sector for types 1 and 2, which adds one to the reference tag
+within its width and keeps the storage tag. Type 3 keeps the field for the whole
+command. The beats of one context arrive in order, so the field always belongs to the
+sector being checked.
+
+.. list-table:: Status of a failing check, first to last within a sector
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - Guard
+     - 2/82h
+   * - Application tag
+     - 2/83h
+   * - Reference tag
+     - 2/84h
+   * - Storage tag
+     - 2/88h
+
+The first failing sector of a Read sets its status, because the context keeps the
+first error. Data and tuples still go to the host after a failure.
 
 A context takes its next record as soon as the previous command's last burst has left
 the ring and its DRAM reads are back. The finished command then waits in a
