@@ -43,22 +43,70 @@ module smb_regs_cfg (
   wire [`SMB_NSIDX_W-1:0] ns_index = apb_word[7:4];
   wire coal_disable_hit = ({apb_word[15:4], 4'd0} == `SMB_APB_COAL_DISABLE);
 
+  localparam FMT_W = 15;
+  localparam ENTRY_W = `SMB_NS_W - 64;
+
+  // Flatten one format word, clearing VALID for the combinations that have no meaning
+  function [ENTRY_W-1:0] ns_entry(input [FMT_W-1:0] format);
+    reg [1:0] meta_size;
+    reg [1:0] pitype;
+    reg [1:0] pif;
+    reg [6:0] sts;
+    reg sts_ok;
+    // The size bits are filled outside
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [`SMB_NS_W-1:0] entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      meta_size = format[`SMB_NSF_MS];
+      pitype = format[`SMB_NSF_PITYPE];
+      pif = format[`SMB_NSF_PIF];
+      sts = format[`SMB_NSF_STS];
+      case (pif)
+        `SMB_PIF_16: sts_ok = (sts <= `SMB_STS_MAX_16);
+        `SMB_PIF_32: sts_ok = (sts >= `SMB_STS_MIN_32) && (sts <= `SMB_STS_MAX_32);
+        `SMB_PIF_64: sts_ok = (sts <= `SMB_STS_MAX_64);
+        default: sts_ok = 1'b0;
+      endcase
+      entry = {`SMB_NS_W{1'b0}};
+      entry[`SMB_NS_LBA4K] = format[`SMB_NSF_LBA4K];
+      entry[`SMB_NS_PITYPE] = pitype;
+      if (pitype != 2'd0) begin
+        entry[`SMB_NS_VALID] = format[`SMB_NSF_VALID] && sts_ok;
+        entry[`SMB_NS_META] = 1'b1;
+        entry[`SMB_NS_TUPLE16] = (pif != `SMB_PIF_16);
+        entry[`SMB_NS_PIF] = pif;
+        entry[`SMB_NS_STS] = sts;
+      end else begin
+        entry[`SMB_NS_VALID] = format[`SMB_NSF_VALID] && (meta_size != 2'd3);
+        entry[`SMB_NS_META] = (meta_size != `SMB_MS_NONE);
+        entry[`SMB_NS_TUPLE16] = (meta_size == `SMB_MS_16);
+      end
+      ns_entry = entry[`SMB_NS_W-1:64];
+    end
+  endfunction
+
   // Hold the namespace table
   reg [63:0] ns_size_reg[0:`SMB_NNS-1];
-  reg [4:0] ns_format_reg[0:`SMB_NNS-1];
+  reg [FMT_W-1:0] ns_format_reg[0:`SMB_NNS-1];
+  reg [ENTRY_W-1:0] ns_entry_reg[0:`SMB_NNS-1];
   integer n;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (n = 0; n < `SMB_NNS; n = n + 1) begin
         ns_size_reg[n]   <= 64'd0;
-        ns_format_reg[n] <= 5'd0;
+        ns_format_reg[n] <= {FMT_W{1'b0}};
+        ns_entry_reg[n]  <= {ENTRY_W{1'b0}};
       end
     end else if (write_done && ns_hit) begin
       case (apb_word[3:2])
         2'd0: ns_size_reg[ns_index][31:0] <= wdata;
         2'd1: ns_size_reg[ns_index][63:32] <= wdata;
-        2'd2: ns_format_reg[ns_index] <= {wdata[5:4], wdata[2:0]};
+        2'd2: begin
+          ns_format_reg[ns_index] <= wdata[FMT_W-1:0];
+          ns_entry_reg[ns_index]  <= ns_entry(wdata[FMT_W-1:0]);
+        end
         default: begin
         end
       endcase
@@ -69,7 +117,7 @@ module smb_regs_cfg (
   genvar g;
   generate
     for (g = 0; g < `SMB_NNS; g = g + 1) begin : g_ns
-      assign ns_table[g*`SMB_NS_W+:`SMB_NS_W] = {ns_format_reg[g], ns_size_reg[g]};
+      assign ns_table[g*`SMB_NS_W+:`SMB_NS_W] = {ns_entry_reg[g], ns_size_reg[g]};
     end
   endgenerate
 
@@ -154,8 +202,7 @@ module smb_regs_cfg (
       case (apb_word[3:2])
         2'd0: read_value = ns_size_reg[ns_index][31:0];
         2'd1: read_value = ns_size_reg[ns_index][63:32];
-        2'd2:
-        read_value = {26'd0, ns_format_reg[ns_index][4:3], 1'b0, ns_format_reg[ns_index][2:0]};
+        2'd2: read_value = {{(32 - FMT_W) {1'b0}}, ns_format_reg[ns_index]};
         default: read_value = 32'd0;
       endcase
     end else if (coal_disable_hit) begin

@@ -278,15 +278,35 @@
 #define SMB_NS_FMT_VALID_MASK    0x00000001u
 #define SMB_NS_FMT_LBA4K_SHIFT   1
 #define SMB_NS_FMT_LBA4K_MASK    0x00000002u
+#define SMB_NS_FMT_MS_SHIFT      2
+#define SMB_NS_FMT_MS_MASK       0x0000000Cu
 #define SMB_NS_FMT_MS8_SHIFT     2
 #define SMB_NS_FMT_MS8_MASK      0x00000004u
 #define SMB_NS_FMT_PITYPE_SHIFT  4
 #define SMB_NS_FMT_PITYPE_MASK   0x00000030u
+#define SMB_NS_FMT_PIF_SHIFT     6
+#define SMB_NS_FMT_PIF_MASK      0x000000C0u
+#define SMB_NS_FMT_STS_SHIFT     8
+#define SMB_NS_FMT_STS_MASK      0x00007F00u
+
+/* Metadata size field */
+#define SMB_NS_MS_NONE           0u
+#define SMB_NS_MS_8              1u
+#define SMB_NS_MS_16             2u
+
+/* Protection information formats and their storage tag size limits */
+#define SMB_NS_PIF_16            0u
+#define SMB_NS_PIF_32            1u
+#define SMB_NS_PIF_64            2u
+#define SMB_NS_STS_MAX_16        32u
+#define SMB_NS_STS_MIN_32        16u
+#define SMB_NS_STS_MAX_32        64u
+#define SMB_NS_STS_MAX_64        48u
 #define SMB_NS_RESET             0x00000000u
 
 /* Buffer DRAM bases */
 #define SMB_DATA_BASE_LO_MASK    0xFFFE0000u
-#define SMB_META_BASE_LO_MASK    0xFFFFF800u
+#define SMB_META_BASE_LO_MASK    0xFFFFF000u
 #define SMB_BASE_HI_MASK         0x000000FFu
 #define SMB_DATA_BASE_RESET      0x00000000u
 #define SMB_META_BASE_RESET      0x00000000u

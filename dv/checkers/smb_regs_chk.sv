@@ -87,7 +87,10 @@ module smb_regs_chk (
     input wire                  qop_cancel,
     input wire [`SMB_QOP_W-1:0] qop_status,
     input wire                  qop_done_bit,
-    input wire [           5:0] move_open
+    input wire [           5:0] move_open,
+
+    input wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
+    input wire [      `SMB_DADDR_W-1:0] meta_base
 );
 
   // Nothing is accepted during reset
@@ -286,6 +289,35 @@ module smb_regs_chk (
   a_move_count :
   assert property (@(posedge clk) disable iff (!rst_n) move_open <= 6'd16);
 
+  // Metadata slots stay inside one 4 KiB block
+  a_meta_base_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_base[11:0] == 12'd0);
+
+  // Every valid namespace entry has a meaning
+  genvar g;
+  generate
+    for (g = 0; g < `SMB_NNS; g = g + 1) begin : g_ns
+      wire [`SMB_NS_W-1:0] entry = ns_table[g*`SMB_NS_W+:`SMB_NS_W];
+      wire pi = (entry[`SMB_NS_PITYPE] != 2'd0);
+      wire [1:0] pif = entry[`SMB_NS_PIF];
+      wire [6:0] sts = entry[`SMB_NS_STS];
+
+      a_ns_pi_tuple :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        entry[`SMB_NS_VALID] && pi |-> entry[`SMB_NS_META] &&
+        entry[`SMB_NS_TUPLE16] == (pif != `SMB_PIF_16));
+      a_ns_pi_sts :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        entry[`SMB_NS_VALID] && pi |->
+        (pif == `SMB_PIF_16 && sts <= `SMB_STS_MAX_16) ||
+        (pif == `SMB_PIF_32 && sts >= `SMB_STS_MIN_32 && sts <= `SMB_STS_MAX_32) ||
+        (pif == `SMB_PIF_64 && sts <= `SMB_STS_MAX_64));
+      a_ns_plain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !pi |-> pif == 2'd0 && sts == 7'd0 && (entry[`SMB_NS_META] || !entry[`SMB_NS_TUPLE16]));
+    end
+  endgenerate
+
   // Error log pops only a present entry
   a_elog_pop :
   assert property (@(posedge clk) disable iff (!rst_n) elog_ready |-> elog_valid);
@@ -367,5 +399,7 @@ bind smb_regs smb_regs_chk u_chk (
     .qop_cancel    (u_apb.qop_cancel),
     .qop_status    (u_apb.u_qop.qop_status_reg),
     .qop_done_bit  (u_apb.irq_qop_reg),
-    .move_open     (u_apb.u_req.move_open_reg)
+    .move_open     (u_apb.u_req.move_open_reg),
+    .ns_table      (ns_table),
+    .meta_base     (meta_base)
 );
