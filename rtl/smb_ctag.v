@@ -136,9 +136,10 @@ module smb_ctag (
   wire [CNT_W-1:0] d2h_urgent_count;
   wire [CNT_W-1:0] d2h_normal_count;
 
-  // Admission, the discard and the held outputs follow the quiesce a cycle late,
-  // because the stop has a wide fan-out and no port may wait for it. A unit that takes
-  // an output in the first cycle of a quiesce drops it, and the clear empties the rest.
+  // Admission, the discard, the completion pick, the Abort ready and the held outputs
+  // follow the quiesce a cycle late, because the stop has a wide fan-out and no port may
+  // wait for it. A unit that takes an output in the first cycle of a quiesce drops it,
+  // and the clear empties the rest. This is the only registered copy of the stop.
   reg stop_seen_reg;
 
   always @(posedge clk) begin
@@ -175,43 +176,53 @@ module smb_ctag (
   wire                    adm_aer;
   wire                    adm_error;
   wire [        ST_W-1:0] adm_status;
-  wire                    adm_ms8;
+  wire                    adm_meta;
+  wire                    adm_tuple16;
   wire [`SMB_NSIDX_W-1:0] adm_nsidx;
   wire                    adm_lba4k;
   wire [             1:0] adm_pitype;
+  wire [  `SMB_PIF_W-1:0] adm_pif;
+  wire [  `SMB_STS_W-1:0] adm_sts;
+  wire                    adm_stc;
+  wire [  `SMB_SRT_W-1:0] adm_srt;
   wire                    admit_busy;
 
   smb_ctag_admit u_admit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (qsc_clear),
-      .run       (run_reg),
-      .stop_seen (stop_seen_reg),
-      .ns_table  (ns_table),
-      .sqe_valid (sqe_valid),
-      .sqe_ready (sqe_ready),
-      .sqe_data  (sqe_data),
-      .sqe_qid   (sqe_qid),
-      .sqe_cqid  (sqe_cqid),
-      .sqe_urgent(sqe_urgent),
-      .tag_ready (tag_ready),
-      .cmd_room  (cmd_room),
-      .admit     (admit),
-      .adm_sqe   (adm_sqe),
-      .adm_qid   (adm_qid),
-      .adm_cqid  (adm_cqid),
-      .adm_urgent(adm_urgent),
-      .adm_kind  (adm_kind),
-      .adm_rw    (adm_rw),
-      .adm_admin (adm_admin),
-      .adm_aer   (adm_aer),
-      .adm_error (adm_error),
-      .adm_status(adm_status),
-      .adm_ms8   (adm_ms8),
-      .adm_nsidx (adm_nsidx),
-      .adm_lba4k (adm_lba4k),
-      .adm_pitype(adm_pitype),
-      .busy      (admit_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (qsc_clear),
+      .run        (run_reg),
+      .stop_seen  (stop_seen_reg),
+      .ns_table   (ns_table),
+      .sqe_valid  (sqe_valid),
+      .sqe_ready  (sqe_ready),
+      .sqe_data   (sqe_data),
+      .sqe_qid    (sqe_qid),
+      .sqe_cqid   (sqe_cqid),
+      .sqe_urgent (sqe_urgent),
+      .tag_ready  (tag_ready),
+      .cmd_room   (cmd_room),
+      .admit      (admit),
+      .adm_sqe    (adm_sqe),
+      .adm_qid    (adm_qid),
+      .adm_cqid   (adm_cqid),
+      .adm_urgent (adm_urgent),
+      .adm_kind   (adm_kind),
+      .adm_rw     (adm_rw),
+      .adm_admin  (adm_admin),
+      .adm_aer    (adm_aer),
+      .adm_error  (adm_error),
+      .adm_status (adm_status),
+      .adm_meta   (adm_meta),
+      .adm_tuple16(adm_tuple16),
+      .adm_nsidx  (adm_nsidx),
+      .adm_lba4k  (adm_lba4k),
+      .adm_pitype (adm_pitype),
+      .adm_pif    (adm_pif),
+      .adm_sts    (adm_sts),
+      .adm_stc    (adm_stc),
+      .adm_srt    (adm_srt),
+      .busy       (admit_busy)
   );
 
   // Tag pool
@@ -253,6 +264,10 @@ module smb_ctag (
     desc[`SMB_DESC_LBA4K] = adm_lba4k;
     desc[`SMB_DESC_PITYPE] = adm_pitype;
     desc[`SMB_DESC_URGENT] = adm_urgent;
+    desc[`SMB_DESC_META] = adm_meta;
+    desc[`SMB_DESC_TUPLE16] = adm_tuple16;
+    desc[`SMB_DESC_PIF] = adm_pif;
+    desc[`SMB_DESC_STS] = adm_sts;
     if (adm_rw) begin
       desc[`SMB_DESC_FUA]  = adm_sqe[`SMB_SQE_FUA];
       desc[`SMB_DESC_SLBA] = adm_sqe[`SMB_SQE_SLBA];
@@ -421,16 +436,20 @@ module smb_ctag (
       .rst_n           (rst_n),
       .clear           (qsc_clear),
       .stop            (stop),
+      .stop_seen       (stop_seen_reg),
       .ctx_wr_en       (admit),
       .ctx_wr_tag      (new_tag),
       .ctx_wr_sqe      (adm_sqe),
       .ctx_wr_sqid     (adm_qid),
-      .ctx_wr_cqid     (adm_cqid),
-      .ctx_wr_nsidx    (adm_nsidx),
       .ctx_wr_urgent   (adm_urgent),
       .ctx_wr_lba4k    (adm_lba4k),
-      .ctx_wr_ms8      (adm_ms8),
+      .ctx_wr_meta     (adm_meta),
+      .ctx_wr_tuple16  (adm_tuple16),
       .ctx_wr_pitype   (adm_pitype),
+      .ctx_wr_pif      (adm_pif),
+      .ctx_wr_sts      (adm_sts),
+      .ctx_wr_stc      (adm_stc),
+      .ctx_wr_srt      (adm_srt),
       .h2d_urgent_valid(h2d_urgent_valid),
       .h2d_urgent_ready(h2d_urgent_ready),
       .h2d_urgent_tag  (h2d_urgent_tag),
@@ -521,7 +540,7 @@ module smb_ctag (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (qsc_clear),
-      .stop         (stop),
+      .stop_seen    (stop_seen_reg),
       .sq_deleting  (sq_deleting),
       .adm_valid    (admit),
       .adm_tag      (new_tag),
@@ -580,6 +599,7 @@ module smb_ctag (
       .rst_n        (rst_n),
       .clear        (qsc_clear),
       .stop         (stop),
+      .stop_seen    (stop_seen_reg),
       .run          (run_reg),
       .rsv_valid    (tag_rsv_valid),
       .rsv_qid      (tag_rsv_qid),

@@ -35,15 +35,29 @@ module smb_ctag_admit (
     output wire                     adm_aer,
     output wire                     adm_error,
     output wire [`SMB_STATUS_W-1:0] adm_status,
-    output wire                     adm_ms8,
+    output wire                     adm_meta,
+    output wire                     adm_tuple16,
     output wire [ `SMB_NSIDX_W-1:0] adm_nsidx,
     output wire                     adm_lba4k,
     output wire [              1:0] adm_pitype,
+    output wire [   `SMB_PIF_W-1:0] adm_pif,
+    output wire [   `SMB_STS_W-1:0] adm_sts,
+    output wire                     adm_stc,
+    output wire [   `SMB_SRT_W-1:0] adm_srt,
     output wire                     busy
 );
 
   localparam QID_W = `SMB_QID_W;
   localparam ST_W = `SMB_STATUS_W;
+  localparam PIF_W = `SMB_PIF_W;
+  localparam STS_W = `SMB_STS_W;
+  localparam SRT_W = `SMB_SRT_W;
+  localparam REF_W = 64;
+
+  // Widths of the storage and reference field
+  localparam [STS_W-1:0] FIELD_W_16 = 7'd32;
+  localparam [STS_W-1:0] FIELD_W_32 = 7'd80;
+  localparam [STS_W-1:0] FIELD_W_64 = 7'd48;
 
   // Command kinds, shared with the join
   localparam [1:0] KIND_FLUSH = 2'd0;
@@ -77,6 +91,47 @@ module smb_ctag_admit (
   wire [1:0] s1_psdt = s1_sqe_reg[`SMB_SQE_PSDT];
   wire s1_mptr_dword_bad = (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[129:128] != 2'd0);
   wire s1_mptr_qword_bad = (s1_psdt == `SMB_PSDT_SGL_MSGL) && (s1_sqe_reg[130:128] != 3'd0);
+
+  // Take the protection fields of the namespace's format
+  wire s1_pi = (s1_pitype != 2'd0);
+  wire [PIF_W-1:0] s1_pif = s1_pi ? s1_ns[`SMB_NS_PIF] : {PIF_W{1'b0}};
+  wire [STS_W-1:0] s1_sts = s1_pi ? s1_ns[`SMB_NS_STS] : {STS_W{1'b0}};
+  wire [31:0] s1_cdw3 = s1_sqe_reg[`SMB_SQE_CDW3];
+  wire [31:0] s1_cdw14 = s1_sqe_reg[`SMB_SQE_CDW14];
+  wire s1_stc = s1_pi && s1_sqe_reg[`SMB_SQE_STC];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] s1_cdw2 = s1_sqe_reg[`SMB_SQE_CDW2];
+  wire [2:0] s1_prchk = s1_sqe_reg[`SMB_SQE_PRCHK];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s1_ref_check = (s1_pitype == 2'd1) && s1_prchk[`SMB_PRCHK_REF];
+
+  reg [SRT_W-1:0] s1_srt;
+  reg [STS_W-1:0] s1_field_w;
+
+  always @(*) begin
+    s1_srt = {SRT_W{1'b0}};
+    s1_field_w = FIELD_W_16;
+    if (s1_pi) begin
+      case (s1_pif)
+        `SMB_PIF_32: begin
+          s1_srt = {s1_cdw2[15:0], s1_cdw3, s1_cdw14};
+          s1_field_w = FIELD_W_32;
+        end
+        `SMB_PIF_64: begin
+          s1_srt = {32'd0, s1_cdw3[15:0], s1_cdw14};
+          s1_field_w = FIELD_W_64;
+        end
+        default: begin
+          s1_srt = {48'd0, s1_cdw14};
+        end
+      endcase
+    end
+  end
+
+  // The reference tag is the low field width minus STS bits, at most 64 on a valid namespace
+  wire [STS_W-1:0] s1_ref_w = s1_field_w - s1_sts;
+  wire [REF_W-1:0] s1_ref_mask = ~({REF_W{1'b1}} << s1_ref_w);
+  wire [REF_W-1:0] s1_ref_diff = (s1_srt[REF_W-1:0] ^ s1_sqe_reg[`SMB_SQE_SLBA]) & s1_ref_mask;
 
   reg [ST_W-1:0] s1_status;
   reg [1:0] s1_kind;
@@ -121,7 +176,14 @@ module smb_ctag_admit (
   reg s2_prp_reg;
   reg s2_prp1_bad_reg;
   reg s2_mptr_bad_reg;
-  reg s2_ms8_reg;
+  reg s2_meta_reg;
+  reg s2_tuple16_reg;
+  reg [PIF_W-1:0] s2_pif_reg;
+  reg [STS_W-1:0] s2_sts_reg;
+  reg s2_stc_reg;
+  reg [SRT_W-1:0] s2_srt_reg;
+  reg s2_ref_check_reg;
+  reg [REF_W-1:0] s2_ref_diff_reg;
   reg [64:0] s2_lba_last_reg;
   reg [63:0] s2_ns_size_reg;
   reg [`SMB_NSIDX_W-1:0] s2_nsidx_reg;
@@ -135,6 +197,8 @@ module smb_ctag_admit (
   wire s2_prp2_bad = s2_prp_reg && s2_prp2_needed &&
       (s2_prp2_page ? (s2_sqe_reg[267:256] != 12'd0) : (s2_sqe_reg[257:256] != 2'd0));
   wire s2_lba_bad = (s2_lba_last_reg >= {1'b0, s2_ns_size_reg});
+  wire s2_ilbrt_bad = s2_ref_check_reg && (s2_ref_diff_reg != {REF_W{1'b0}});
+  wire s2_stc_bad = s2_stc_reg && (s2_sts_reg == {STS_W{1'b0}});
 
   reg [ST_W-1:0] s2_status;
 
@@ -150,6 +214,8 @@ module smb_ctag_admit (
         s2_status = `SMB_ST_PRP_OFFSET;
       end else if (s2_mptr_bad_reg) begin
         s2_status = `SMB_ST_INVALID_FIELD;
+      end else if (s2_ilbrt_bad || s2_stc_bad) begin
+        s2_status = `SMB_ST_INVALID_PI;
       end
     end
   end
@@ -198,8 +264,15 @@ module smb_ctag_admit (
       s2_psdt_bad_reg <= (s1_psdt == 2'b11);
       s2_prp_reg <= (s1_psdt == `SMB_PSDT_PRP);
       s2_prp1_bad_reg <= (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[193:192] != 2'd0);
-      s2_mptr_bad_reg <= s1_ns[`SMB_NS_MS8] && (s1_mptr_dword_bad || s1_mptr_qword_bad);
-      s2_ms8_reg <= s1_ns[`SMB_NS_MS8];
+      s2_mptr_bad_reg <= s1_ns[`SMB_NS_META] && (s1_mptr_dword_bad || s1_mptr_qword_bad);
+      s2_meta_reg <= s1_ns[`SMB_NS_META];
+      s2_tuple16_reg <= s1_ns[`SMB_NS_TUPLE16];
+      s2_pif_reg <= s1_pif;
+      s2_sts_reg <= s1_sts;
+      s2_stc_reg <= s1_stc;
+      s2_srt_reg <= s1_srt;
+      s2_ref_check_reg <= s1_ref_check;
+      s2_ref_diff_reg <= s1_ref_diff;
       s2_lba_last_reg <= s1_lba_last;
       s2_ns_size_reg <= s1_ns[`SMB_NS_SIZE];
       s2_nsidx_reg <= s1_nsidx;
@@ -212,20 +285,25 @@ module smb_ctag_admit (
   // Send the admitted command on
   wire s2_aer = s2_admin && (s2_sqe_reg[`SMB_SQE_OPC] == `SMB_OPC_ADMIN_AER);
 
-  assign adm_sqe    = s2_sqe_reg;
-  assign adm_qid    = s2_qid_reg;
-  assign adm_cqid   = s2_cqid_reg;
-  assign adm_urgent = s2_urgent_reg;
-  assign adm_kind   = s2_kind_reg;
-  assign adm_rw     = s2_rw_reg;
-  assign adm_admin  = s2_admin;
-  assign adm_aer    = s2_aer;
-  assign adm_error  = s2_error;
-  assign adm_status = s2_status;
-  assign adm_ms8    = s2_ms8_reg;
-  assign adm_nsidx  = s2_nsidx_reg;
-  assign adm_lba4k  = s2_lba4k_reg;
-  assign adm_pitype = s2_pitype_reg;
-  assign busy       = s1_valid_reg || s2_valid_reg;
+  assign adm_sqe     = s2_sqe_reg;
+  assign adm_qid     = s2_qid_reg;
+  assign adm_cqid    = s2_cqid_reg;
+  assign adm_urgent  = s2_urgent_reg;
+  assign adm_kind    = s2_kind_reg;
+  assign adm_rw      = s2_rw_reg;
+  assign adm_admin   = s2_admin;
+  assign adm_aer     = s2_aer;
+  assign adm_error   = s2_error;
+  assign adm_status  = s2_status;
+  assign adm_meta    = s2_meta_reg;
+  assign adm_tuple16 = s2_tuple16_reg;
+  assign adm_nsidx   = s2_nsidx_reg;
+  assign adm_lba4k   = s2_lba4k_reg;
+  assign adm_pitype  = s2_pitype_reg;
+  assign adm_pif     = s2_pif_reg;
+  assign adm_sts     = s2_sts_reg;
+  assign adm_stc     = s2_stc_reg;
+  assign adm_srt     = s2_srt_reg;
+  assign busy        = s1_valid_reg || s2_valid_reg;
 
 endmodule

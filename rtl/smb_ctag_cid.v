@@ -7,6 +7,7 @@ module smb_ctag_cid (
     input wire rst_n,
     input wire clear,
     input wire stop,
+    input wire stop_seen,
     input wire run,
 
     // Reservations, drops and admissions per SQ
@@ -367,17 +368,7 @@ module smb_ctag_cid (
 
   // Refuse requests from the cycle after the stop. One taken in the first cycle of a
   // quiesce is ended without an answer, as the firmware port drops it too.
-  reg stop_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stop_seen_reg <= 1'b0;
-    end else begin
-      stop_seen_reg <= stop;
-    end
-  end
-
-  assign abr_ready  = run && !stop_seen_reg && (ab_state_reg == AB_IDLE);
+  assign abr_ready  = run && !stop_seen && (ab_state_reg == AB_IDLE);
   assign abs_valid  = abs_valid_reg;
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;

@@ -6,7 +6,7 @@ module smb_ctag_join (
     input wire clk,
     input wire rst_n,
     input wire clear,
-    input wire stop,
+    input wire stop_seen,
 
     // SQs being deleted
     input wire [`SMB_NQ-1:0] sq_deleting,
@@ -118,19 +118,9 @@ module smb_ctag_join (
   wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
   wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
 
-  // Stop picking from the second cycle of a quiesce, because the stop reaches every tag
-  // through the pick. A completion picked in the first cycle is held, and the clear drops it.
-  reg stop_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stop_seen_reg <= 1'b0;
-    end else begin
-      stop_seen_reg <= stop;
-    end
-  end
-
-  // Pick one pending tag per cycle
+  // Pick one pending tag per cycle. Picking stops from the second cycle of a quiesce,
+  // because the stop reaches every tag through the pick. A completion picked in the first
+  // cycle is held, and the clear drops it.
   reg [NGROUP-1:0] group_nz_reg;
   reg out_pend_reg;
   reg out_aer_reg;
@@ -157,7 +147,7 @@ module smb_ctag_join (
   ) u_group_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (group_nz_reg & {NGROUP{!stop_seen_reg && pick_room}}),
+      .req        (group_nz_reg & {NGROUP{!stop_seen && pick_room}}),
       .advance    (1'b1),
       .grant_valid(group_valid),
       .grant      (group_grant),
@@ -446,7 +436,7 @@ module smb_ctag_join (
   // away from a completion already on offer
   wire             aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
   // Hold completions back from the cycle after the stop, so no port waits for it
-  wire             cpl_take = cpl_ready && !stop_seen_reg;
+  wire             cpl_take = cpl_ready && !stop_seen;
 
   smb_fifo #(
       .WIDTH(CPL_W),
@@ -503,11 +493,11 @@ module smb_ctag_join (
     end
   end
 
-  assign aer_rsv_valid = aer_valid && !aer_granted_reg && !stop_seen_reg;
+  assign aer_rsv_valid = aer_valid && !aer_granted_reg && !stop_seen;
   assign cpl_word      = aer_go ? aer_word : norm_word;
 
   // Hold completions during a quiesce
-  assign cpl_valid     = (out_valid || aer_go) && !stop_seen_reg;
+  assign cpl_valid     = (out_valid || aer_go) && !stop_seen;
   assign cpl_tag       = cpl_word[0+:TAG_W];
   assign cpl_sqid      = cpl_word[TAG_W+:`SMB_QID_W];
   assign cpl_cqid      = cpl_word[TAG_W+`SMB_QID_W+:`SMB_QID_W];

@@ -7,20 +7,24 @@ module smb_ctag_xfer (
     input wire rst_n,
     input wire clear,
     input wire stop,
+    input wire stop_seen,
 
     // Context write at admission
-    input wire                    ctx_wr_en,
-    input wire [  `SMB_TAG_W-1:0] ctx_wr_tag,
+    input wire                  ctx_wr_en,
+    input wire [`SMB_TAG_W-1:0] ctx_wr_tag,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [  `SMB_SQE_W-1:0] ctx_wr_sqe,     // command fields only
+    input wire [`SMB_SQE_W-1:0] ctx_wr_sqe,      // command fields only
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [  `SMB_QID_W-1:0] ctx_wr_sqid,
-    input wire [  `SMB_QID_W-1:0] ctx_wr_cqid,
-    input wire [`SMB_NSIDX_W-1:0] ctx_wr_nsidx,
-    input wire                    ctx_wr_urgent,
-    input wire                    ctx_wr_lba4k,
-    input wire                    ctx_wr_ms8,
-    input wire [             1:0] ctx_wr_pitype,
+    input wire [`SMB_QID_W-1:0] ctx_wr_sqid,
+    input wire                  ctx_wr_urgent,
+    input wire                  ctx_wr_lba4k,
+    input wire                  ctx_wr_meta,
+    input wire                  ctx_wr_tuple16,
+    input wire [           1:0] ctx_wr_pitype,
+    input wire [`SMB_PIF_W-1:0] ctx_wr_pif,
+    input wire [`SMB_STS_W-1:0] ctx_wr_sts,
+    input wire                  ctx_wr_stc,
+    input wire [`SMB_SRT_W-1:0] ctx_wr_srt,
 
     // Host-to-device sources
     input  wire                    h2d_urgent_valid,
@@ -69,39 +73,41 @@ module smb_ctag_xfer (
   localparam C_PRP1_LO = 0;
   localparam C_PRP2_LO = 64;
   localparam C_MPTR_LO = 128;
-  localparam C_NLB_LO = 256;
-  localparam C_EILBRT_LO = 272;
-  localparam C_ELBAT_LO = 304;
-  localparam C_ELBATM_LO = 320;
-  localparam C_PRINFO_LO = 336;
-  localparam C_SQID_LO = 352;
-  localparam C_URGENT = 384;
-  localparam C_LBA4K = 385;
-  localparam C_PITYPE_LO = 386;
-  localparam C_PSDT_LO = 388;
-  localparam C_MS8 = 391;
-  localparam CTX_W = 393;
+  localparam C_NLB_LO = 192;
+  localparam C_SRT_LO = 208;
+  localparam C_LBAT_LO = 288;
+  localparam C_LBATM_LO = 304;
+  localparam C_PRINFO_LO = 320;
+  localparam C_SQID_LO = 324;
+  localparam C_URGENT = 332;
+  localparam C_LBA4K = 333;
+  localparam C_PITYPE_LO = 334;
+  localparam C_PSDT_LO = 336;
+  localparam C_META = 338;
+  localparam C_TUPLE16 = 339;
+  localparam C_STC = 340;
+  localparam C_PIF_LO = 341;
+  localparam C_STS_LO = 343;
+  localparam CTX_W = 351;
   localparam MOVE_W = 3 * `SMB_BYTES_W;
 
-  // Pack the context word
+  // Pack the context word, with only the fields that the records carry
   wire [CTX_W-2:0] wr_body = {
-    ctx_wr_ms8,
-    ctx_wr_sqe[`SMB_SQE_FUA],
+    ctx_wr_sts,
+    ctx_wr_pif,
+    ctx_wr_stc,
+    ctx_wr_tuple16,
+    ctx_wr_meta,
     ctx_wr_sqe[`SMB_SQE_PSDT],
     ctx_wr_pitype,
     ctx_wr_lba4k,
     ctx_wr_urgent,
-    ctx_wr_sqe[`SMB_SQE_CID],
-    ctx_wr_cqid,
     ctx_wr_sqid,
-    ctx_wr_nsidx,
-    ctx_wr_sqe[`SMB_SQE_OPC],
     ctx_wr_sqe[`SMB_SQE_PRINFO],
     ctx_wr_sqe[`SMB_SQE_ELBATM],
     ctx_wr_sqe[`SMB_SQE_ELBAT],
-    ctx_wr_sqe[`SMB_SQE_EILBRT],
+    ctx_wr_srt,
     ctx_wr_sqe[`SMB_SQE_NLB],
-    ctx_wr_sqe[`SMB_SQE_SLBA],
     ctx_wr_sqe[`SMB_SQE_MPTR],
     ctx_wr_sqe[`SMB_SQE_PRP2],
     ctx_wr_sqe[`SMB_SQE_PRP1]
@@ -246,11 +252,15 @@ module smb_ctag_xfer (
       record[`SMB_XF_PRCHK]   = rd_pi ? rd_prinfo[2:0] : 3'd0;
       record[`SMB_XF_BYTES]   = rd_bytes;
       record[`SMB_XF_TOTAL]   = rd_bytes;
-      record[`SMB_XF_MS8]     = rd_word[C_MS8];
+      record[`SMB_XF_META]    = rd_word[C_META];
+      record[`SMB_XF_TUPLE16] = rd_word[C_TUPLE16];
       record[`SMB_XF_MPTR]    = rd_word[C_MPTR_LO+:64];
-      record[`SMB_XF_REFTAG]  = rd_pi ? rd_word[C_EILBRT_LO+:32] : 32'd0;
-      record[`SMB_XF_APPTAG]  = rd_word[C_ELBAT_LO+:16];
-      record[`SMB_XF_APPMASK] = rd_word[C_ELBATM_LO+:16];
+      record[`SMB_XF_SRT]     = rd_word[C_SRT_LO+:`SMB_SRT_W];
+      record[`SMB_XF_APPTAG]  = rd_word[C_LBAT_LO+:16];
+      record[`SMB_XF_APPMASK] = rd_word[C_LBATM_LO+:16];
+      record[`SMB_XF_PIF]     = rd_word[C_PIF_LO+:`SMB_PIF_W];
+      record[`SMB_XF_STS]     = rd_word[C_STS_LO+:`SMB_STS_W];
+      record[`SMB_XF_STC]     = rd_word[C_STC];
     end
   end
 
@@ -261,18 +271,8 @@ module smb_ctag_xfer (
   wire d2h_out_valid;
 
   // Hold them back from the cycle after the stop, so no port waits for it
-  reg  stop_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stop_seen_reg <= 1'b0;
-    end else begin
-      stop_seen_reg <= stop;
-    end
-  end
-
-  assign h2dq_valid = h2d_out_valid && !stop_seen_reg;
-  assign d2hq_valid = d2h_out_valid && !stop_seen_reg;
+  assign h2dq_valid = h2d_out_valid && !stop_seen;
+  assign d2hq_valid = d2h_out_valid && !stop_seen;
 
   smb_fifo #(
       .WIDTH(`SMB_XF_W),
@@ -286,7 +286,7 @@ module smb_ctag_xfer (
       .in_ready (h2d_in_ready),
       .in_data  (record),
       .out_valid(h2d_out_valid),
-      .out_ready(h2dq_ready && !stop_seen_reg),
+      .out_ready(h2dq_ready && !stop_seen),
       .out_data (h2dq_xfer),
       .count    (h2d_count)
   );
@@ -303,7 +303,7 @@ module smb_ctag_xfer (
       .in_ready (d2h_in_ready),
       .in_data  (record),
       .out_valid(d2h_out_valid),
-      .out_ready(d2hq_ready && !stop_seen_reg),
+      .out_ready(d2hq_ready && !stop_seen),
       .out_data (d2hq_xfer),
       .count    (d2h_count)
   );

@@ -281,7 +281,32 @@ module smb_ctag_chk (
       d2hq_valid && !d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_TOTAL] == d2hq_xfer[`SMB_XF_BYTES]);
   a_move_within_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d2hq_valid && d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_MS8] == 1'b0);
+      d2hq_valid && d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_META] == 1'b0);
+
+  // Protection fields are zero without PI, and a storage tag check always has a tag
+  a_h2dq_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2dq_valid && h2dq_xfer[`SMB_XF_PITYPE] == 2'd0 |-> h2dq_xfer[`SMB_XF_PIF] == '0 &&
+      h2dq_xfer[`SMB_XF_STS] == '0 && !h2dq_xfer[`SMB_XF_STC] && h2dq_xfer[`SMB_XF_SRT] == '0);
+  a_d2hq_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && d2hq_xfer[`SMB_XF_PITYPE] == 2'd0 |-> d2hq_xfer[`SMB_XF_PIF] == '0 &&
+      d2hq_xfer[`SMB_XF_STS] == '0 && !d2hq_xfer[`SMB_XF_STC] && d2hq_xfer[`SMB_XF_SRT] == '0);
+  a_h2dq_stc_sts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2dq_valid && h2dq_xfer[`SMB_XF_STC] |-> h2dq_xfer[`SMB_XF_STS] != '0);
+  a_d2hq_stc_sts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d2hq_valid && d2hq_xfer[`SMB_XF_STC] |-> d2hq_xfer[`SMB_XF_STS] != '0);
+  a_desc_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_desc[`SMB_DESC_TYPE] == `SMB_DT_CMD && cmd_desc[`SMB_DESC_PITYPE] == 2'd0
+      |-> cmd_desc[`SMB_DESC_PIF] == '0 && cmd_desc[`SMB_DESC_STS] == '0);
+  a_desc_pi_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_desc[`SMB_DESC_TYPE] == `SMB_DT_CMD && cmd_desc[`SMB_DESC_PITYPE] != 2'd0
+      |-> cmd_desc[`SMB_DESC_META] &&
+      cmd_desc[`SMB_DESC_TUPLE16] == (cmd_desc[`SMB_DESC_PIF] != `SMB_PIF_16));
 
   // Asynchronous Event Requests give back their entry on entry to the mailbox, and are
   // taken off the admin count once, by a pop
