@@ -7,7 +7,7 @@ module tb_smb_ctag;
 
   localparam int NTAG = `SMB_NTAG;
   localparam int NQ = `SMB_NQ;
-  localparam longint WATCHDOG = 400000;
+  localparam longint WATCHDOG = 600000;
 
   localparam int KIND_FLUSH = 0;
   localparam int KIND_WRITE = 1;
@@ -30,7 +30,9 @@ module tb_smb_ctag;
   localparam int GEN_PRP2_LIST = 12;
   localparam int GEN_PI = 13;
   localparam int GEN_MPTR = 14;
-  localparam int GEN_KINDS = 15;
+  localparam int GEN_PI_REF = 15;
+  localparam int GEN_PI_STC = 16;
+  localparam int GEN_KINDS = 17;
 
   // Event kinds of the back-end and firmware agents
   localparam int EV_BEC = 0;
@@ -135,36 +137,136 @@ module tb_smb_ctag;
 
   smb_ctag dut (.*);
 
-  // Namespace table
+  // Register unit settings block, checked against the format rules on its own
+  logic                          cfg_write = 1'b0;
+  logic [    `SMB_PADDR_W-1:0]   cfg_addr = '0;
+  logic [                31:0]   cfg_wdata = '0;
+  logic [                31:0]   cfg_rdata;
+  logic [`SMB_NNS*`SMB_NS_W-1:0] cfg_ns_table;
+  logic [    `SMB_DADDR_W-1:0]   cfg_meta_base;
+
+  smb_regs_cfg u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write_done    (cfg_write),
+      .apb_word      (cfg_addr),
+      .wdata         (cfg_wdata),
+      .read_value    (cfg_rdata),
+      .ns_table      (cfg_ns_table),
+      .data_base     (),
+      .meta_base     (cfg_meta_base),
+      .pace_depth    (),
+      .cmd_timeout   (),
+      .sweep_interval(),
+      .coal_threshold(),
+      .coal_time     (),
+      .coal_disable  (),
+      .arb_burst     (),
+      .arb_lpw       (),
+      .arb_mpw       (),
+      .arb_hpw       ()
+  );
+
+  // Namespace table, as firmware writes the format word
   typedef struct {
     bit          valid;
     bit          lba4k;
-    bit          ms8;
+    bit [1:0]    ms;
     bit [1:0]    pitype;
+    bit [1:0]    pif;
+    bit [6:0]    sts;
     longint unsigned size;
   } ns_t;
 
   ns_t ns[`SMB_NNS];
 
+  // Width of the storage and reference field of a format
+  function automatic int field_width(input bit [1:0] pif);
+    case (pif)
+      2'd0: return 32;
+      2'd1: return 80;
+      default: return 48;
+    endcase
+  endfunction
+
+  // A namespace is usable when its valid bit is set and its format has a meaning
+  function automatic bit ns_usable(input ns_t n);
+    if (!n.valid) return 1'b0;
+    if (n.pitype == 0) return n.ms != 2'd3;
+    case (n.pif)
+      2'd0: return n.sts <= 32;
+      2'd1: return n.sts >= 16 && n.sts <= 64;
+      2'd2: return n.sts <= 48;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit ns_meta(input ns_t n);
+    return (n.pitype != 0) || (n.ms != 2'd0);
+  endfunction
+
+  function automatic bit ns_tuple16(input ns_t n);
+    return (n.pitype != 0) ? (n.pif != 2'd0) : (n.ms == 2'd2);
+  endfunction
+
+  function automatic bit [31:0] ns_format(input ns_t n);
+    return {17'd0, n.sts, n.pif, n.pitype, n.ms, n.lba4k, n.valid};
+  endfunction
+
+  // Flattened entry with the field positions of the interface specification
+  function automatic bit [78:0] ns_flat(input ns_t n);
+    bit [78:0] e;
+    e = '0;
+    e[63:0] = n.size;
+    e[64]   = ns_usable(n);
+    e[65]   = n.lba4k;
+    e[66]   = ns_meta(n);
+    e[68:67] = n.pitype;
+    if (n.pitype != 0) begin
+      e[70:69] = n.pif;
+      e[77:71] = n.sts;
+    end
+    e[78] = ns_tuple16(n);
+    return e;
+  endfunction
+
+  function automatic ns_t make_ns(input bit valid, input bit lba4k, input bit [1:0] ms,
+                                  input bit [1:0] pitype, input bit [1:0] pif, input int sts,
+                                  input longint unsigned size);
+    ns_t n;
+    n.valid  = valid;
+    n.lba4k  = lba4k;
+    n.ms     = ms;
+    n.pitype = pitype;
+    n.pif    = pif;
+    n.sts    = sts[6:0];
+    n.size   = size;
+    return n;
+  endfunction
+
+  // Drive the table from the model
+  task automatic load_ns_table();
+    for (int n = 0; n < `SMB_NNS; n++) ns_table[n*`SMB_NS_W+:`SMB_NS_W] <= ns_flat(ns[n]);
+  endtask
+
+  // One namespace of every format and type, two not valid
   initial begin
-    for (int n = 0; n < `SMB_NNS; n++) begin
-      ns[n].valid  = 1'b1;
-      ns[n].lba4k  = n[0];
-      ns[n].ms8    = 1'b0;
-      ns[n].pitype = 2'd0;
-      ns[n].size   = 64'd1 << 30;
-    end
-    ns[0]  = '{1'b1, 1'b0, 1'b0, 2'd0, 64'd1 << 20};
-    ns[1]  = '{1'b1, 1'b1, 1'b1, 2'd1, 64'd1 << 18};
-    ns[2]  = '{1'b0, 1'b0, 1'b0, 2'd0, 64'd1 << 20};
-    ns[3]  = '{1'b1, 1'b0, 1'b1, 2'd2, 64'd1000};
-    ns[4]  = '{1'b1, 1'b1, 1'b0, 2'd3, 64'd1 << 40};
-    ns[5]  = '{1'b1, 1'b0, 1'b1, 2'd3, 64'hFFFF_FFFF_FFFF_FFFF};
-    ns[15] = '{1'b0, 1'b1, 1'b0, 2'd0, 64'd1 << 20};
-    for (int n = 0; n < `SMB_NNS; n++) begin
-      ns_table[n*`SMB_NS_W+:`SMB_NS_W] = {ns[n].pitype, ns[n].ms8, ns[n].lba4k, ns[n].valid,
-                                          ns[n].size};
-    end
+    ns[0]  = make_ns(1, 0, 0, 0, 0, 0, 64'd1 << 20);
+    ns[1]  = make_ns(1, 1, 1, 1, 0, 0, 64'd1 << 18);
+    ns[2]  = make_ns(0, 0, 0, 0, 0, 0, 64'd1 << 20);
+    ns[3]  = make_ns(1, 0, 1, 2, 0, 0, 64'd1000);
+    ns[4]  = make_ns(1, 1, 0, 3, 0, 0, 64'd1 << 40);
+    ns[5]  = make_ns(1, 0, 1, 3, 0, 0, 64'hFFFF_FFFF_FFFF_FFFF);
+    ns[6]  = make_ns(1, 0, 0, 1, 1, 16, 64'd1 << 30);
+    ns[7]  = make_ns(1, 1, 2, 1, 2, 0, 64'd1 << 30);
+    ns[8]  = make_ns(1, 0, 1, 1, 0, 8, 64'd1 << 30);
+    ns[9]  = make_ns(1, 1, 0, 2, 1, 40, 64'd1 << 30);
+    ns[10] = make_ns(1, 0, 0, 3, 2, 20, 64'd1 << 30);
+    ns[11] = make_ns(1, 1, 2, 0, 3, 99, 64'd1 << 30);
+    ns[12] = make_ns(1, 0, 1, 0, 0, 0, 64'd1 << 30);
+    ns[13] = make_ns(1, 1, 0, 1, 2, 48, 64'd1 << 30);
+    ns[14] = make_ns(1, 0, 0, 1, 0, 32, 64'd1 << 30);
+    ns[15] = make_ns(0, 1, 0, 0, 0, 0, 64'd1 << 20);
   end
 
   // Reference model of one command
@@ -253,6 +355,10 @@ module tb_smb_ctag;
   int     gen_drop_pct = 5;
   int     gen_flush_only = 0;
   int     gen_force_kind = -1;
+  int     gen_ns = -1;
+  bit     move_fill = 1'b0;
+  int     ref_ns[$] = '{1, 6, 7, 8};
+  int     stc_ns[$] = '{1, 3, 4, 5, 7};
   int     aer_pct = 0;
   int     aer_live = 0;
   int     sgl_pct = 20;
@@ -309,6 +415,14 @@ module tb_smb_ctag;
   longint restop_deadline_q[$];
   int     restops = 0;
   int     other_cpls = 0;
+  int     cov_ref_bad[3] = '{0, 0, 0};
+  int     cov_ref_off[3] = '{0, 0, 0};
+  int     cov_ref_other = 0;
+  int     cov_stc_bad = 0;
+  int     cov_order = 0;
+  int     cov_srt[3] = '{0, 0, 0};
+  int     ns3_invalid = 0;
+  int     ns3_other = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -341,7 +455,7 @@ module tb_smb_ctag;
     nsid = sqe[63:32];
     if (nsid == 0 || nsid > 16) return `SMB_ST_INVALID_NS;
     n = ns[nsid-1];
-    if (!n.valid) return `SMB_ST_INVALID_NS;
+    if (!ns_usable(n)) return `SMB_ST_INVALID_NS;
     if (opc == 8'h00) return `SMB_ST_SUCCESS;
     nlb   = sqe[399:384];
     last  = {1'b0, sqe[383:320]} + 65'(nlb) + 65'd1;
@@ -362,9 +476,59 @@ module tb_smb_ctag;
         end
       end
     end
-    if (n.ms8 && sqe[15:14] == 2'b00 && sqe[191:128] % 4 != 0) return `SMB_ST_INVALID_FIELD;
-    if (n.ms8 && sqe[15:14] == 2'b10 && sqe[191:128] % 8 != 0) return `SMB_ST_INVALID_FIELD;
+    if (ns_meta(n) && sqe[15:14] == 2'b00 && sqe[191:128] % 4 != 0) return `SMB_ST_INVALID_FIELD;
+    if (ns_meta(n) && sqe[15:14] == 2'b10 && sqe[191:128] % 8 != 0) return `SMB_ST_INVALID_FIELD;
+    if (n.pitype == 0) return `SMB_ST_SUCCESS;
+    if (n.pitype == 1 && sqe[410] && !ilbrt_matches(sqe, n)) return `SMB_ST_INVALID_PI;
+    if (sqe[408] && n.sts == 0) return `SMB_ST_INVALID_PI;
     return `SMB_ST_SUCCESS;
+  endfunction
+
+  // Initial storage and reference field, laid out per format
+  function automatic bit [79:0] srt_of(input bit [511:0] sqe, input ns_t n);
+    bit [31:0] cdw2;
+    bit [31:0] cdw3;
+    bit [31:0] cdw14;
+    cdw2  = sqe[95:64];
+    cdw3  = sqe[127:96];
+    cdw14 = sqe[479:448];
+    case (n.pif)
+      2'd0: return {48'd0, cdw14};
+      2'd1: return {cdw2[15:0], cdw3, cdw14};
+      default: return {32'd0, cdw3[15:0], cdw14};
+    endcase
+  endfunction
+
+  // Reference tag width of a namespace
+  function automatic int ref_width(input ns_t n);
+    return field_width(n.pif) - int'(n.sts);
+  endfunction
+
+  function automatic bit ilbrt_matches(input bit [511:0] sqe, input ns_t n);
+    bit [79:0] srt;
+    bit [79:0] slba;
+    int w;
+    srt  = srt_of(sqe, n);
+    slba = {16'd0, sqe[383:320]};
+    w    = ref_width(n);
+    for (int i = 0; i < w; i++) if (srt[i] != slba[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Write a field back into the dwords that hold it
+  function automatic bit [511:0] put_srt(input bit [511:0] sqe, input ns_t n, input bit [79:0] srt);
+    bit [511:0] s;
+    s = sqe;
+    s[479:448] = srt[31:0];
+    case (n.pif)
+      2'd1: begin
+        s[127:96] = srt[63:32];
+        s[79:64]  = srt[79:64];
+      end
+      2'd2: s[111:96] = srt[47:32];
+      default: ;
+    endcase
+    return s;
   endfunction
 
   function automatic int kind_of(input bit [511:0] sqe, input int qid);
@@ -389,6 +553,12 @@ module tb_smb_ctag;
     d[27]    = n.lba4k;
     d[29:28] = n.pitype;
     d[30]    = c.urgent;
+    d[112]   = ns_meta(n);
+    d[113]   = ns_tuple16(n);
+    if (n.pitype != 0) begin
+      d[115:114] = n.pif;
+      d[122:116] = n.sts;
+    end
     if (c.kind != KIND_FLUSH) begin
       d[26]     = c.sqe[414];
       d[95:32]  = c.sqe[383:320];
@@ -427,17 +597,24 @@ module tb_smb_ctag;
     x[28:26]   = (n.pitype != 0) ? c.sqe[412:410] : 3'd0;
     x[46:29]   = bytes[17:0];
     x[`SMB_XF_TOTAL] = bytes[17:0];
-    x[`SMB_XF_MS8] = n.ms8;
+    x[`SMB_XF_META] = ns_meta(n);
+    x[`SMB_XF_TUPLE16] = ns_tuple16(n);
     x[256:193] = c.sqe[191:128];
-    x[288:257] = (n.pitype != 0) ? c.sqe[479:448] : 32'd0;
-    x[304:289] = c.sqe[495:480];
-    x[320:305] = c.sqe[511:496];
+    x[`SMB_XF_APPTAG] = c.sqe[495:480];
+    x[`SMB_XF_APPMASK] = c.sqe[511:496];
+    if (n.pitype != 0) begin
+      x[`SMB_XF_SRT] = srt_of(c.sqe, n);
+      x[`SMB_XF_PIF] = n.pif;
+      x[`SMB_XF_STS] = n.sts;
+      x[`SMB_XF_STC] = c.sqe[408];
+    end
     return x;
   endfunction
 
   // Build an entry of the given kind
   function automatic bit [511:0] make_sqe(input int qid, input int gen, input int cid);
     bit [511:0] s;
+    ns_t n;
     int nsidx;
     int opc;
     int nlb;
@@ -461,9 +638,13 @@ module tb_smb_ctag;
     s[13:10] = 4'd0;
 
     // Pick a valid namespace and shape
-    do nsidx = rand_range(0, 14); while (!ns[nsidx].valid);
+    do nsidx = rand_range(0, 14); while (!ns_usable(ns[nsidx]));
     if (gen == GEN_LBA_RANGE) nsidx = 3;
     if (gen == GEN_PI || gen == GEN_MPTR) nsidx = chance(50) ? 1 : 3;
+    if (gen == GEN_PI_REF) nsidx = ref_ns[$urandom_range(ref_ns.size() - 1)];
+    if (gen == GEN_PI_STC) nsidx = stc_ns[$urandom_range(stc_ns.size() - 1)];
+    if (gen_ns >= 0) nsidx = gen_ns;
+    n = ns[nsidx];
     s[63:32] = nsidx + 1;
     if (gen_flush_only) opc = 0;
     else opc = chance(20) ? 0 : (chance(50) ? 1 : 2);
@@ -495,6 +676,10 @@ module tb_smb_ctag;
     if (s[15:14] == 2'b01) s[191:128] = {$urandom, $urandom};
     else s[191:128] = {$urandom, $urandom} & ~64'h7;
     if (s[15:14] != 2'b00 && chance(50)) s[255:192] = {$urandom, $urandom};
+
+    // Keep the protection fields within the rules, PRCHK and the other dwords stay random
+    if (n.pitype == 1 && s[410]) s = put_srt(s, n, srt_matching(s, n));
+    if (n.pitype != 0 && n.sts == 0) s[408] = 1'b0;
 
     // Break one rule
     case (gen)
@@ -535,6 +720,11 @@ module tb_smb_ctag;
         end
       end
       GEN_MPTR: begin
+        // A bad ILBRT as well, which the MPTR check comes before
+        if (n.pitype == 1 && ref_width(n) > 0 && chance(50)) begin
+          s[410] = 1'b1;
+          s = put_srt(s, n, srt_broken(s, n));
+        end
         s[191:128] = {$urandom, $urandom};
         if (chance(50)) begin
           s[15:14]    = 2'b00;
@@ -545,9 +735,31 @@ module tb_smb_ctag;
           s[130:128]  = 3'($urandom_range(1, 7));
         end
       end
+      GEN_PI_REF: begin
+        s[410] = 1'b1;
+        s = put_srt(s, n, srt_broken(s, n));
+      end
+      GEN_PI_STC: s[408] = 1'b1;
       default: ;
     endcase
     return s;
+  endfunction
+
+  // The field with ILBRT set to the low bits of SLBA, and with one of those bits flipped
+  function automatic bit [79:0] srt_matching(input bit [511:0] sqe, input ns_t n);
+    bit [79:0] srt;
+    bit [79:0] slba;
+    srt  = srt_of(sqe, n);
+    slba = {16'd0, sqe[383:320]};
+    for (int i = 0; i < ref_width(n); i++) srt[i] = slba[i];
+    return srt;
+  endfunction
+
+  function automatic bit [79:0] srt_broken(input bit [511:0] sqe, input ns_t n);
+    bit [79:0] srt;
+    srt = srt_matching(sqe, n);
+    srt[$urandom_range(ref_width(n) - 1)] ^= 1'b1;
+    return srt;
   endfunction
 
   // Queue n entries of one queue behind a reservation
@@ -679,7 +891,11 @@ module tb_smb_ctag;
     endcase
   endtask
 
-  // Monitor and model, sampled at the clock edge
+  // Monitor and model at the clock edge, then the drivers with nonblocking assignments,
+  // and then the test tasks through the tick event
+  event tick;
+  bit   reset_hold = 1'b1;
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) begin
@@ -696,6 +912,9 @@ module tb_smb_ctag;
       reset_prev = 1'b1;
       monitor_cycle();
     end
+    rst_n <= !reset_hold;
+    if (!reset_hold) drive_cycle();
+    ->tick;
   end
 
   task automatic monitor_cycle();
@@ -782,6 +1001,7 @@ module tb_smb_ctag;
       cmds[cid].no_record    = 1'b0;
       cmds[cid].aer_granted  = 1'b0;
       admit_count++;
+      count_pi_case(sqe_data, sqe_qid, cmds[cid].admit_status);
       if (sqe_qid == 0) exp_mbx_q.push_back(cid);
       else if (cmds[cid].admit_status == 0) exp_desc_q.push_back(cid);
       else begin
@@ -855,6 +1075,25 @@ module tb_smb_ctag;
     end
     monitor_tail();
   endtask
+
+  // Count the protection cases that admission met
+  function automatic void count_pi_case(input bit [511:0] sqe, input int qid,
+                                        input bit [10:0] status);
+    ns_t n;
+    int nsid;
+    nsid = int'(sqe[63:32]);
+    if (qid == 0 || nsid < 1 || nsid > `SMB_NNS || kind_of(sqe, qid) == KIND_FLUSH) return;
+    n = ns[nsid-1];
+    if (!ns_usable(n) || n.pitype == 0) return;
+    if (!ilbrt_matches(sqe, n) && sqe[410]) begin
+      if (n.pitype == 1 && status == `SMB_ST_INVALID_PI) cov_ref_bad[n.pif]++;
+      if (n.pitype == 1 && status == `SMB_ST_INVALID_FIELD) cov_order++;
+      if (n.pitype != 1 && status == `SMB_ST_SUCCESS) cov_ref_other++;
+    end
+    if (n.pitype == 1 && !ilbrt_matches(sqe, n) && !sqe[410] && status == `SMB_ST_SUCCESS)
+      cov_ref_off[n.pif]++;
+    if (sqe[408] && n.sts == 0 && status == `SMB_ST_INVALID_PI) cov_stc_bad++;
+  endfunction
 
   // Firmware acts on an admin command once it has popped it
   task automatic firmware_act(input int cid, input int tag);
@@ -1061,6 +1300,8 @@ module tb_smb_ctag;
       else if (!h2d && !cmds[cid].await_d2hq)
         fail($sformatf("d2h record for tag %0d not due", tag));
       want = expect_xfer(cmds[cid], tag, 1'b0, 0, 0, 0);
+      if (ns[int'(cmds[cid].sqe[63:32])-1].pitype != 0)
+        cov_srt[ns[int'(cmds[cid].sqe[63:32])-1].pif]++;
       if (h2d) begin
         cmds[cid].await_h2dq = 1'b0;
         h2dq_order.push_back(cmds[cid].urgent);
@@ -1188,6 +1429,10 @@ module tb_smb_ctag;
       fail($sformatf("cid %0d status %h expected %h", cid, cpl_status, cmds[cid].exp_status));
     end
     cmds[cid].cpl_seen = 1'b1;
+    if (cmds[cid].qid != 0 && cmds[cid].sqe[63:32] == 32'd3) begin
+      if (cpl_status == `SMB_ST_INVALID_NS) ns3_invalid++;
+      else ns3_other++;
+    end
     if (cmds[cid].aer) begin
       aer_cpls++;
       if (aer_cpls > aer_grants)
@@ -1205,11 +1450,6 @@ module tb_smb_ctag;
     free_q.push_back(e);
   endtask
 
-  // Drivers, changed between edges
-  always @(negedge clk) begin
-    if (rst_n) drive_cycle();
-  end
-
   function automatic int take_due(input int typ);
     foreach (evq[typ][k]) begin
       if (evq[typ][k].due >= 0 && evq[typ][k].due <= cycle) return k;
@@ -1217,49 +1457,58 @@ module tb_smb_ctag;
     return -1;
   endfunction
 
+  // Drive the inputs of the next cycle, after the monitor has sampled this edge
   task automatic drive_cycle();
     int k;
     int qid;
     int n;
     ev_t e;
+    bit sqe_held;
+    bit fwm_held;
+    bit grant;
+    int h2d_moves;
 
-    // Handshakes that completed at the last edge
+    // Drop handshakes that completed at this edge
+    sqe_held = sqe_valid && !sqe_taken;
+    fwm_held = fwm_valid && !fwm_taken;
+    h2d_moves = dut.u_move.h2d_move_count + (fwm_taken && fwm_dir);
     if (sqe_taken) begin
-      sqe_valid = 1'b0;
+      sqe_valid <= 1'b0;
       if (send_q.size() > 0) void'(send_q.pop_front());
     end
-    if (fwm_taken) fwm_valid = 1'b0;
-    if (abr_taken) abr_valid = 1'b0;
+    if (fwm_taken) fwm_valid <= 1'b0;
+    if (abr_taken) abr_valid <= 1'b0;
     sqe_taken = 1'b0;
     fwm_taken = 1'b0;
     abr_taken = 1'b0;
-    tag_rsv_valid    = 1'b0;
-    fetch_drop_valid = 1'b0;
-    bec_valid        = 1'b0;
-    h2d_done_valid   = 1'b0;
-    d2h_done_valid   = 1'b0;
-    fwc_valid        = 1'b0;
-    tag_free_valid   = 1'b0;
-    mbx_pop_valid    = 1'b0;
-    aer_rsv_grant    = 1'b0;
-    tmo_valid        = 1'b0;
+    tag_rsv_valid    <= 1'b0;
+    fetch_drop_valid <= 1'b0;
+    bec_valid        <= 1'b0;
+    h2d_done_valid   <= 1'b0;
+    d2h_done_valid   <= 1'b0;
+    fwc_valid        <= 1'b0;
+    tag_free_valid   <= 1'b0;
+    mbx_pop_valid    <= 1'b0;
+    aer_rsv_grant    <= 1'b0;
+    tmo_valid        <= 1'b0;
     if (qsc_stop) return;
 
     // Firmware pops the mailbox in order
     if (pop_q.size() > 0 && pop_q[0].due <= cycle) begin
       e = pop_q.pop_front();
-      mbx_pop_valid = 1'b1;
-      mbx_pop_tag   = e.tag[9:0];
+      mbx_pop_valid <= 1'b1;
+      mbx_pop_tag   <= e.tag[9:0];
     end
 
     // The queue context grants an admin CQ entry
-    if (aer_rsv_valid && !aer_hold && !aer_granted && chance(30)) aer_rsv_grant = 1'b1;
-    aer_granted = aer_rsv_grant;
+    grant = aer_rsv_valid && !aer_hold && !aer_granted && chance(30);
+    aer_rsv_grant <= grant;
+    aer_granted = grant;
 
     // Time out a command whose back-end completion has not come
     if (tmo_force_q.size() > 0 && cycle - tmo_last > 3) begin
-      tmo_valid = 1'b1;
-      tmo_tag   = 10'(tmo_force_q.pop_front());
+      tmo_valid <= 1'b1;
+      tmo_tag   <= 10'(tmo_force_q.pop_front());
       tmo_last  = cycle;
       tmo_sent++;
     end else if (tmo_pct > 0 && cycle - tmo_last > 3 && chance(tmo_pct)) begin
@@ -1269,19 +1518,20 @@ module tb_smb_ctag;
     // Reserve and fetch, at once in the first cycle after a reset when asked
     if (first_access) begin
       first_access  = 1'b0;
-      tag_rsv_valid = 1'b1;
-      tag_rsv_qid   = 8'd5;
-      tag_rsv_count = 4'd1;
+      tag_rsv_valid <= 1'b1;
+      tag_rsv_qid   <= 8'd5;
+      tag_rsv_count <= 4'd1;
       k = gen_drop_pct;
       gen_drop_pct = 0;
       send_q.delete();
       fetch_read(5, 1);
       gen_drop_pct = k;
-      sqe_valid  = 1'b1;
-      sqe_data   = send_q[0].sqe;
-      sqe_qid    = send_q[0].qid;
-      sqe_cqid   = send_q[0].cqid;
-      sqe_urgent = send_q[0].urgent;
+      sqe_valid  <= 1'b1;
+      sqe_data   <= send_q[0].sqe;
+      sqe_qid    <= 8'(send_q[0].qid);
+      sqe_cqid   <= 8'(send_q[0].cqid);
+      sqe_urgent <= send_q[0].urgent;
+      sqe_held = 1'b1;
     end else if (gen_on && (gen_limit == 0 || gen_made < gen_limit) && send_q.size() < 24 && chance(60)) begin
       qid = chance(gen_admin_pct) ? 0 : rand_range(1, NQ - 1);
       if (gen_qid >= 0) qid = gen_qid;
@@ -1290,9 +1540,9 @@ module tb_smb_ctag;
       if (n > model_avail) n = model_avail;
       if (qid == 0 && model_inflight[0] >= `SMB_MBX_DEPTH) n = 0;
       if (n > 0) begin
-        tag_rsv_valid = 1'b1;
-        tag_rsv_qid   = qid[7:0];
-        tag_rsv_count = n[3:0];
+        tag_rsv_valid <= 1'b1;
+        tag_rsv_qid   <= qid[7:0];
+        tag_rsv_count <= n[3:0];
         gen_made += n;
         fetch_read(qid, n);
       end
@@ -1300,62 +1550,65 @@ module tb_smb_ctag;
 
     // Drops of reserved entries
     if (drop_q.size() > 0 && chance(50)) begin
-      fetch_drop_valid = 1'b1;
-      fetch_drop_qid   = drop_q.pop_front();
+      fetch_drop_valid <= 1'b1;
+      fetch_drop_qid   <= 8'(drop_q.pop_front());
     end
 
     // Entries to admission
-    if (!sqe_valid && !hold_send && send_q.size() > 0 && chance(80)) begin
-      sqe_valid  = 1'b1;
-      sqe_data   = send_q[0].sqe;
-      sqe_qid    = send_q[0].qid;
-      sqe_cqid   = send_q[0].cqid;
-      sqe_urgent = send_q[0].urgent;
-      sqe_index  = 14'($urandom);
+    if (!sqe_held && !hold_send && send_q.size() > 0 && chance(80)) begin
+      sqe_valid  <= 1'b1;
+      sqe_data   <= send_q[0].sqe;
+      sqe_qid    <= 8'(send_q[0].qid);
+      sqe_cqid   <= 8'(send_q[0].cqid);
+      sqe_urgent <= send_q[0].urgent;
+      sqe_index  <= 14'($urandom);
     end
 
     // Back-end, data and firmware events, several in one cycle
     k = take_due(EV_BEC);
     if (k >= 0) begin
-      bec_valid  = 1'b1;
-      bec_tag    = evq[EV_BEC][k].tag;
-      bec_status = evq[EV_BEC][k].status;
+      bec_valid  <= 1'b1;
+      bec_tag    <= 10'(evq[EV_BEC][k].tag);
+      bec_status <= evq[EV_BEC][k].status;
       evq[EV_BEC].delete(k);
     end
     k = take_due(EV_H2D);
     if (k >= 0) begin
-      h2d_done_valid  = 1'b1;
-      h2d_done_tag    = evq[EV_H2D][k].tag;
-      h2d_done_status = evq[EV_H2D][k].status;
-      h2d_done_move   = evq[EV_H2D][k].move;
+      h2d_done_valid  <= 1'b1;
+      h2d_done_tag    <= 10'(evq[EV_H2D][k].tag);
+      h2d_done_status <= evq[EV_H2D][k].status;
+      h2d_done_move   <= evq[EV_H2D][k].move;
       evq[EV_H2D].delete(k);
     end
     k = take_due(EV_D2H);
     if (k >= 0) begin
-      d2h_done_valid  = 1'b1;
-      d2h_done_tag    = evq[EV_D2H][k].tag;
-      d2h_done_status = evq[EV_D2H][k].status;
-      d2h_done_move   = evq[EV_D2H][k].move;
+      d2h_done_valid  <= 1'b1;
+      d2h_done_tag    <= 10'(evq[EV_D2H][k].tag);
+      d2h_done_status <= evq[EV_D2H][k].status;
+      d2h_done_move   <= evq[EV_D2H][k].move;
       evq[EV_D2H].delete(k);
     end
     k = take_due(EV_FWC);
     if (k >= 0) begin
-      fwc_valid  = 1'b1;
-      fwc_tag    = evq[EV_FWC][k].tag;
-      fwc_status = evq[EV_FWC][k].status;
-      fwc_dw0    = evq[EV_FWC][k].dw0;
+      fwc_valid  <= 1'b1;
+      fwc_tag    <= 10'(evq[EV_FWC][k].tag);
+      fwc_status <= evq[EV_FWC][k].status;
+      fwc_dw0    <= evq[EV_FWC][k].dw0;
       evq[EV_FWC].delete(k);
     end
-    if (!fwm_valid) begin
+    if (!fwm_held) begin
       k = take_due(EV_FWM);
       if (k >= 0) begin
         e          = evq[EV_FWM][k];
-        fwm_valid  = 1'b1;
-        fwm_tag    = e.tag;
-        fwm_dir    = e.dir;
-        fwm_offset = e.offset[17:0];
-        fwm_len    = e.len[17:0];
-        fwm_buflen = e.buflen[17:0];
+        // Fill the host-to-slot FIFO, then offer only slot-to-host moves, because one more
+        // host-to-slot move would hold the single request port for good
+        if (move_fill) e.dir = (h2d_moves < 4);
+        fwm_valid  <= 1'b1;
+        fwm_tag    <= 10'(e.tag);
+        fwm_dir    <= e.dir;
+        fwm_offset <= e.offset[17:0];
+        fwm_len    <= e.len[17:0];
+        fwm_buflen <= e.buflen[17:0];
         sent_moves.push_back(e);
         evq[EV_FWM].delete(k);
       end
@@ -1364,20 +1617,20 @@ module tb_smb_ctag;
     // Tag frees from the completion queue
     if (free_q.size() > 0 && free_q[0].due <= cycle) begin
       e = free_q.pop_front();
-      tag_free_valid = 1'b1;
-      tag_free_tag   = e.tag[9:0];
+      tag_free_valid <= 1'b1;
+      tag_free_tag   <= e.tag[9:0];
     end
 
     // Abort requests, one open at a time
-    if (abort_check && !abr_valid && !abort_open && chance(5)) begin
+    if (abort_check && !abort_open && chance(5)) begin
       start_abort(chance(abort_live_pct));
     end
 
     // Backpressure
-    cmd_ready  = chance(ready_pct);
-    h2dq_ready = !h2dq_hold && chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
-    d2hq_ready = chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
-    cpl_ready  = chance(ready_pct);
+    cmd_ready  <= chance(ready_pct);
+    h2dq_ready <= !h2dq_hold && chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
+    d2hq_ready <= chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
+    cpl_ready  <= chance(ready_pct);
   endtask
 
   task automatic start_timeout();
@@ -1395,8 +1648,8 @@ module tb_smb_ctag;
       if (!due_soon) tags.push_back(t);
     end
     if (tags.size() == 0) return;
-    tmo_valid = 1'b1;
-    tmo_tag   = tags[$urandom_range(tags.size() - 1)];
+    tmo_valid <= 1'b1;
+    tmo_tag   <= 10'(tags[$urandom_range(tags.size() - 1)]);
     tmo_last  = cycle;
     tmo_sent++;
   endtask
@@ -1422,9 +1675,9 @@ module tb_smb_ctag;
   task automatic send_abort(input int sqid, input int cid);
     abort_sqid = sqid;
     abort_cid  = cid;
-    abr_valid  = 1'b1;
-    abr_sqid   = sqid[7:0];
-    abr_cid    = cid[15:0];
+    abr_valid  <= 1'b1;
+    abr_sqid   <= sqid[7:0];
+    abr_cid    <= cid[15:0];
     abort_open = 1'b1;
     abort_sent++;
   endtask
@@ -1434,10 +1687,10 @@ module tb_smb_ctag;
     int waited = 0;
     while (waited < limit && (send_q.size() > 0 || drop_q.size() > 0 || in_use_count > 0 ||
                               cmds.size() > 0 || free_q.size() > 0 || model_avail != NTAG)) begin
-      @(posedge clk);
+      @(tick);
       waited++;
     end
-    repeat (4) @(posedge clk);
+    repeat (4) @(tick);
     if (cmds.size() != 0 || in_use_count != 0)
       fail($sformatf("drain left %0d commands and %0d tags in use", cmds.size(), in_use_count));
     if (tag_avail != NTAG) fail($sformatf("tag_avail %0d after drain", tag_avail));
@@ -1458,34 +1711,37 @@ module tb_smb_ctag;
     end
   endtask
 
+  // Hold reset for four edges, the clock block then releases it and drives at one edge
   task automatic do_reset(input bit access_at_once);
-    rst_n = 1'b0;
-    sqe_valid = 1'b0;
-    fwm_valid = 1'b0;
-    abr_valid = 1'b0;
-    tag_rsv_valid = 1'b0;
-    fetch_drop_valid = 1'b0;
-    bec_valid = 1'b0;
-    h2d_done_valid = 1'b0;
-    d2h_done_valid = 1'b0;
-    fwc_valid = 1'b0;
-    tag_free_valid = 1'b0;
-    repeat (4) @(posedge clk);
+    reset_hold = 1'b1;
+    sqe_valid        <= 1'b0;
+    fwm_valid        <= 1'b0;
+    abr_valid        <= 1'b0;
+    tag_rsv_valid    <= 1'b0;
+    fetch_drop_valid <= 1'b0;
+    bec_valid        <= 1'b0;
+    h2d_done_valid   <= 1'b0;
+    d2h_done_valid   <= 1'b0;
+    fwc_valid        <= 1'b0;
+    tag_free_valid   <= 1'b0;
+    mbx_pop_valid    <= 1'b0;
+    aer_rsv_grant    <= 1'b0;
+    tmo_valid        <= 1'b0;
+    repeat (5) @(tick);
     model_reset();
     sent_moves.delete();
     sqe_taken = 1'b0;
     fwm_taken = 1'b0;
     abr_taken = 1'b0;
     first_access = access_at_once;
-    // Release just after an edge, so the next cycle is the first one out of reset
-    #0.1 rst_n = 1'b1;
+    reset_hold = 1'b0;
   endtask
 
   task automatic run_traffic(input int count, input int limit);
     gen_limit = count;
     gen_made  = 0;
     gen_on    = 1'b1;
-    while (gen_made < count) @(posedge clk);
+    while (gen_made < count) @(tick);
     gen_on = 1'b0;
     drain(limit);
   endtask
@@ -1535,7 +1791,7 @@ module tb_smb_ctag;
     gen_on = 1'b1;
     for (int phase = 0; phase < 12; phase++) begin
       xfer_ready_pct = (phase % 2 == 0) ? 3 : 100;
-      repeat (rand_range(100, 400)) @(posedge clk);
+      repeat (rand_range(100, 400)) @(tick);
     end
     gen_on = 1'b0;
     xfer_ready_pct = -1;
@@ -1559,9 +1815,9 @@ module tb_smb_ctag;
     gen_made       = 0;
     peak_in_use    = in_use_count;
     gen_on         = 1'b1;
-    while (in_use_count < NTAG && cycle < WATCHDOG - 1000) @(posedge clk);
+    while (in_use_count < NTAG && cycle < WATCHDOG - 1000) @(tick);
     gen_on = 1'b0;
-    repeat (10) @(posedge clk);
+    repeat (10) @(tick);
     if (in_use_count != NTAG) fail($sformatf("only %0d tags in use", in_use_count));
     if (tag_avail != 0) fail($sformatf("tag_avail %0d with the pool full", tag_avail));
     release_back_end(200, 40000);
@@ -1586,10 +1842,10 @@ module tb_smb_ctag;
     // Writes only, so every record comes from this test
     force_writes = 1;
     run_traffic_no_drain(12);
-    repeat (40) @(posedge clk);
+    repeat (40) @(tick);
     gen_urgent_pct = 100;
     run_traffic_no_drain(1);
-    repeat (40) @(posedge clk);
+    repeat (40) @(tick);
     h2dq_hold = 1'b0;
     drain(20000);
     force_writes = 0;
@@ -1612,18 +1868,20 @@ module tb_smb_ctag;
     $display("[%0d] test: slot-to-host moves while the host-to-slot move FIFO is full", cycle);
     h2dq_hold = 1'b1;
     gen_admin_pct = 100;
-    gen_limit = 48;
+    gen_limit = 96;
     gen_made = 0;
     gen_on = 1'b1;
+    move_fill = 1'b1;
     repeat (6000) begin
-      @(posedge clk);
+      @(tick);
       if (fwm_valid && !fwm_dir && dut.u_move.h2d_move_count == 3'd4) begin
         waited++;
         if (fwm_ready[0]) passed_full++;
       end
     end
     gen_on = 1'b0;
-    repeat (200) @(posedge clk);
+    move_fill = 1'b0;
+    repeat (200) @(tick);
     if (waited == 0) fail("no slot-to-host move was offered while the host-to-slot FIFO was full");
     else if (passed_full == 0)
       fail($sformatf("a slot-to-host move waited %0d cycles for the host-to-slot FIFO", waited));
@@ -1640,14 +1898,13 @@ module tb_smb_ctag;
     $display("[%0d] test: reset in mid-traffic", cycle);
     gen_limit = 0;
     gen_on = 1'b1;
-    repeat (600) @(posedge clk);
-    @(negedge clk);
+    repeat (600) @(tick);
     gen_on = 1'b0;
     do_reset(1'b1);
     // An entry in the first cycle after reset
     gen_limit = 0;
     gen_on = 1'b1;
-    repeat (300) @(posedge clk);
+    repeat (300) @(tick);
     gen_on = 1'b0;
     drain(30000);
     finish_case("reset_mid_traffic", e0);
@@ -1661,30 +1918,29 @@ module tb_smb_ctag;
     gen_on = 1'b1;
     aer_pct = 30;
     tmo_pct = 2;
-    repeat (500) @(posedge clk);
+    repeat (500) @(tick);
 
     // Hold the back end so that an Abort of a live command is still being looked up
     be_hold = 1'b1;
     hold_send = 1'b1;
-    repeat (40) @(posedge clk);
-    @(negedge clk);
+    repeat (40) @(tick);
     if (!abort_open) start_abort(1'b1);
-    repeat (2) @(negedge clk);
+    repeat (2) @(tick);
     gen_on = 1'b0;
     tmo_pct = 0;
     aer_pct = 0;
-    qsc_stop = 1'b1;
-    sqe_valid = 1'b0;
-    fwm_valid = 1'b0;
-    abr_valid = 1'b0;
+    qsc_stop  <= 1'b1;
+    sqe_valid <= 1'b0;
+    fwm_valid <= 1'b0;
+    abr_valid <= 1'b0;
     // The open request ends without an answer
     if (!abort_open) fail("no Abort request open at the quiesce");
     abort_open = 1'b0;
     wait_quiesce_idle(waited);
     // Outputs follow a registered copy of the stop, so they are held from its second cycle
-    if (waited == 0) @(posedge clk);
+    if (waited == 0) @(tick);
     repeat (5) begin
-      @(posedge clk);
+      @(tick);
       if (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid)
         fail("an output is valid during a quiesce");
     end
@@ -1692,10 +1948,10 @@ module tb_smb_ctag;
     sent_moves.delete();
     be_hold = 1'b0;
     hold_send = 1'b0;
-    @(negedge clk);
+    repeat (2) @(tick);
     if (tag_avail != NTAG) fail($sformatf("tag_avail %0d after clear", tag_avail));
     if (sq_inflight_nz != '0) fail("in-flight counts not zero after clear");
-    qsc_stop = 1'b0;
+    qsc_stop <= 1'b0;
     first_tag_seen = -1;
     quiet_traffic();
     run_traffic(200, 30000);
@@ -1718,7 +1974,7 @@ module tb_smb_ctag;
     // Store the context word with the wrong parity
     force dut.u_xfer.wr_word = {~^dut.u_xfer.wr_body, dut.u_xfer.wr_body};
     run_traffic_no_drain(1);
-    while (exp_desc_q.size() > 0 || in_use_count == 0) @(posedge clk);
+    while (exp_desc_q.size() > 0 || in_use_count == 0) @(tick);
     release dut.u_xfer.wr_word;
     tag = -1;
     foreach (tag_cid[t]) tag = t;
@@ -1737,7 +1993,7 @@ module tb_smb_ctag;
     gen_limit = count;
     gen_made  = 0;
     gen_on    = 1'b1;
-    while (gen_made < count) @(posedge clk);
+    while (gen_made < count) @(tick);
     gen_on = 1'b0;
   endtask
 
@@ -1755,7 +2011,7 @@ module tb_smb_ctag;
   task automatic wait_answer();
     int waited = 0;
     while (abort_open && waited < 2000) begin
-      @(posedge clk);
+      @(tick);
       waited++;
     end
     if (abort_open)
@@ -1774,7 +2030,7 @@ module tb_smb_ctag;
   task automatic wait_quiesce_idle(output int waited);
     waited = 0;
     while (!idle && waited < 100) begin
-      @(posedge clk);
+      @(tick);
       waited++;
     end
     if (!idle) fail("not idle 100 cycles into a quiesce");
@@ -1782,10 +2038,10 @@ module tb_smb_ctag;
 
   // End a quiesce with a clear pulse, as the register unit does
   task automatic clear_quiesce();
-    @(negedge clk);
-    qsc_clear = 1'b1;
-    @(negedge clk);
-    qsc_clear = 1'b0;
+    @(tick);
+    qsc_clear <= 1'b1;
+    @(tick);
+    qsc_clear <= 1'b0;
     model_reset();
   endtask
 
@@ -1812,10 +2068,10 @@ module tb_smb_ctag;
     quiet_traffic();
     be_hold = 1'b1;
     run_traffic_no_drain(24);
-    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
-    repeat (4) @(posedge clk);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(tick);
+    repeat (4) @(tick);
     for (int k = 0; k < 6; k++) begin
-      @(negedge clk);
+      @(tick);
       start_abort(1'b1);
       target = abort_cid;
       wait_answer();
@@ -1823,7 +2079,7 @@ module tb_smb_ctag;
         fail($sformatf("held command sq %0d cid %0d not found", abort_sqid, target));
     end
     for (int k = 0; k < 4; k++) begin
-      @(negedge clk);
+      @(tick);
       start_abort(1'b0);
       wait_answer();
       if (abort_last_found) fail("an absent key was found");
@@ -1845,12 +2101,12 @@ module tb_smb_ctag;
     gen_qid   = 9;
     hold_send = 1'b1;
     run_traffic_no_drain(4);
-    repeat (4) @(posedge clk);
+    repeat (4) @(tick);
     if (send_q.size() != 4) fail($sformatf("%0d entries waiting, expected 4", send_q.size()));
     target = send_q[2].sqe[31:16];
-    @(negedge clk);
+    @(tick);
     send_abort(9, target);
-    repeat (60) @(posedge clk);
+    repeat (60) @(tick);
     if (!abort_open) fail("abort answered while its SQ still had entries on the way");
     hold_send = 1'b0;
     wait_answer();
@@ -1877,17 +2133,17 @@ module tb_smb_ctag;
     ev0 = unindexed_events;
     start = cycle;
     run_traffic_no_drain(20);
-    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
-    repeat (4) @(posedge clk);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(tick);
+    repeat (4) @(tick);
     if (cycle - start > 200) fail($sformatf("20 entries took %0d cycles", cycle - start));
     if (unindexed_events - ev0 != 8)
       fail($sformatf("%0d unindexed events, expected 8", unindexed_events - ev0));
     // The first twelve are indexed, the last eight are not
-    @(negedge clk);
+    @(tick);
     send_abort(17, same_set[19]);
     wait_answer();
     if (abort_last_found) fail("an unindexed command was found");
-    @(negedge clk);
+    @(tick);
     send_abort(17, same_set[10]);
     wait_answer();
     if (!abort_last_found) fail("a command in the overflow was not found");
@@ -1909,30 +2165,30 @@ module tb_smb_ctag;
     run_traffic_no_drain(16);
     gen_qid = 22;
     run_traffic_no_drain(12);
-    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
-    repeat (4) @(posedge clk);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(tick);
+    repeat (4) @(tick);
 
     // Abort one command of the SQ first, its answer decides its status
     foreach (cmds[c]) if (aborted < 0 && cmds[c].qid == 21) aborted = c;
-    @(negedge clk);
+    @(tick);
     send_abort(21, aborted);
     wait_answer();
     if (!abort_last_found) fail($sformatf("held cid %0d of SQ 21 not found", aborted));
 
     // Raise the deletion while nothing of the SQ can complete
-    @(negedge clk);
+    @(tick);
     foreach (cmds[c]) begin
       if (cmds[c].qid == 21 && !cmds[c].cpl_due && !cmds[c].exp_abort) begin
         cmds[c].exp_delete = 1'b1;
         victims++;
       end
     end
-    sq_deleting[21] = 1'b1;
+    sq_deleting[21] <= 1'b1;
     $display("[%0d]   SQ 21 deleting with %0d commands open", cycle, victims);
     if (victims == 0) fail("no command of SQ 21 was open at the deletion");
     release_back_end(50, 20000);
-    @(negedge clk);
-    sq_deleting[21] = 1'b0;
+    @(tick);
+    sq_deleting[21] <= 1'b0;
     gen_qid = -1;
     normal_traffic();
     finish_case("sq_delete", e0);
@@ -1970,7 +2226,7 @@ module tb_smb_ctag;
     aer_pct = 100;
     gen_admin_pct = 100;
     run_traffic_no_drain(8);
-    while (send_q.size() > 0 || exp_mbx_q.size() > 0) @(posedge clk);
+    while (send_q.size() > 0 || exp_mbx_q.size() > 0) @(tick);
     aer_pct = 0;
     gen_admin_pct = 0;
     if (aer_returns - rel0 != 8)
@@ -1980,7 +2236,7 @@ module tb_smb_ctag;
     others0 = other_cpls;
     aer0 = aer_cpls;
     run_traffic_no_drain(300);
-    repeat (2000) @(posedge clk);
+    repeat (2000) @(tick);
     $display("[%0d]   %0d other completions while %0d requests were held", cycle,
              other_cpls - others0, aer_due - aer_grants);
     if (other_cpls - others0 < 250) fail("completions held behind waiting event requests");
@@ -2006,11 +2262,11 @@ module tb_smb_ctag;
     quiet_traffic();
     be_hold = 1'b1;
     run_traffic_no_drain(60);
-    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(posedge clk);
+    while (exp_desc_q.size() > 0 || send_q.size() > 0) @(tick);
     tmo_pct = 20;
-    repeat (200) @(posedge clk);
+    repeat (200) @(tick);
     tmo_pct = 0;
-    repeat (4) @(posedge clk);
+    repeat (4) @(tick);
     release_back_end(100, 20000);
     $display("[%0d]   %0d timeouts, %0d stops", cycle, tmo_sent - sent0, tmo_stops - stops0);
     if (tmo_sent == sent0) fail("no timeout was sent");
@@ -2023,7 +2279,7 @@ module tb_smb_ctag;
     force_writes = 0;
     gen_force_kind = GEN_VALID;
     run_traffic_no_drain(40);
-    repeat (300) @(posedge clk);
+    repeat (300) @(tick);
     foreach (tag_cid[t]) begin
       int c = tag_cid[t];
       if (cmds[c].kind == KIND_READ && cmds[c].await_d2hq && !cmds[c].halted) begin
@@ -2057,17 +2313,16 @@ module tb_smb_ctag;
 
       // Raise the stop k cycles after the handshake and watch the mailbox push
       do begin
-        @(posedge clk);
+        @(tick);
         waited++;
       end while (!(sqe_valid && sqe_ready) && waited < 1000);
       if (!(sqe_valid && sqe_ready)) fail("admin SQE not taken");
       for (int j = 1; j <= k + 12; j++) begin
         if (j == k + 1) begin
-          @(negedge clk);
-          qsc_stop = 1'b1;
-          sqe_valid = 1'b0;
+          qsc_stop  <= 1'b1;
+          sqe_valid <= 1'b0;
         end
-        @(posedge clk);
+        @(tick);
         if (mbx_valid) push_at = j - (k + 1);
       end
       if (push_at == -99) $display("[%0d]   SQE taken %0d cycles before the stop, no mailbox push", cycle, k);
@@ -2080,8 +2335,8 @@ module tb_smb_ctag;
       // End the quiesce as the register unit does
       wait_quiesce_idle(waited);
       clear_quiesce();
-      @(negedge clk);
-      qsc_stop = 1'b0;
+      @(tick);
+      qsc_stop <= 1'b0;
     end
     if (!hit.exists(0)) fail("no mailbox push met the first quiesce cycle");
     if (!hit.exists(-1)) fail("no mailbox push came just before the quiesce");
@@ -2089,16 +2344,165 @@ module tb_smb_ctag;
     finish_case("mailbox_stop_cycles", e0);
   endtask
 
+  // Admission of each format and type: ILBRT against SLBA, STC against STS, and the field
+  // carried in the records
+  task automatic test_pi_admission();
+    int e0 = errors;
+    int pi_ns[$] = '{1, 3, 4, 5, 6, 7, 8, 9, 10, 13, 14};
+    string formats[3] = '{"16b", "32b", "64b"};
+    $display("[%0d] test: protection information admission per format and type", cycle);
+    quiet_traffic();
+    gen_force_kind = GEN_VALID;
+    foreach (pi_ns[k]) begin
+      gen_ns = pi_ns[k];
+      run_traffic(24, 20000);
+    end
+    gen_ns = -1;
+    for (int g = GEN_PI_REF; g <= GEN_PI_STC; g++) begin
+      gen_force_kind = g;
+      run_traffic(64, 20000);
+    end
+    gen_force_kind = GEN_MPTR;
+    run_traffic(48, 20000);
+    gen_force_kind = -1;
+    for (int f = 0; f < 3; f++) begin
+      $display("[%0d]   %s Guard: %0d bad ILBRT rejected, %0d passed with PRCHK[0] clear, %0d records",
+               cycle, formats[f], cov_ref_bad[f], cov_ref_off[f], cov_srt[f]);
+      if (cov_ref_bad[f] == 0) fail($sformatf("no %s Guard command with a bad ILBRT rejected", formats[f]));
+      if (cov_ref_off[f] == 0)
+        fail($sformatf("no %s Guard command with a bad ILBRT and PRCHK[0] clear admitted", formats[f]));
+      if (cov_srt[f] == 0) fail($sformatf("no %s Guard record checked", formats[f]));
+    end
+    $display("[%0d]   %0d STC rejections, %0d type 2 or 3 passes, %0d MPTR errors ahead of ILBRT", cycle,
+             cov_stc_bad, cov_ref_other, cov_order);
+    if (cov_stc_bad == 0) fail("no STC with STS 0 rejected");
+    if (cov_ref_other == 0) fail("no type 2 or 3 command with ILBRT apart from SLBA admitted");
+    if (cov_order == 0) fail("no MPTR error met a bad ILBRT");
+    normal_traffic();
+    finish_case("pi_admission", e0);
+  endtask
+
+  // Commands on namespace 3 with each combination of its format
+  task automatic test_ns_validity();
+    int e0 = errors;
+    ns_t saved;
+    ns_t combos[$];
+    $display("[%0d] test: namespace formats that are not valid", cycle);
+    combos.push_back(make_ns(1, 0, 0, 1, 0, 0, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 1, 1, 0, 32, 64'd1 << 20));
+    combos.push_back(make_ns(1, 1, 1, 1, 0, 33, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 2, 2, 1, 15, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 2, 2, 1, 16, 64'd1 << 20));
+    combos.push_back(make_ns(1, 1, 0, 3, 1, 64, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 2, 1, 1, 65, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 2, 2, 2, 48, 64'd1 << 20));
+    combos.push_back(make_ns(1, 1, 2, 1, 2, 49, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 1, 3, 3, 0, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 3, 0, 0, 0, 64'd1 << 20));
+    combos.push_back(make_ns(1, 1, 2, 0, 3, 127, 64'd1 << 20));
+    combos.push_back(make_ns(1, 0, 0, 0, 2, 5, 64'd1 << 20));
+    combos.push_back(make_ns(0, 0, 1, 1, 0, 0, 64'd1 << 20));
+    saved = ns[2];
+    quiet_traffic();
+    gen_force_kind = GEN_VALID;
+    gen_ns = 2;
+    foreach (combos[k]) begin
+      ns[2] = combos[k];
+      load_ns_table();
+      @(tick);
+      ns3_invalid = 0;
+      ns3_other   = 0;
+      run_traffic(12, 20000);
+      $display("[%0d]   format %h: %0d not valid, %0d other", cycle, ns_format(ns[2]), ns3_invalid,
+               ns3_other);
+      if (ns_usable(ns[2]) && (ns3_invalid != 0 || ns3_other == 0))
+        fail($sformatf("format %h is valid but got %0d Invalid Namespace", ns_format(ns[2]),
+                       ns3_invalid));
+      if (!ns_usable(ns[2]) && (ns3_other != 0 || ns3_invalid == 0))
+        fail($sformatf("format %h is not valid but got %0d other statuses", ns_format(ns[2]),
+                       ns3_other));
+    end
+    ns[2] = saved;
+    load_ns_table();
+    @(tick);
+    gen_ns = -1;
+    gen_force_kind = -1;
+    normal_traffic();
+    finish_case("ns_validity", e0);
+  endtask
+
+  // Every format word through the register unit: the flattened entry and the read-back
+  task automatic test_ns_format();
+    int e0 = errors;
+    int bad = 0;
+    bit [31:0] written[$];
+    bit [78:0] want;
+    bit [78:0] got;
+    int index;
+    int prior;
+    ns_t n;
+    $display("[%0d] test: every namespace format word through the register unit", cycle);
+    for (int k = 0; k <= 32768; k++) begin
+      if (k < 32768) begin
+        cfg_write <= 1'b1;
+        cfg_addr  <= 16'(`SMB_APB_NS_BASE + 16 * (k % 16) + 8);
+        cfg_wdata <= 32'(k);
+        written.push_back(32'(k));
+      end else begin
+        cfg_write <= 1'b0;
+      end
+      @(tick);
+
+      // The word addressed now still reads the previous write to its entry
+      if (k < 32768) begin
+        prior = k - 16;
+        if (cfg_rdata != ((prior >= 0) ? written[prior] : 32'd0) && bad++ < 5)
+          fail($sformatf("format word %0d read back %h", k % 16, cfg_rdata));
+      end
+
+      // The word written one tick earlier is in the table
+      if (k >= 1) begin
+        index = (k - 1) % 16;
+        n.valid  = written[k-1][0];
+        n.lba4k  = written[k-1][1];
+        n.ms     = written[k-1][3:2];
+        n.pitype = written[k-1][5:4];
+        n.pif    = written[k-1][7:6];
+        n.sts    = written[k-1][14:8];
+        n.size   = 0;
+        want = ns_flat(n);
+        got  = cfg_ns_table[index*`SMB_NS_W+:`SMB_NS_W];
+        if (got[78:64] != want[78:64] && bad++ < 5)
+          fail($sformatf("format %h: entry %h, expected %h", written[k-1], got[78:64], want[78:64]));
+      end
+    end
+
+    // The metadata base keeps bits 11:0 at 0
+    cfg_write <= 1'b1;
+    cfg_addr  <= `SMB_APB_META_BASE_LO;
+    cfg_wdata <= 32'hFFFF_FFFF;
+    @(tick);
+    cfg_write <= 1'b0;
+    @(tick);
+    @(tick);
+    if (cfg_rdata != 32'hFFFF_F000) fail($sformatf("META_BASE low word reads %h", cfg_rdata));
+    if (cfg_meta_base[31:0] != 32'hFFFF_F000)
+      fail($sformatf("metadata base %h", cfg_meta_base));
+    $display("[%0d]   %0d format words checked", cycle, written.size());
+    finish_case("ns_format", e0);
+  endtask
+
   // A stopped Read still on the device-to-host queue never reaches a context
   task automatic halt_read_directed(input int tag);
     tmo_force_q.push_back(tag);
-    while (tmo_force_q.size() > 0) @(posedge clk);
+    while (tmo_force_q.size() > 0) @(tick);
   endtask
 
   initial begin
     model_reset();
     for (int g = 0; g < GEN_KINDS; g++) gen_count[g] = 0;
     $display("tb_smb_ctag: start");
+    load_ns_table();
     do_reset(1'b0);
     if ($test$plusargs("REVIEW")) begin
       test_mailbox_stop_cycles();
@@ -2106,7 +2510,10 @@ module tb_smb_ctag;
       if (failed != 0 || errors != 0) $fatal(1, "tb_smb_ctag failed");
       $finish;
     end
+    test_ns_format();
     test_each_kind();
+    test_pi_admission();
+    test_ns_validity();
     test_random(3000);
     test_full_pool();
     test_deep_queues();

@@ -143,11 +143,16 @@ module tb_smb_qctx_aer;
     return ($urandom_range(99) < pct);
   endfunction
 
-  // Monitor, sampled at the clock edge
+  // Monitor at the clock edge, then the drivers with nonblocking assignments, and then
+  // the test through the tick event
+  event tick;
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at %0d cycles", cycle);
     if (rst_n && !sweep) monitor();
+    if (rst_n && run) drive();
+    ->tick;
   end
 
   task automatic monitor();
@@ -184,25 +189,21 @@ module tb_smb_qctx_aer;
     if (aer_rsv_grant && sq_eligible[0]) fail("admin SQ eligible while its entry is granted");
   endtask
 
-  // Drivers, changed between edges
-  always @(negedge clk) begin
-    if (rst_n && run) drive();
-  end
-
+  // Drive the inputs of the next cycle
   task automatic drive();
     int k;
     int n;
     bit posting;
     freed = 0;
-    pick_valid       = 1'b0;
-    db_valid         = 1'b0;
-    aer_return_valid = 1'b0;
-    cq_post_valid    = 1'b0;
+    pick_valid       <= 1'b0;
+    db_valid         <= 1'b0;
+    aer_return_valid <= 1'b0;
+    cq_post_valid    <= 1'b0;
 
     // Pick the admin SQ one fetch at a time
     if (!pick_open && sq_eligible[0] && chance(70)) begin
-      pick_valid = 1'b1;
-      pick_qid   = '0;
+      pick_valid <= 1'b1;
+      pick_qid   <= '0;
       pick_open  = 1'b1;
     end
 
@@ -211,20 +212,20 @@ module tb_smb_qctx_aer;
       n = $urandom_range(1, 8);
       if (sq_tail + n > target) n = target - sq_tail;
       sq_tail += n;
-      db_valid = 1'b1;
-      db_cq    = 1'b0;
-      db_qid   = '0;
-      db_value = 16'(sq_tail % (ASQS + 1));
+      db_valid <= 1'b1;
+      db_cq    <= 1'b0;
+      db_qid   <= '0;
+      db_value <= 16'(sq_tail % (ASQS + 1));
       last_db  = cycle;
     end else if (cycle - last_db >= 2 && posted > 0 && chance(host_pct)) begin
       // The host consumes CQEs
       n = $urandom_range(1, posted);
       freed = n;
       cq_head = (cq_head + n) % CQ_ENTRIES;
-      db_valid = 1'b1;
-      db_cq    = 1'b1;
-      db_qid   = '0;
-      db_value = 16'(cq_head);
+      db_valid <= 1'b1;
+      db_cq    <= 1'b1;
+      db_qid   <= '0;
+      db_value <= 16'(cq_head);
       last_db  = cycle;
     end
 
@@ -235,7 +236,7 @@ module tb_smb_qctx_aer;
     if (k >= 0) begin
       case (cmds[k].stage)
         ST_ADMIT: begin
-          if (cmds[k].aer) aer_return_valid = 1'b1;
+          if (cmds[k].aer) aer_return_valid <= 1'b1;
           cmds[k].stage = cmds[k].aer ? ST_POP : ST_DONE;
           cmds[k].due   = cycle + $urandom_range(1, 40);
         end
@@ -250,8 +251,8 @@ module tb_smb_qctx_aer;
             aer_wait++;
             cmds.delete(k);
           end else begin
-            cq_post_valid = 1'b1;
-            cq_post_qid   = '0;
+            cq_post_valid <= 1'b1;
+            cq_post_qid   <= '0;
             posting       = 1'b1;
             rsv_out--;
             inflight--;
@@ -263,15 +264,15 @@ module tb_smb_qctx_aer;
 
     // Post a granted event request when the port is free
     if (!posting && aer_granted > 0 && chance(50)) begin
-      cq_post_valid = 1'b1;
-      cq_post_qid   = '0;
+      cq_post_valid <= 1'b1;
+      cq_post_qid   <= '0;
       aer_granted--;
       aer_posted++;
     end
 
     // Ask for one entry at a time, as the holding FIFO's head does
-    aer_rsv_valid  = (aer_wait > 0) && (aer_granted == 0);
-    admin_inflight = 11'(inflight);
+    aer_rsv_valid  <= (aer_wait > 0) && (aer_granted == 0);
+    admin_inflight <= 11'(inflight);
   endtask
 
   // Put a reset or a quiesce stop into cycle k of one event request. The
@@ -292,25 +293,26 @@ module tb_smb_qctx_aer;
     string name = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
 
     // Reset and load the admin queue
-    rst_n = 1'b0;
-    qsc_stop = 1'b0;
-    aer_rsv_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b0;
-    repeat (4) @(negedge clk);
+    @(tick);
+    rst_n         <= 1'b0;
+    qsc_stop      <= 1'b0;
+    aer_rsv_valid <= 1'b0;
+    repeat (3) @(tick);
+    rst_n <= 1'b1;
+    @(tick);
+    admin_load <= 1'b1;
+    @(tick);
+    admin_load <= 1'b0;
+    repeat (4) @(tick);
 
     // Raise the request, counting its cycles from 0
-    aer_rsv_valid = 1'b1;
+    aer_rsv_valid <= 1'b1;
     if (k == 0) begin
-      if (use_stop) qsc_stop = 1'b1;
-      else rst_n = 1'b0;
+      if (use_stop) qsc_stop <= 1'b1;
+      else rst_n <= 1'b0;
     end
     for (int i = 0; i < 20; i++) begin
-      @(posedge clk);
+      @(tick);
       if (aer_rsv_grant && !aer_rsv_valid) fail({name, ": grant with no request"});
       if (aer_rsv_grant && low_before) fail({name, ": grant after a reset edge"});
       if (qop_ready && low_before) fail({name, ": qop_ready after a reset edge"});
@@ -325,13 +327,12 @@ module tb_smb_qctx_aer;
       granted     = aer_rsv_grant && rst_n;
 
       // Drop the request as smb_ctag does, and place the reset or stop
-      @(negedge clk);
-      if (granted || stop_before || low_before) aer_rsv_valid = 1'b0;
+      if (granted || stop_before || low_before) aer_rsv_valid <= 1'b0;
       if (i + 1 == k) begin
-        if (use_stop) qsc_stop = 1'b1;
-        else rst_n = 1'b0;
+        if (use_stop) qsc_stop <= 1'b1;
+        else rst_n <= 1'b0;
       end
-      if (!use_stop && i + 1 == k + 2) rst_n = 1'b1;
+      if (!use_stop && i + 1 == k + 2) rst_n <= 1'b1;
     end
 
     // Compare with the documented timing
@@ -346,13 +347,13 @@ module tb_smb_qctx_aer;
   task automatic sweep_all();
     $display("[%0d] sweeping a reset and a stop across an event request", cycle);
     run = 1'b0;
-    @(negedge clk);
-    sweep            = 1'b1;
-    pick_valid       = 1'b0;
-    db_valid         = 1'b0;
-    aer_return_valid = 1'b0;
-    cq_post_valid    = 1'b0;
-    admin_inflight   = '0;
+    @(tick);
+    sweep = 1'b1;
+    pick_valid       <= 1'b0;
+    db_valid         <= 1'b0;
+    aer_return_valid <= 1'b0;
+    cq_post_valid    <= 1'b0;
+    admin_inflight   <= '0;
     for (int k = 0; k <= GRANT_CYCLE + 3; k++) begin
       sweep_trial(1'b0, k);
       sweep_trial(1'b1, k);
@@ -362,20 +363,19 @@ module tb_smb_qctx_aer;
 
   initial begin
     $display("tb_smb_qctx_aer: start");
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (4) @(tick);
+    rst_n <= 1'b1;
+    @(tick);
+    admin_load <= 1'b1;
+    @(tick);
+    admin_load <= 1'b0;
+    repeat (4) @(tick);
     run = 1'b1;
     while ((fetched_total < target || cmds.size() > 0 || aer_wait > 0 || aer_granted > 0) &&
            cycle < WATCHDOG - 100) begin
-      @(posedge clk);
+      @(tick);
     end
-    repeat (10) @(posedge clk);
+    repeat (10) @(tick);
     $display("[%0d] state: %0d reserved, %0d waiting, %0d granted, %0d posted, free %0d, settle %0d",
              cycle, rsv_out, aer_wait, aer_granted, posted, dut.u_cq.cq_free_reg[0],
              dut.u_cq.aer_settle_reg);
