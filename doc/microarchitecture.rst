@@ -65,6 +65,33 @@ request write is registered from the request state of the next cycle, so
 ``s_apb_pready`` depends on no port and still drops exactly while the previous request
 of that kind is pending.
 
+``smb_regs_cfg`` keeps each namespace format word as written (bits 14:0) and, in the
+same write, stores the flattened entry that ``smb_ctag`` reads, so admission never
+decodes the format. The entry is formed as follows.
+
+.. list-table:: Flattened namespace entry
+   :header-rows: 1
+
+   * - Field
+     - PI type 1 to 3
+     - PI type 0
+   * - ``SMB_NS_VALID``
+     - Valid bit, PI format not 3 and STS within the range of the format
+     - Valid bit and metadata size not 3
+   * - ``SMB_NS_META``
+     - 1
+     - Metadata size not 0
+   * - ``SMB_NS_TUPLE16``
+     - PI format 32b or 64b Guard
+     - Metadata size 2 (16 bytes)
+   * - ``SMB_NS_PIF``, ``SMB_NS_STS``
+     - As written
+     - 0
+
+Because a metadata size of 1 is bit 2 alone, a format word written for the 8-byte
+metadata bit of earlier releases keeps its meaning. The metadata base register holds
+bits 39:12 only.
+
 The firmware port watches ``qsc_stop`` and acts in the first cycle it is high. The
 mailbox pointers are set equal, which drops every entry, and the count dropped is
 written to QSC_DROP together with the queue operation, move and Abort flags. A request
@@ -294,7 +321,8 @@ combinationally. Admission and the outputs that a quiesce holds back (``cmd_vali
 ``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
 ``aer_rsv_valid`` and ``abr_ready``) follow a registered copy of the stop, one cycle
 late, and so do the completion pick and the discard of the two entry stages behind
-``sqe_ready``. A transfer in the first cycle of a quiesce is popped as usual and
+``sqe_ready``. The copy is made once in the top of the unit and passed to the
+submodules, as is the run register described below. A transfer in the first cycle of a quiesce is popped as usual and
 dropped by its receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear``
 empties what was admitted then.
 
@@ -316,8 +344,8 @@ waits for credit.
      - Size
      - Use
    * - Command context
-     - 1,024 x 393 bits
-     - SQE fields and namespace format per tag, read to build transfer records
+     - 1,024 x 351 bits
+     - The SQE and namespace fields that the transfer records carry, per tag
    * - Free tag FIFO
      - 1,024 x 10 bits
      - Freed tags, used once the fresh-tag counter has run out
@@ -343,8 +371,17 @@ waits for credit.
 Admission takes one SQE per cycle through two stages. The first runs the checks that
 need no sums (opcode, FUSE, NSID) and decodes PSDT and the MPTR alignment, and the
 second runs the range, length and pointer checks. The PRP offset check is made only for
-PSDT 00b. The namespace's 8-byte metadata bit is stored in the command context and
-copied to ``SMB_XF_MS8`` of each record. Tags come from a fresh counter after reset and
+PSDT 00b. The namespace's metadata and 16-byte entry flags are stored in the command
+context and copied to ``SMB_XF_META`` and ``SMB_XF_TUPLE16`` of each record.
+
+On a namespace with PI type 1 to 3, the first stage also takes the initial storage
+and reference field from CDW2, CDW3 and CDW14 by the PI format, forms the mask of the
+reference tag bits (the field width minus STS, at most 64 on a valid namespace) and
+registers the masked difference between the field and SLBA. The second stage reduces
+the difference and places the two Invalid Protection Information checks last in its
+priority chain. The field, STC, PI format and STS are stored in the command context
+and carried in ``SMB_XF_SRT``, ``SMB_XF_STC``, ``SMB_XF_PIF`` and ``SMB_XF_STS``. With
+PI type 0 all four are 0, and so are PRACT and PRCHK. Tags come from a fresh counter after reset and
 after a clear, and from the free FIFO after that, so no RAM needs initializing.
 
 .. list-table:: Length fields of a transfer record
