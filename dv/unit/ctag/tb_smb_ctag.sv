@@ -375,6 +375,7 @@ module tb_smb_ctag;
   int     abort_answered = 0;
   int     abort_found = 0;
   bit     abort_open = 1'b0;
+  bit     abort_req = 1'b0;
   int     abort_sqid = 0;
   int     abort_cid = 0;
   int     abort_live_pct = 50;
@@ -896,8 +897,24 @@ module tb_smb_ctag;
   event tick;
   bit   reset_hold = 1'b1;
 
+  // Values at the last edge for the test tasks, which may resume after the edge's updates
+  bit   edge_sqe_taken = 1'b0;
+  bit   edge_mbx = 1'b0;
+  bit   edge_outputs = 1'b0;
+  bit   edge_idle = 1'b0;
+  bit   edge_move_wait = 1'b0;
+  bit   edge_move_pass = 1'b0;
+
   always @(posedge clk) begin
     cycle++;
+    edge_sqe_taken = sqe_valid && sqe_ready;
+    edge_mbx       = mbx_valid;
+    edge_outputs   = cmd_valid || cpl_valid || h2dq_valid || d2hq_valid;
+    edge_idle      = idle;
+    edge_move_wait = fwm_valid && !fwm_dir && dut.u_move.h2d_move_count == 3'd4;
+    edge_move_pass = edge_move_wait && fwm_ready[0];
+    if (format_on) format_step();
+    if (meta_on) meta_step();
     if (cycle > WATCHDOG) begin
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
@@ -913,7 +930,8 @@ module tb_smb_ctag;
       monitor_cycle();
     end
     rst_n <= !reset_hold;
-    if (!reset_hold) drive_cycle();
+    if (reset_hold) clear_inputs();
+    else drive_cycle();
     ->tick;
   end
 
@@ -1457,6 +1475,24 @@ module tb_smb_ctag;
     return -1;
   endfunction
 
+  // Drop every valid while reset is held
+  task automatic clear_inputs();
+    sqe_valid        <= 1'b0;
+    fwm_valid        <= 1'b0;
+    abr_valid        <= 1'b0;
+    tag_rsv_valid    <= 1'b0;
+    fetch_drop_valid <= 1'b0;
+    bec_valid        <= 1'b0;
+    h2d_done_valid   <= 1'b0;
+    d2h_done_valid   <= 1'b0;
+    fwc_valid        <= 1'b0;
+    tag_free_valid   <= 1'b0;
+    mbx_pop_valid    <= 1'b0;
+    aer_rsv_grant    <= 1'b0;
+    tmo_valid        <= 1'b0;
+    abort_req = 1'b0;
+  endtask
+
   // Drive the inputs of the next cycle, after the monitor has sampled this edge
   task automatic drive_cycle();
     int k;
@@ -1491,7 +1527,15 @@ module tb_smb_ctag;
     mbx_pop_valid    <= 1'b0;
     aer_rsv_grant    <= 1'b0;
     tmo_valid        <= 1'b0;
-    if (qsc_stop) return;
+
+    // Withdraw requests from the second cycle of a quiesce, as the other units do
+    if (qsc_stop) begin
+      sqe_valid <= 1'b0;
+      fwm_valid <= 1'b0;
+      abr_valid <= 1'b0;
+      abort_req = 1'b0;
+      return;
+    end
 
     // Firmware pops the mailbox in order
     if (pop_q.size() > 0 && pop_q[0].due <= cycle) begin
@@ -1625,6 +1669,12 @@ module tb_smb_ctag;
     if (abort_check && !abort_open && chance(5)) begin
       start_abort(chance(abort_live_pct));
     end
+    if (abort_req) begin
+      abr_valid <= 1'b1;
+      abr_sqid  <= abort_sqid[7:0];
+      abr_cid   <= abort_cid[15:0];
+      abort_req = 1'b0;
+    end
 
     // Backpressure
     cmd_ready  <= chance(ready_pct);
@@ -1675,9 +1725,7 @@ module tb_smb_ctag;
   task automatic send_abort(input int sqid, input int cid);
     abort_sqid = sqid;
     abort_cid  = cid;
-    abr_valid  <= 1'b1;
-    abr_sqid   <= sqid[7:0];
-    abr_cid    <= cid[15:0];
+    abort_req  = 1'b1;
     abort_open = 1'b1;
     abort_sent++;
   endtask
@@ -1714,19 +1762,6 @@ module tb_smb_ctag;
   // Hold reset for four edges, the clock block then releases it and drives at one edge
   task automatic do_reset(input bit access_at_once);
     reset_hold = 1'b1;
-    sqe_valid        <= 1'b0;
-    fwm_valid        <= 1'b0;
-    abr_valid        <= 1'b0;
-    tag_rsv_valid    <= 1'b0;
-    fetch_drop_valid <= 1'b0;
-    bec_valid        <= 1'b0;
-    h2d_done_valid   <= 1'b0;
-    d2h_done_valid   <= 1'b0;
-    fwc_valid        <= 1'b0;
-    tag_free_valid   <= 1'b0;
-    mbx_pop_valid    <= 1'b0;
-    aer_rsv_grant    <= 1'b0;
-    tmo_valid        <= 1'b0;
     repeat (5) @(tick);
     model_reset();
     sent_moves.delete();
@@ -1874,9 +1909,9 @@ module tb_smb_ctag;
     move_fill = 1'b1;
     repeat (6000) begin
       @(tick);
-      if (fwm_valid && !fwm_dir && dut.u_move.h2d_move_count == 3'd4) begin
+      if (edge_move_wait) begin
         waited++;
-        if (fwm_ready[0]) passed_full++;
+        if (edge_move_pass) passed_full++;
       end
     end
     gen_on = 1'b0;
@@ -1929,10 +1964,7 @@ module tb_smb_ctag;
     gen_on = 1'b0;
     tmo_pct = 0;
     aer_pct = 0;
-    qsc_stop  <= 1'b1;
-    sqe_valid <= 1'b0;
-    fwm_valid <= 1'b0;
-    abr_valid <= 1'b0;
+    qsc_stop <= 1'b1;
     // The open request ends without an answer
     if (!abort_open) fail("no Abort request open at the quiesce");
     abort_open = 1'b0;
@@ -1941,8 +1973,7 @@ module tb_smb_ctag;
     if (waited == 0) @(tick);
     repeat (5) begin
       @(tick);
-      if (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid)
-        fail("an output is valid during a quiesce");
+      if (edge_outputs) fail("an output is valid during a quiesce");
     end
     clear_quiesce();
     sent_moves.delete();
@@ -2029,11 +2060,11 @@ module tb_smb_ctag;
   // Wait for the unit to go idle in a quiesce
   task automatic wait_quiesce_idle(output int waited);
     waited = 0;
-    while (!idle && waited < 100) begin
+    while (!edge_idle && waited < 100) begin
       @(tick);
       waited++;
     end
-    if (!idle) fail("not idle 100 cycles into a quiesce");
+    if (!edge_idle) fail("not idle 100 cycles into a quiesce");
   endtask
 
   // End a quiesce with a clear pulse, as the register unit does
@@ -2315,15 +2346,14 @@ module tb_smb_ctag;
       do begin
         @(tick);
         waited++;
-      end while (!(sqe_valid && sqe_ready) && waited < 1000);
-      if (!(sqe_valid && sqe_ready)) fail("admin SQE not taken");
+      end while (!edge_sqe_taken && waited < 1000);
+      if (!edge_sqe_taken) fail("admin SQE not taken");
       for (int j = 1; j <= k + 12; j++) begin
         if (j == k + 1) begin
-          qsc_stop  <= 1'b1;
-          sqe_valid <= 1'b0;
+          qsc_stop <= 1'b1;
         end
         @(tick);
-        if (mbx_valid) push_at = j - (k + 1);
+        if (edge_mbx) push_at = j - (k + 1);
       end
       if (push_at == -99) $display("[%0d]   SQE taken %0d cycles before the stop, no mailbox push", cycle, k);
       else
@@ -2431,64 +2461,89 @@ module tb_smb_ctag;
     finish_case("ns_validity", e0);
   endtask
 
-  // Every format word through the register unit: the flattened entry and the read-back
-  task automatic test_ns_format();
-    int e0 = errors;
-    int bad = 0;
-    bit [31:0] written[$];
-    bit [78:0] want;
-    bit [78:0] got;
-    int index;
+  // Every format word through the register unit: the flattened entry and the read-back.
+  // The clock block runs one step per edge, reading the values of that edge.
+  localparam int FORMATS = 32768;
+
+  bit        format_on = 1'b0;
+  int        format_step_count = 0;
+  int        format_bad = 0;
+  bit [31:0] format_written[$];
+
+  task automatic format_step();
+    int t;
     int prior;
     ns_t n;
-    $display("[%0d] test: every namespace format word through the register unit", cycle);
-    for (int k = 0; k <= 32768; k++) begin
-      if (k < 32768) begin
-        cfg_write <= 1'b1;
-        cfg_addr  <= 16'(`SMB_APB_NS_BASE + 16 * (k % 16) + 8);
-        cfg_wdata <= 32'(k);
-        written.push_back(32'(k));
-      end else begin
-        cfg_write <= 1'b0;
-      end
-      @(tick);
+    bit [78:0] want;
+    bit [78:0] got;
+    t = format_step_count;
 
-      // The word addressed now still reads the previous write to its entry
-      if (k < 32768) begin
-        prior = k - 16;
-        if (cfg_rdata != ((prior >= 0) ? written[prior] : 32'd0) && bad++ < 5)
-          fail($sformatf("format word %0d read back %h", k % 16, cfg_rdata));
-      end
-
-      // The word written one tick earlier is in the table
-      if (k >= 1) begin
-        index = (k - 1) % 16;
-        n.valid  = written[k-1][0];
-        n.lba4k  = written[k-1][1];
-        n.ms     = written[k-1][3:2];
-        n.pitype = written[k-1][5:4];
-        n.pif    = written[k-1][7:6];
-        n.sts    = written[k-1][14:8];
-        n.size   = 0;
-        want = ns_flat(n);
-        got  = cfg_ns_table[index*`SMB_NS_W+:`SMB_NS_W];
-        if (got[78:64] != want[78:64] && bad++ < 5)
-          fail($sformatf("format %h: entry %h, expected %h", written[k-1], got[78:64], want[78:64]));
-      end
+    // The word addressed now still reads the previous write to its entry
+    if (t >= 1 && t - 1 < FORMATS) begin
+      prior = t - 1 - 16;
+      if (cfg_rdata != ((prior >= 0) ? format_written[prior] : 32'd0) && format_bad++ < 5)
+        fail($sformatf("format word %0d read back %h", (t - 1) % 16, cfg_rdata));
     end
 
-    // The metadata base keeps bits 11:0 at 0
-    cfg_write <= 1'b1;
-    cfg_addr  <= `SMB_APB_META_BASE_LO;
-    cfg_wdata <= 32'hFFFF_FFFF;
-    @(tick);
-    cfg_write <= 1'b0;
-    @(tick);
-    @(tick);
-    if (cfg_rdata != 32'hFFFF_F000) fail($sformatf("META_BASE low word reads %h", cfg_rdata));
-    if (cfg_meta_base[31:0] != 32'hFFFF_F000)
-      fail($sformatf("metadata base %h", cfg_meta_base));
-    $display("[%0d]   %0d format words checked", cycle, written.size());
+    // The word sampled one edge earlier is in the table
+    if (t >= 2) begin
+      n.valid  = format_written[t-2][0];
+      n.lba4k  = format_written[t-2][1];
+      n.ms     = format_written[t-2][3:2];
+      n.pitype = format_written[t-2][5:4];
+      n.pif    = format_written[t-2][7:6];
+      n.sts    = format_written[t-2][14:8];
+      n.size   = 0;
+      want = ns_flat(n);
+      got  = cfg_ns_table[((t-2)%16)*`SMB_NS_W+:`SMB_NS_W];
+      if (got[78:64] != want[78:64] && format_bad++ < 5)
+        fail($sformatf("format %h: entry %h, expected %h", format_written[t-2], got[78:64],
+                       want[78:64]));
+    end
+
+    // Write the next word
+    if (t < FORMATS) begin
+      cfg_write <= 1'b1;
+      cfg_addr  <= 16'(`SMB_APB_NS_BASE + 16 * (t % 16) + 8);
+      cfg_wdata <= 32'(t);
+      format_written.push_back(32'(t));
+    end else begin
+      cfg_write <= 1'b0;
+    end
+    format_step_count++;
+    if (t == FORMATS + 1) format_on = 1'b0;
+  endtask
+
+  // Check the metadata base alignment in the clock block as well
+  bit meta_on = 1'b0;
+  int meta_step_count = 0;
+
+  task automatic meta_step();
+    case (meta_step_count)
+      0: begin
+        cfg_write <= 1'b1;
+        cfg_addr  <= `SMB_APB_META_BASE_LO;
+        cfg_wdata <= 32'hFFFF_FFFF;
+      end
+      1: cfg_write <= 1'b0;
+      default: begin
+        if (cfg_rdata != 32'hFFFF_F000) fail($sformatf("META_BASE low word reads %h", cfg_rdata));
+        if (cfg_meta_base[31:0] != 32'hFFFF_F000)
+          fail($sformatf("metadata base %h", cfg_meta_base));
+        meta_on = 1'b0;
+      end
+    endcase
+    meta_step_count++;
+  endtask
+
+  task automatic test_ns_format();
+    int e0 = errors;
+    $display("[%0d] test: every namespace format word through the register unit", cycle);
+    format_on = 1'b1;
+    while (format_on) @(tick);
+    meta_on = 1'b1;
+    while (meta_on) @(tick);
+    $display("[%0d]   %0d format words checked", cycle, format_written.size());
     finish_case("ns_format", e0);
   endtask
 

@@ -151,7 +151,16 @@ module tb_smb_qctx_aer;
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at %0d cycles", cycle);
     if (rst_n && !sweep) monitor();
-    if (rst_n && run) drive();
+    if (rst_n && run) begin
+      drive();
+    end else begin
+      pick_valid       <= 1'b0;
+      db_valid         <= 1'b0;
+      aer_return_valid <= 1'b0;
+      cq_post_valid    <= 1'b0;
+      admin_inflight   <= '0;
+    end
+    if (trial_on) trial_step();
     ->tick;
   end
 
@@ -282,66 +291,105 @@ module tb_smb_qctx_aer;
   // leaves exactly one grant, and an earlier one leaves none.
   localparam int GRANT_CYCLE = 9;
 
+  // One trial runs in the clock block, one step per edge: reset and load the admin
+  // queue, raise the request, then check and drive each of its cycles. A trial with
+  // no request only resets and loads.
+  localparam int STEP_REQUEST = 9;
+  localparam int TRIAL_CYCLES = 20;
+
+  bit    trial_on = 1'b0;
+  bit    trial_request = 1'b0;
+  bit    trial_stop = 1'b0;
+  int    trial_k = 0;
+  int    trial_count = 0;
+  string trial_name;
+  bit    low_before;
+  bit    stop_before;
+  bit    ready_seen;
+  int    grant_count;
+  int    grant_cycle;
+
+  task automatic trial_step();
+    int i;
+    bit granted;
+    case (trial_count)
+      0: begin
+        rst_n         <= 1'b0;
+        qsc_stop      <= 1'b0;
+        aer_rsv_valid <= 1'b0;
+        low_before  = 1'b0;
+        stop_before = 1'b0;
+        ready_seen  = 1'b0;
+        grant_count = 0;
+        grant_cycle = -1;
+      end
+      3: rst_n <= 1'b1;
+      4: admin_load <= 1'b1;
+      5: admin_load <= 1'b0;
+      STEP_REQUEST: begin
+        if (!trial_request) begin
+          trial_on = 1'b0;
+        end else begin
+          // Raise the request, counting its cycles from 0
+          aer_rsv_valid <= 1'b1;
+          if (trial_k == 0) begin
+            if (trial_stop) qsc_stop <= 1'b1;
+            else rst_n <= 1'b0;
+          end
+        end
+      end
+      default: begin
+        if (trial_count > STEP_REQUEST) begin
+          i = trial_count - STEP_REQUEST - 1;
+          if (aer_rsv_grant && !aer_rsv_valid) fail({trial_name, ": grant with no request"});
+          if (aer_rsv_grant && low_before) fail({trial_name, ": grant after a reset edge"});
+          if (qop_ready && low_before) fail({trial_name, ": qop_ready after a reset edge"});
+          if (aer_rsv_grant && stop_before) fail({trial_name, ": grant after a stop"});
+          if (aer_rsv_grant && rst_n) begin
+            grant_count++;
+            grant_cycle = i;
+          end
+          if (qop_ready && i > trial_k + 2) ready_seen = 1'b1;
+          low_before  = !rst_n;
+          stop_before = qsc_stop;
+          granted     = aer_rsv_grant && rst_n;
+
+          // Drop the request as smb_ctag does, and place the reset or stop
+          if (granted || stop_before || low_before) aer_rsv_valid <= 1'b0;
+          if (i + 1 == trial_k) begin
+            if (trial_stop) qsc_stop <= 1'b1;
+            else rst_n <= 1'b0;
+          end
+          if (!trial_stop && i + 1 == trial_k + 2) rst_n <= 1'b1;
+          if (i == TRIAL_CYCLES - 1) trial_on = 1'b0;
+        end
+      end
+    endcase
+    trial_count++;
+  endtask
+
+  // Run one trial from the test and wait for its end
+  task automatic run_trial(input bit request, input bit use_stop, input int k);
+    trial_request = request;
+    trial_stop    = use_stop;
+    trial_k       = k;
+    trial_count   = 0;
+    trial_name    = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
+    trial_on      = 1'b1;
+    while (trial_on) @(tick);
+  endtask
+
   task automatic sweep_trial(input bit use_stop, input int k);
-    bit low_before = 1'b0;
-    bit stop_before = 1'b0;
-    bit granted = 1'b0;
-    bit ready_seen = 1'b0;
-    int grant_count = 0;
-    int grant_cycle = -1;
     int expected;
-    string name = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
-
-    // Reset and load the admin queue
-    @(tick);
-    rst_n         <= 1'b0;
-    qsc_stop      <= 1'b0;
-    aer_rsv_valid <= 1'b0;
-    repeat (3) @(tick);
-    rst_n <= 1'b1;
-    @(tick);
-    admin_load <= 1'b1;
-    @(tick);
-    admin_load <= 1'b0;
-    repeat (4) @(tick);
-
-    // Raise the request, counting its cycles from 0
-    aer_rsv_valid <= 1'b1;
-    if (k == 0) begin
-      if (use_stop) qsc_stop <= 1'b1;
-      else rst_n <= 1'b0;
-    end
-    for (int i = 0; i < 20; i++) begin
-      @(tick);
-      if (aer_rsv_grant && !aer_rsv_valid) fail({name, ": grant with no request"});
-      if (aer_rsv_grant && low_before) fail({name, ": grant after a reset edge"});
-      if (qop_ready && low_before) fail({name, ": qop_ready after a reset edge"});
-      if (aer_rsv_grant && stop_before) fail({name, ": grant after a stop"});
-      if (aer_rsv_grant && rst_n) begin
-        grant_count++;
-        grant_cycle = i;
-      end
-      if (qop_ready && i > k + 2) ready_seen = 1'b1;
-      low_before  = !rst_n;
-      stop_before = qsc_stop;
-      granted     = aer_rsv_grant && rst_n;
-
-      // Drop the request as smb_ctag does, and place the reset or stop
-      if (granted || stop_before || low_before) aer_rsv_valid <= 1'b0;
-      if (i + 1 == k) begin
-        if (use_stop) qsc_stop <= 1'b1;
-        else rst_n <= 1'b0;
-      end
-      if (!use_stop && i + 1 == k + 2) rst_n <= 1'b1;
-    end
+    run_trial(1'b1, use_stop, k);
 
     // Compare with the documented timing
     expected = (k >= (use_stop ? GRANT_CYCLE : GRANT_CYCLE + 1)) ? 1 : 0;
     if (grant_count != expected)
-      fail($sformatf("%s: %0d grants, expected %0d", name, grant_count, expected));
+      fail($sformatf("%s: %0d grants, expected %0d", trial_name, grant_count, expected));
     if (expected == 1 && grant_cycle != GRANT_CYCLE)
-      fail($sformatf("%s: grant in cycle %0d of the request", name, grant_cycle));
-    if (!use_stop && !ready_seen) fail({name, ": qop_ready never returned"});
+      fail($sformatf("%s: grant in cycle %0d of the request", trial_name, grant_cycle));
+    if (!use_stop && !ready_seen) fail({trial_name, ": qop_ready never returned"});
   endtask
 
   task automatic sweep_all();
@@ -349,11 +397,6 @@ module tb_smb_qctx_aer;
     run = 1'b0;
     @(tick);
     sweep = 1'b1;
-    pick_valid       <= 1'b0;
-    db_valid         <= 1'b0;
-    aer_return_valid <= 1'b0;
-    cq_post_valid    <= 1'b0;
-    admin_inflight   <= '0;
     for (int k = 0; k <= GRANT_CYCLE + 3; k++) begin
       sweep_trial(1'b0, k);
       sweep_trial(1'b1, k);
@@ -363,13 +406,7 @@ module tb_smb_qctx_aer;
 
   initial begin
     $display("tb_smb_qctx_aer: start");
-    repeat (4) @(tick);
-    rst_n <= 1'b1;
-    @(tick);
-    admin_load <= 1'b1;
-    @(tick);
-    admin_load <= 1'b0;
-    repeat (4) @(tick);
+    run_trial(1'b0, 1'b0, 0);
     run = 1'b1;
     while ((fetched_total < target || cmds.size() > 0 || aer_wait > 0 || aer_granted > 0) &&
            cycle < WATCHDOG - 100) begin
