@@ -143,11 +143,25 @@ module tb_smb_qctx_aer;
     return ($urandom_range(99) < pct);
   endfunction
 
-  // Monitor, sampled at the clock edge
+  // Monitor at the clock edge, then the drivers with nonblocking assignments, and then
+  // the test through the tick event
+  event tick;
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at %0d cycles", cycle);
     if (rst_n && !sweep) monitor();
+    if (rst_n && run) begin
+      drive();
+    end else begin
+      pick_valid       <= 1'b0;
+      db_valid         <= 1'b0;
+      aer_return_valid <= 1'b0;
+      cq_post_valid    <= 1'b0;
+      admin_inflight   <= '0;
+    end
+    if (trial_on) trial_step();
+    ->tick;
   end
 
   task automatic monitor();
@@ -184,25 +198,21 @@ module tb_smb_qctx_aer;
     if (aer_rsv_grant && sq_eligible[0]) fail("admin SQ eligible while its entry is granted");
   endtask
 
-  // Drivers, changed between edges
-  always @(negedge clk) begin
-    if (rst_n && run) drive();
-  end
-
+  // Drive the inputs of the next cycle
   task automatic drive();
     int k;
     int n;
     bit posting;
     freed = 0;
-    pick_valid       = 1'b0;
-    db_valid         = 1'b0;
-    aer_return_valid = 1'b0;
-    cq_post_valid    = 1'b0;
+    pick_valid       <= 1'b0;
+    db_valid         <= 1'b0;
+    aer_return_valid <= 1'b0;
+    cq_post_valid    <= 1'b0;
 
     // Pick the admin SQ one fetch at a time
     if (!pick_open && sq_eligible[0] && chance(70)) begin
-      pick_valid = 1'b1;
-      pick_qid   = '0;
+      pick_valid <= 1'b1;
+      pick_qid   <= '0;
       pick_open  = 1'b1;
     end
 
@@ -211,20 +221,20 @@ module tb_smb_qctx_aer;
       n = $urandom_range(1, 8);
       if (sq_tail + n > target) n = target - sq_tail;
       sq_tail += n;
-      db_valid = 1'b1;
-      db_cq    = 1'b0;
-      db_qid   = '0;
-      db_value = 16'(sq_tail % (ASQS + 1));
+      db_valid <= 1'b1;
+      db_cq    <= 1'b0;
+      db_qid   <= '0;
+      db_value <= 16'(sq_tail % (ASQS + 1));
       last_db  = cycle;
     end else if (cycle - last_db >= 2 && posted > 0 && chance(host_pct)) begin
       // The host consumes CQEs
       n = $urandom_range(1, posted);
       freed = n;
       cq_head = (cq_head + n) % CQ_ENTRIES;
-      db_valid = 1'b1;
-      db_cq    = 1'b1;
-      db_qid   = '0;
-      db_value = 16'(cq_head);
+      db_valid <= 1'b1;
+      db_cq    <= 1'b1;
+      db_qid   <= '0;
+      db_value <= 16'(cq_head);
       last_db  = cycle;
     end
 
@@ -235,7 +245,7 @@ module tb_smb_qctx_aer;
     if (k >= 0) begin
       case (cmds[k].stage)
         ST_ADMIT: begin
-          if (cmds[k].aer) aer_return_valid = 1'b1;
+          if (cmds[k].aer) aer_return_valid <= 1'b1;
           cmds[k].stage = cmds[k].aer ? ST_POP : ST_DONE;
           cmds[k].due   = cycle + $urandom_range(1, 40);
         end
@@ -250,8 +260,8 @@ module tb_smb_qctx_aer;
             aer_wait++;
             cmds.delete(k);
           end else begin
-            cq_post_valid = 1'b1;
-            cq_post_qid   = '0;
+            cq_post_valid <= 1'b1;
+            cq_post_qid   <= '0;
             posting       = 1'b1;
             rsv_out--;
             inflight--;
@@ -263,15 +273,15 @@ module tb_smb_qctx_aer;
 
     // Post a granted event request when the port is free
     if (!posting && aer_granted > 0 && chance(50)) begin
-      cq_post_valid = 1'b1;
-      cq_post_qid   = '0;
+      cq_post_valid <= 1'b1;
+      cq_post_qid   <= '0;
       aer_granted--;
       aer_posted++;
     end
 
     // Ask for one entry at a time, as the holding FIFO's head does
-    aer_rsv_valid  = (aer_wait > 0) && (aer_granted == 0);
-    admin_inflight = 11'(inflight);
+    aer_rsv_valid  <= (aer_wait > 0) && (aer_granted == 0);
+    admin_inflight <= 11'(inflight);
   endtask
 
   // Put a reset or a quiesce stop into cycle k of one event request. The
@@ -281,78 +291,112 @@ module tb_smb_qctx_aer;
   // leaves exactly one grant, and an earlier one leaves none.
   localparam int GRANT_CYCLE = 9;
 
+  // One trial runs in the clock block, one step per edge: reset and load the admin
+  // queue, raise the request, then check and drive each of its cycles. A trial with
+  // no request only resets and loads.
+  localparam int STEP_REQUEST = 9;
+  localparam int TRIAL_CYCLES = 20;
+
+  bit    trial_on = 1'b0;
+  bit    trial_request = 1'b0;
+  bit    trial_stop = 1'b0;
+  int    trial_k = 0;
+  int    trial_count = 0;
+  string trial_name;
+  bit    low_before;
+  bit    stop_before;
+  bit    ready_seen;
+  int    grant_count;
+  int    grant_cycle;
+
+  task automatic trial_step();
+    int i;
+    bit granted;
+    case (trial_count)
+      0: begin
+        rst_n         <= 1'b0;
+        qsc_stop      <= 1'b0;
+        aer_rsv_valid <= 1'b0;
+        low_before  = 1'b0;
+        stop_before = 1'b0;
+        ready_seen  = 1'b0;
+        grant_count = 0;
+        grant_cycle = -1;
+      end
+      3: rst_n <= 1'b1;
+      4: admin_load <= 1'b1;
+      5: admin_load <= 1'b0;
+      STEP_REQUEST: begin
+        if (!trial_request) begin
+          trial_on = 1'b0;
+        end else begin
+          // Raise the request, counting its cycles from 0
+          aer_rsv_valid <= 1'b1;
+          if (trial_k == 0) begin
+            if (trial_stop) qsc_stop <= 1'b1;
+            else rst_n <= 1'b0;
+          end
+        end
+      end
+      default: begin
+        if (trial_count > STEP_REQUEST) begin
+          i = trial_count - STEP_REQUEST - 1;
+          if (aer_rsv_grant && !aer_rsv_valid) fail({trial_name, ": grant with no request"});
+          if (aer_rsv_grant && low_before) fail({trial_name, ": grant after a reset edge"});
+          if (qop_ready && low_before) fail({trial_name, ": qop_ready after a reset edge"});
+          if (aer_rsv_grant && stop_before) fail({trial_name, ": grant after a stop"});
+          if (aer_rsv_grant && rst_n) begin
+            grant_count++;
+            grant_cycle = i;
+          end
+          if (qop_ready && i > trial_k + 2) ready_seen = 1'b1;
+          low_before  = !rst_n;
+          stop_before = qsc_stop;
+          granted     = aer_rsv_grant && rst_n;
+
+          // Drop the request as smb_ctag does, and place the reset or stop
+          if (granted || stop_before || low_before) aer_rsv_valid <= 1'b0;
+          if (i + 1 == trial_k) begin
+            if (trial_stop) qsc_stop <= 1'b1;
+            else rst_n <= 1'b0;
+          end
+          if (!trial_stop && i + 1 == trial_k + 2) rst_n <= 1'b1;
+          if (i == TRIAL_CYCLES - 1) trial_on = 1'b0;
+        end
+      end
+    endcase
+    trial_count++;
+  endtask
+
+  // Run one trial from the test and wait for its end
+  task automatic run_trial(input bit request, input bit use_stop, input int k);
+    trial_request = request;
+    trial_stop    = use_stop;
+    trial_k       = k;
+    trial_count   = 0;
+    trial_name    = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
+    trial_on      = 1'b1;
+    while (trial_on) @(tick);
+  endtask
+
   task automatic sweep_trial(input bit use_stop, input int k);
-    bit low_before = 1'b0;
-    bit stop_before = 1'b0;
-    bit granted = 1'b0;
-    bit ready_seen = 1'b0;
-    int grant_count = 0;
-    int grant_cycle = -1;
     int expected;
-    string name = $sformatf("%s in cycle %0d", use_stop ? "stop" : "reset", k);
-
-    // Reset and load the admin queue
-    rst_n = 1'b0;
-    qsc_stop = 1'b0;
-    aer_rsv_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b0;
-    repeat (4) @(negedge clk);
-
-    // Raise the request, counting its cycles from 0
-    aer_rsv_valid = 1'b1;
-    if (k == 0) begin
-      if (use_stop) qsc_stop = 1'b1;
-      else rst_n = 1'b0;
-    end
-    for (int i = 0; i < 20; i++) begin
-      @(posedge clk);
-      if (aer_rsv_grant && !aer_rsv_valid) fail({name, ": grant with no request"});
-      if (aer_rsv_grant && low_before) fail({name, ": grant after a reset edge"});
-      if (qop_ready && low_before) fail({name, ": qop_ready after a reset edge"});
-      if (aer_rsv_grant && stop_before) fail({name, ": grant after a stop"});
-      if (aer_rsv_grant && rst_n) begin
-        grant_count++;
-        grant_cycle = i;
-      end
-      if (qop_ready && i > k + 2) ready_seen = 1'b1;
-      low_before  = !rst_n;
-      stop_before = qsc_stop;
-      granted     = aer_rsv_grant && rst_n;
-
-      // Drop the request as smb_ctag does, and place the reset or stop
-      @(negedge clk);
-      if (granted || stop_before || low_before) aer_rsv_valid = 1'b0;
-      if (i + 1 == k) begin
-        if (use_stop) qsc_stop = 1'b1;
-        else rst_n = 1'b0;
-      end
-      if (!use_stop && i + 1 == k + 2) rst_n = 1'b1;
-    end
+    run_trial(1'b1, use_stop, k);
 
     // Compare with the documented timing
     expected = (k >= (use_stop ? GRANT_CYCLE : GRANT_CYCLE + 1)) ? 1 : 0;
     if (grant_count != expected)
-      fail($sformatf("%s: %0d grants, expected %0d", name, grant_count, expected));
+      fail($sformatf("%s: %0d grants, expected %0d", trial_name, grant_count, expected));
     if (expected == 1 && grant_cycle != GRANT_CYCLE)
-      fail($sformatf("%s: grant in cycle %0d of the request", name, grant_cycle));
-    if (!use_stop && !ready_seen) fail({name, ": qop_ready never returned"});
+      fail($sformatf("%s: grant in cycle %0d of the request", trial_name, grant_cycle));
+    if (!use_stop && !ready_seen) fail({trial_name, ": qop_ready never returned"});
   endtask
 
   task automatic sweep_all();
     $display("[%0d] sweeping a reset and a stop across an event request", cycle);
     run = 1'b0;
-    @(negedge clk);
-    sweep            = 1'b1;
-    pick_valid       = 1'b0;
-    db_valid         = 1'b0;
-    aer_return_valid = 1'b0;
-    cq_post_valid    = 1'b0;
-    admin_inflight   = '0;
+    @(tick);
+    sweep = 1'b1;
     for (int k = 0; k <= GRANT_CYCLE + 3; k++) begin
       sweep_trial(1'b0, k);
       sweep_trial(1'b1, k);
@@ -362,20 +406,13 @@ module tb_smb_qctx_aer;
 
   initial begin
     $display("tb_smb_qctx_aer: start");
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b1;
-    @(negedge clk);
-    admin_load = 1'b0;
-    repeat (4) @(negedge clk);
+    run_trial(1'b0, 1'b0, 0);
     run = 1'b1;
     while ((fetched_total < target || cmds.size() > 0 || aer_wait > 0 || aer_granted > 0) &&
            cycle < WATCHDOG - 100) begin
-      @(posedge clk);
+      @(tick);
     end
-    repeat (10) @(posedge clk);
+    repeat (10) @(tick);
     $display("[%0d] state: %0d reserved, %0d waiting, %0d granted, %0d posted, free %0d, settle %0d",
              cycle, rsv_out, aer_wait, aer_granted, posted, dut.u_cq.cq_free_reg[0],
              dut.u_cq.aer_settle_reg);
