@@ -1,1 +1,2 @@
++incdir+dv/tb
 dv/unit/pi/tb_smb_pi.sv

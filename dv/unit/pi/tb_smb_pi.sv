@@ -1,112 +1,108 @@
 // Protection information unit testbench
 
+`timescale 1ns / 1ps
+`include "tb_crc.svh"
+
 module tb_smb_pi;
 
   localparam int BeatBytes = 64;
-  localparam int MaxBytes = 4096;
   localparam int UserW = 8;
-  localparam logic [15:0] CrcPoly = 16'h8BB7;
+  localparam int NumStreams = 4;
   localparam int WatchdogCycles = 2_000_000;
+
+  localparam int FormatGuard16 = 0;
+  localparam int FormatGuard32 = 1;
+  localparam int FormatGuard64 = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  logic in_valid;
-  logic [511:0] in_data;
-  logic in_first;
-  logic in_last;
-  logic [15:0] in_guard;
-  logic in_check;
-  logic [63:0] in_tuple;
-  logic [31:0] in_reftag;
-  logic [15:0] in_apptag;
-  logic [15:0] in_appmask;
-  logic [1:0] in_pitype;
-  logic [2:0] in_prchk;
-  logic [UserW-1:0] in_user;
+  logic in_valid = 1'b0;
+  logic [511:0] in_data = '0;
+  logic in_first = 1'b0;
+  logic in_last = 1'b0;
+  logic in_check = 1'b0;
+  logic [127:0] in_tuple = '0;
+  logic [79:0] in_srt = '0;
+  logic [15:0] in_apptag = '0;
+  logic [15:0] in_appmask = '0;
+  logic [1:0] in_pitype = '0;
+  logic [1:0] in_pif = '0;
+  logic [6:0] in_sts = '0;
+  logic [2:0] in_prchk = '0;
+  logic in_stc = 1'b0;
+  logic [UserW-1:0] in_user = '0;
 
-  wire out_valid;
-  wire [511:0] out_data;
-  wire out_last;
-  wire [15:0] out_guard;
-  wire [63:0] out_tuple;
-  wire out_guard_err;
-  wire out_app_err;
-  wire out_ref_err;
-  wire [UserW-1:0] out_user;
+  // Each instance gets back its own running guard, straight from its output when the
+  // same stream had the beat before, as the callers in the design wire it
+  logic guard_bypass = 1'b0;
+  logic [63:0] guard_held[2] = '{default: '0};
+  wire [63:0] in_guard[2];
 
-  smb_pi #(
-      .USER_W(UserW)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_data      (in_data),
-      .in_first     (in_first),
-      .in_last      (in_last),
-      .in_guard     (in_guard),
-      .in_check     (in_check),
-      .in_tuple     (in_tuple),
-      .in_reftag    (in_reftag),
-      .in_apptag    (in_apptag),
-      .in_appmask   (in_appmask),
-      .in_pitype    (in_pitype),
-      .in_prchk     (in_prchk),
-      .in_user      (in_user),
-      .out_valid    (out_valid),
-      .out_data     (out_data),
-      .out_last     (out_last),
-      .out_guard    (out_guard),
-      .out_tuple    (out_tuple),
-      .out_guard_err(out_guard_err),
-      .out_app_err  (out_app_err),
-      .out_ref_err  (out_ref_err),
-      .out_user     (out_user)
+  wire out_valid[2];
+  wire [511:0] out_data[2];
+  wire out_last[2];
+  wire [63:0] out_guard[2];
+  wire [127:0] out_tuple[2];
+  wire out_guard_err[2];
+  wire out_app_err[2];
+  wire out_ref_err[2];
+  wire out_st_err[2];
+  wire [UserW-1:0] out_user[2];
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    assign in_guard[side] = guard_bypass ? out_guard[side] : guard_held[side];
+
+    smb_pi #(
+        .USER_W    (UserW),
+        .WRITE_SIDE(side)
+    ) dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (in_valid),
+        .in_data      (in_data),
+        .in_first     (in_first),
+        .in_last      (in_last),
+        .in_guard     (in_guard[side]),
+        .in_check     (in_check),
+        .in_tuple     (in_tuple),
+        .in_srt       (in_srt),
+        .in_apptag    (in_apptag),
+        .in_appmask   (in_appmask),
+        .in_pitype    (in_pitype),
+        .in_pif       (in_pif),
+        .in_sts       (in_sts),
+        .in_prchk     (in_prchk),
+        .in_stc       (in_stc),
+        .in_user      (in_user),
+        .out_valid    (out_valid[side]),
+        .out_data     (out_data[side]),
+        .out_last     (out_last[side]),
+        .out_guard    (out_guard[side]),
+        .out_tuple    (out_tuple[side]),
+        .out_guard_err(out_guard_err[side]),
+        .out_app_err  (out_app_err[side]),
+        .out_ref_err  (out_ref_err[side]),
+        .out_st_err   (out_st_err[side]),
+        .out_user     (out_user[side])
+    );
+  end
+
+  logic [1:0] field_pif = '0;
+  logic [6:0] field_sts = '0;
+  logic [79:0] field_srt = '0;
+  wire [79:0] field_ref_mask;
+  wire [79:0] field_st_mask;
+  wire [79:0] field_srt_next;
+
+  smb_pi_field field (
+      .pif     (field_pif),
+      .sts     (field_sts),
+      .srt     (field_srt),
+      .ref_mask(field_ref_mask),
+      .st_mask (field_st_mask),
+      .srt_next(field_srt_next)
   );
-
-  // Write-side instance, which passes a checked host tuple on unchanged
-  wire w_out_valid;
-  wire [511:0] w_out_data;
-  wire w_out_last;
-  wire [15:0] w_out_guard;
-  wire [63:0] w_out_tuple;
-  wire w_out_guard_err;
-  wire w_out_app_err;
-  wire w_out_ref_err;
-  wire [UserW-1:0] w_out_user;
-
-  smb_pi #(
-      .USER_W    (UserW),
-      .WRITE_SIDE(1)
-  ) dut_write (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_data      (in_data),
-      .in_first     (in_first),
-      .in_last      (in_last),
-      .in_guard     (in_guard),
-      .in_check     (in_check),
-      .in_tuple     (in_tuple),
-      .in_reftag    (in_reftag),
-      .in_apptag    (in_apptag),
-      .in_appmask   (in_appmask),
-      .in_pitype    (in_pitype),
-      .in_prchk     (in_prchk),
-      .in_user      (in_user),
-      .out_valid    (w_out_valid),
-      .out_data     (w_out_data),
-      .out_last     (w_out_last),
-      .out_guard    (w_out_guard),
-      .out_tuple    (w_out_tuple),
-      .out_guard_err(w_out_guard_err),
-      .out_app_err  (w_out_app_err),
-      .out_ref_err  (w_out_ref_err),
-      .out_user     (w_out_user)
-  );
-
-  int write_checked = 0;
-  int write_failed = 0;
 
   always #5 clk = ~clk;
 
@@ -117,57 +113,149 @@ module tb_smb_pi;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
   end
 
-  // Advance the reference guard one bit at a time
-  function automatic logic [15:0] crc_byte(logic [15:0] crc, logic [7:0] data);
-    for (int i = 7; i >= 0; i--) begin
-      logic feedback = crc[15] ^ data[i];
-      crc = {crc[14:0], 1'b0} ^ (feedback ? CrcPoly : 16'h0000);
-    end
-    return crc;
+  // Format model
+
+  function automatic int field_width(int pif);
+    case (pif)
+      FormatGuard16: return 32;
+      FormatGuard32: return 80;
+      default: return 48;
+    endcase
   endfunction
 
-  // One sector under test
-  class sector_t;
-    byte unsigned data[];
-    int length;
-    logic [15:0] crc;
-    logic check;
-    logic [1:0] pitype;
-    logic [2:0] prchk;
-    logic [31:0] reftag;
+  function automatic int guard_bytes(int pif);
+    return tb_guard::width(pif) / 8;
+  endfunction
+
+  function automatic int tuple_bytes(int pif);
+    return (pif == FormatGuard16) ? 8 : 16;
+  endfunction
+
+  function automatic int sts_min(int pif);
+    return (pif == FormatGuard32) ? 16 : 0;
+  endfunction
+
+  function automatic int sts_max(int pif);
+    case (pif)
+      FormatGuard16: return 32;
+      FormatGuard32: return 64;
+      FormatGuard64: return 48;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic string format_name(int pif);
+    case (pif)
+      FormatGuard16: return "16b";
+      FormatGuard32: return "32b";
+      default: return "64b";
+    endcase
+  endfunction
+
+  function automatic logic [79:0] low_ones(int count);
+    logic [79:0] value = '0;
+    for (int i = 0; i < count && i < 80; i++) value[i] = 1'b1;
+    return value;
+  endfunction
+
+  function automatic logic [79:0] ref_mask_of(int pif, int sts);
+    return low_ones(field_width(pif) - sts);
+  endfunction
+
+  function automatic logic [79:0] st_mask_of(int pif, int sts);
+    return low_ones(field_width(pif)) & ~ref_mask_of(pif, sts);
+  endfunction
+
+  function automatic logic [79:0] srt_next_of(int pif, int sts, logic [79:0] srt);
+    logic [79:0] ref_mask = ref_mask_of(pif, sts);
+    return (srt & st_mask_of(pif, sts)) | ((srt + 80'd1) & ref_mask);
+  endfunction
+
+  function automatic logic [127:0] tuple_mask(int pif);
+    return (pif == FormatGuard16) ? {64'd0, {64{1'b1}}} : {128{1'b1}};
+  endfunction
+
+  // Lay out guard, application tag and field big endian, tuple byte 0 lowest
+  function automatic logic [127:0] pack_tuple(int pif, logic [63:0] guard, logic [15:0] app,
+                                              logic [79:0] srt);
+    int guard_n = guard_bytes(pif);
+    int field_n = field_width(pif) / 8;
+    logic [127:0] tuple = '0;
+    for (int j = 0; j < guard_n; j++) tuple[8*j+:8] = guard[8*(guard_n-1-j)+:8];
+    tuple[8*guard_n+:8] = app[15:8];
+    tuple[8*(guard_n+1)+:8] = app[7:0];
+    for (int j = 0; j < field_n; j++) tuple[8*(guard_n+2+j)+:8] = srt[8*(field_n-1-j)+:8];
+    return tuple;
+  endfunction
+
+  function automatic logic [63:0] tuple_guard(int pif, logic [127:0] tuple);
+    int guard_n = guard_bytes(pif);
+    logic [63:0] guard = '0;
+    for (int j = 0; j < guard_n; j++) guard[8*(guard_n-1-j)+:8] = tuple[8*j+:8];
+    return guard;
+  endfunction
+
+  function automatic logic [15:0] tuple_app(int pif, logic [127:0] tuple);
+    int guard_n = guard_bytes(pif);
+    return {tuple[8*guard_n+:8], tuple[8*(guard_n+1)+:8]};
+  endfunction
+
+  function automatic logic [79:0] tuple_srt(int pif, logic [127:0] tuple);
+    int guard_n = guard_bytes(pif);
+    int field_n = field_width(pif) / 8;
+    logic [79:0] srt = '0;
+    for (int j = 0; j < field_n; j++) srt[8*(field_n-1-j)+:8] = tuple[8*(guard_n+2+j)+:8];
+    return srt;
+  endfunction
+
+  // One sector and the command fields it is checked with
+  class pi_sector;
+    int id;
+    int stream;
+    int pif;
+    int pitype;
+    int sts;
+    bit stc;
+    bit [2:0] prchk;
+    bit check;
     logic [15:0] apptag;
     logic [15:0] appmask;
-    logic [63:0] tuple;
+    logic [79:0] srt;
+    byte unsigned data[];
+    logic [63:0] guard;
+    logic [127:0] tuple;
+    string fault;
     int next_beat;
-    logic [15:0] model_guard;
-    logic [15:0] fed_guard;
     bit failed;
 
-    function new(int length_bytes);
-      length = length_bytes;
-      data   = new[length];
-      foreach (data[i]) data[i] = 8'($urandom);
-      check = 1'b0;
-      pitype = 2'd1;
+    function new(int pif_value, int bytes, bit fill);
+      pif = pif_value;
+      pitype = 1;
+      sts = sts_min(pif_value);
+      stc = 1'b0;
       prchk = 3'b111;
-      reftag = $urandom;
-      apptag = 16'($urandom);
+      check = 1'b1;
+      apptag = 16'($urandom_range(0, 16'hFFFE));
       appmask = 16'hFFFF;
+      srt = {$urandom, $urandom, $urandom} & low_ones(field_width(pif_value));
+      data = new[bytes];
+      if (fill) begin
+        foreach (data[i]) data[i] = 8'($urandom);
+        guard = tb_guard::of_bytes(pif, data);
+      end
+      fault = "clean";
       next_beat = 0;
-      model_guard = 16'h0000;
-      fed_guard = 16'($urandom);
       failed = 1'b0;
-      compute_crc();
-      tuple = pack(crc, apptag, reftag);
     endfunction
 
-    function void compute_crc();
-      crc = 16'h0000;
-      foreach (data[i]) crc = crc_byte(crc, data[i]);
+    // Take the data and guard of another sector of the same format
+    function void share_data(pi_sector other);
+      data  = other.data;
+      guard = other.guard;
     endfunction
 
     function int beats();
-      return length / BeatBytes;
+      return data.size() / BeatBytes;
     endfunction
 
     function logic [511:0] beat(int index);
@@ -175,357 +263,587 @@ module tb_smb_pi;
       for (int b = 0; b < BeatBytes; b++) value[8*b+:8] = data[index*BeatBytes+b];
       return value;
     endfunction
+
+    // Store the tuple a host would send, with noise above a 16b Guard tuple
+    function void store_clean();
+      tuple = pack_tuple(pif, guard, apptag, srt) | ({$urandom, $urandom, $urandom, $urandom} & ~tuple_mask(pif));
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "sector %0d: %s type %0d sts %0d stc %0d prchk %03b check %0d %0d B, %s",
+          id,
+          format_name(pif),
+          pitype,
+          sts,
+          stc,
+          prchk,
+          check,
+          data.size(),
+          fault
+      );
+    endfunction
   endclass
 
-  // Lay out a tuple as it sits in memory
-  function automatic logic [63:0] pack(logic [15:0] guard, logic [15:0] app, logic [31:0] ref_tag);
-    logic [ 7:0] bytes [8];
-    logic [63:0] value;
-    bytes[0] = guard[15:8];
-    bytes[1] = guard[7:0];
-    bytes[2] = app[15:8];
-    bytes[3] = app[7:0];
-    bytes[4] = ref_tag[31:24];
-    bytes[5] = ref_tag[23:16];
-    bytes[6] = ref_tag[15:8];
-    bytes[7] = ref_tag[7:0];
-    for (int k = 0; k < 8; k++) value[8*k+:8] = bytes[k];
-    return value;
-  endfunction
+  typedef pi_sector sector_list[$];
 
-  // Predict the error flags of a finished sector
-  function automatic logic [2:0] predict_errors(sector_t s);
-    logic [15:0] stored_guard = {s.tuple[7:0], s.tuple[15:8]};
-    logic [15:0] stored_app = {s.tuple[23:16], s.tuple[31:24]};
-    logic [31:0] stored_ref = {s.tuple[39:32], s.tuple[47:40], s.tuple[55:48], s.tuple[63:56]};
-    logic guard_err, app_err, ref_err;
+  // Expected error flags {guard, app, ref, storage} of a sector
+  function automatic logic [3:0] model_errors(pi_sector s);
+    logic [63:0] guard = tuple_guard(s.pif, s.tuple);
+    logic [15:0] app = tuple_app(s.pif, s.tuple);
+    logic [79:0] srt = tuple_srt(s.pif, s.tuple);
+    logic [79:0] ref_mask = ref_mask_of(s.pif, s.sts);
+    logic [79:0] st_mask = st_mask_of(s.pif, s.sts);
     bit escape;
-    if (!s.check || s.pitype == 2'd0) return 3'b000;
-    if (s.pitype == 2'd3) escape = (stored_app == 16'hFFFF) && (stored_ref == 32'hFFFF_FFFF);
-    else escape = (stored_app == 16'hFFFF);
-    if (escape) return 3'b000;
-    guard_err = s.prchk[2] && (stored_guard != s.crc);
-    app_err   = s.prchk[1] && ((stored_app & s.appmask) != (s.apptag & s.appmask));
-    ref_err   = s.prchk[0] && (s.pitype != 2'd3) && (stored_ref != s.reftag);
-    return {guard_err, app_err, ref_err};
+    logic [3:0] errors;
+    if (!s.check || s.pitype == 0) return 4'b0000;
+    if (s.pitype == 3) escape = (app == 16'hFFFF) && (srt == low_ones(field_width(s.pif)));
+    else escape = (app == 16'hFFFF);
+    if (escape) return 4'b0000;
+    errors[3] = s.prchk[2] && (guard != s.guard);
+    errors[2] = s.prchk[1] && (((app ^ s.apptag) & s.appmask) != 16'h0000);
+    errors[1] = s.prchk[0] && (s.pitype != 3) && (((srt ^ s.srt) & ref_mask) != '0);
+    errors[0] = s.stc && (s.sts != 0) && (((srt ^ s.srt) & st_mask) != '0);
+    return errors;
   endfunction
 
-  // Corrupt or escape the stored tuple at random
-  function automatic void mutate_tuple(sector_t s);
-    int pick = $urandom_range(0, 9);
-    logic [15:0] g = s.crc;
-    logic [15:0] a = s.apptag;
-    logic [31:0] r = s.reftag;
-    if ($urandom_range(0, 2) == 0) g ^= 16'(1 << $urandom_range(0, 15));
-    if ($urandom_range(0, 2) == 0) a ^= 16'($urandom) | 16'h0001;
-    if ($urandom_range(0, 2) == 0) r ^= $urandom | 32'h1;
-    if (pick == 0) a = 16'hFFFF;
-    if (pick == 1) begin
-      a = 16'hFFFF;
-      r = 32'hFFFF_FFFF;
-    end
-    if (pick == 2) r = 32'hFFFF_FFFF;
-    s.tuple = pack(g, a, r);
+  // Expected output tuple of one instance
+  function automatic logic [127:0] model_tuple(pi_sector s, int side);
+    if (side == 1 && s.check) return s.tuple;
+    return pack_tuple(s.pif, s.guard, s.apptag, s.srt);
   endfunction
 
   int passed = 0;
   int failed = 0;
+  int sector_count = 0;
+  int error_sectors = 0;
 
-  // Expected output of the beat driven last cycle
-  bit exp_valid = 1'b0;
-  logic [511:0] exp_data;
-  logic exp_last;
-  logic [UserW-1:0] exp_user;
-  sector_t exp_sector;
+  // One beat in flight, or an idle cycle
+  class pi_beat;
+    pi_sector sector;
+    int index;
+    bit last;
+    logic [511:0] data;
+    logic [UserW-1:0] user;
+  endclass
 
-  function automatic void note_fail(sector_t s, string what);
-    if (!s.failed) $error("sector mismatch: %s", what);
+  // What was driven at the last two edges: the beat and whether reset was low
+  pi_beat pipe_beat[2];
+  bit pipe_reset[2] = '{1'b1, 1'b1};
+  bit pipe_ignore[2] = '{1'b1, 1'b1};
+  int last_stream = -1;
+  bit hold_reset = 1'b1;
+  bit reset_driven = 1'b1;
+  logic [63:0] stream_guard[2][NumStreams];
+
+  function automatic void mismatch(pi_sector s, int side, string what, logic [127:0] expected,
+                                   logic [127:0] seen, bit flags = 1'b0);
+    string values = flags ? $sformatf("%04b, seen %04b", expected[3:0], seen[3:0]) :
+        $sformatf("%0h, seen %0h", expected, seen);
+    if (!s.failed)
+      $error("cycle %0d: %s, WRITE_SIDE %0d: %s expected %s", cycle, s.describe(), side, what,
+             values);
     s.failed = 1'b1;
   endfunction
 
-  // Compare the outputs against the beat driven one cycle earlier
-  task automatic check_outputs();
-    if (out_valid !== exp_valid) begin
-      $error("out_valid %b, expected %b", out_valid, exp_valid);
-      if (exp_valid) exp_sector.failed = 1'b1;
-      else failed++;
-    end
-    if (!exp_valid) begin
-      if (w_out_valid !== 1'b0 || w_out_last !== 1'b0) begin
-        $error("write side active without a beat");
-        failed++;
-      end
-      if (out_last !== 1'b0 || out_guard_err !== 1'b0 || out_app_err !== 1'b0 || out_ref_err !== 1'b0) begin
-        $error("flags set without a beat");
-        failed++;
-      end
-      return;
-    end
-    if (out_data !== exp_data) note_fail(exp_sector, "data");
-    if (out_user !== exp_user) note_fail(exp_sector, "user");
-    if (out_last !== exp_last) note_fail(exp_sector, "last");
-    if (out_guard !== exp_sector.model_guard)
-      note_fail(exp_sector, $sformatf("guard %h, expected %h", out_guard, exp_sector.model_guard));
-    exp_sector.fed_guard = out_guard;
-    if (w_out_valid !== 1'b1 || w_out_data !== exp_data || w_out_user !== exp_user ||
-        w_out_last !== exp_last || w_out_guard !== exp_sector.model_guard)
-      note_fail(exp_sector, "write side beat");
-    if (exp_last) begin
-      logic [63:0] want_tuple;
-      want_tuple = exp_sector.check ? exp_sector.tuple :
-          pack(exp_sector.crc, exp_sector.apptag, exp_sector.reftag);
-      if (w_out_tuple !== want_tuple)
-        note_fail(exp_sector, $sformatf("write side tuple %h, expected %h", w_out_tuple, want_tuple
-                  ));
-      if ({w_out_guard_err, w_out_app_err, w_out_ref_err} !== predict_errors(exp_sector))
-        note_fail(exp_sector, "write side errors");
-      if (exp_sector.check) write_checked++;
-      if (predict_errors(exp_sector) != 3'b000) write_failed++;
-      if (out_tuple !== pack(exp_sector.crc, exp_sector.apptag, exp_sector.reftag))
-        note_fail(exp_sector, $sformatf("tuple %h", out_tuple));
-      if ({out_guard_err, out_app_err, out_ref_err} !== predict_errors(exp_sector))
-        note_fail(exp_sector, $sformatf(
-                  "errors %b%b%b, expected %b",
-                  out_guard_err,
-                  out_app_err,
-                  out_ref_err,
-                  predict_errors(
-                      exp_sector
-                  )
-                  ));
-    end else if (out_guard_err !== 1'b0 || out_app_err !== 1'b0 || out_ref_err !== 1'b0 ||
-                 w_out_guard_err !== 1'b0 || w_out_app_err !== 1'b0 || w_out_ref_err !== 1'b0) begin
-      note_fail(exp_sector, "error flag before the last beat");
-    end
-  endtask
-
-  task automatic drive_idle();
-    in_valid  = 1'b0;
-    in_data   = {16{$urandom}};
-    in_first  = 1'($urandom);
-    in_last   = 1'($urandom);
-    in_guard  = 16'($urandom);
-    in_check  = 1'($urandom);
-    in_tuple  = {$urandom, $urandom};
-    in_user   = 8'($urandom);
-    exp_valid = 1'b0;
-  endtask
-
-  // Drive one beat of a sector, seeded as a caller would
-  task automatic drive_beat(sector_t s, int slot);
-    int index = s.next_beat;
-    in_valid = 1'b1;
-    in_data = s.beat(index);
-    in_first = (index == 0);
-    in_last = (index == s.beats() - 1);
-    in_guard = s.fed_guard;
-    in_check = s.check;
-    in_tuple = s.tuple;
-    in_reftag = s.reftag;
-    in_apptag = s.apptag;
-    in_appmask = s.appmask;
-    in_pitype = s.pitype;
-    in_prchk = s.prchk;
-    in_user = {7'($urandom), slot[0]};
-    if (index == 0) s.model_guard = 16'h0000;
-    for (int b = 0; b < BeatBytes; b++)
-      s.model_guard = crc_byte(s.model_guard, s.data[index*BeatBytes+b]);
-    exp_valid  = 1'b1;
-    exp_data   = in_data;
-    exp_last   = in_last;
-    exp_user   = in_user;
-    exp_sector = s;
-    s.next_beat++;
-  endtask
-
-  function automatic void score(sector_t s);
-    if (s.failed) failed++;
-    else passed++;
+  function automatic void stray(int side, string what);
+    $error("cycle %0d: WRITE_SIDE %0d: %s without a beat", cycle, side, what);
+    failed++;
   endfunction
 
-  // Feed two sectors beat by beat in random order with gaps
-  task automatic run_pair(sector_t a, sector_t b, int gap_pct);
-    sector_t pair[2];
-    pair[0] = a;
-    pair[1] = b;
-    while (pair[0].next_beat < pair[0].beats() || (pair[1] != null && pair[1].next_beat < pair[1].beats())) begin
-      @(posedge clk);
-      #1;
-      check_outputs();
-      if ($urandom_range(0, 99) < gap_pct) begin
-        drive_idle();
-      end else begin
-        int slot = (pair[1] == null) ? 0 : $urandom_range(0, 1);
-        if (pair[slot].next_beat >= pair[slot].beats()) slot = 1 - slot;
-        drive_beat(pair[slot], slot);
+  // Compare both instances against the beat driven two edges ago
+  function automatic void check_outputs();
+    pi_beat b = pipe_beat[1];
+    if (pipe_ignore[1]) return;
+    for (int side = 0; side < 2; side++) begin
+      logic [3:0] seen_errors = {
+        out_guard_err[side], out_app_err[side], out_ref_err[side], out_st_err[side]
+      };
+      if (b == null || pipe_reset[1]) begin
+        if (out_valid[side] !== 1'b0) stray(side, "out_valid");
+        if (out_last[side] !== 1'b0) stray(side, "out_last");
+        if (seen_errors !== 4'b0000) stray(side, "error flag");
+        continue;
+      end
+      if (out_valid[side] !== 1'b1) mismatch(b.sector, side, "out_valid", 1, out_valid[side]);
+      if (out_data[side] !== b.data)
+        mismatch(b.sector, side, $sformatf("beat %0d data", b.index), b.data, out_data[side]);
+      if (out_user[side] !== b.user)
+        mismatch(b.sector, side, $sformatf("beat %0d user", b.index), b.user, out_user[side]);
+      if (out_last[side] !== b.last)
+        mismatch(b.sector, side, $sformatf("beat %0d last", b.index), b.last, out_last[side]);
+      stream_guard[side][b.sector.stream] = out_guard[side];
+      if (b.last) begin
+        logic [127:0] want = model_tuple(b.sector, side);
+        logic [127:0] mask = '1;
+
+        // A type 0 namespace ignores the format, so its kept metadata is compared whole
+        if (side == 1 && b.sector.check && b.sector.pitype != 0) mask = tuple_mask(b.sector.pif);
+        if ((out_tuple[side] & mask) !== (want & mask))
+          mismatch(b.sector, side, "tuple", want & mask, out_tuple[side] & mask);
+        if (seen_errors !== model_errors(b.sector))
+          mismatch(b.sector, side, "errors g/a/r/s", model_errors(b.sector), seen_errors, 1'b1);
+      end else if (seen_errors !== 4'b0000) begin
+        mismatch(b.sector, side, $sformatf("beat %0d errors g/a/r/s", b.index), 0, seen_errors,
+                 1'b1);
       end
     end
-    @(posedge clk);
-    #1;
-    check_outputs();
-    drive_idle();
-    score(a);
-    if (b != null) score(b);
+    if (b != null && b.last && !pipe_reset[1]) begin
+      sector_count++;
+      if (model_errors(b.sector) != 4'b0000) error_sectors++;
+      if (b.sector.failed) failed++;
+      else passed++;
+    end
+  endfunction
+
+  // Drive one beat of a sector, or idle inputs full of noise
+  task automatic drive(pi_sector s);
+    pi_beat b = null;
+    if (s == null) begin
+      in_valid <= 1'b0;
+      in_data <= {16{$urandom}};
+      in_first <= 1'($urandom);
+      in_last <= 1'($urandom);
+      in_check <= 1'($urandom);
+      in_tuple <= {$urandom, $urandom, $urandom, $urandom};
+      in_user <= UserW'($urandom);
+      guard_bypass <= 1'b0;
+      guard_held[0] <= {$urandom, $urandom};
+      guard_held[1] <= {$urandom, $urandom};
+      last_stream = -1;
+    end else begin
+      b = new();
+      b.sector = s;
+      b.index = s.next_beat;
+      b.last = (b.index == s.beats() - 1);
+      b.data = s.beat(b.index);
+      b.user = UserW'($urandom);
+      in_valid <= 1'b1;
+      in_data <= b.data;
+      in_first <= (b.index == 0);
+      in_last <= b.last;
+      in_check <= s.check;
+      in_tuple <= s.tuple;
+      in_srt <= s.srt;
+      in_apptag <= s.apptag;
+      in_appmask <= s.appmask;
+      in_pitype <= 2'(s.pitype);
+      in_pif <= 2'(s.pif);
+      in_sts <= 7'(s.sts);
+      in_prchk <= s.prchk;
+      in_stc <= s.stc;
+      in_user <= b.user;
+      if (b.index == 0) begin
+        guard_bypass <= 1'b0;
+        guard_held[0] <= {$urandom, $urandom};
+        guard_held[1] <= {$urandom, $urandom};
+      end else begin
+        guard_bypass <= (last_stream == s.stream);
+        guard_held[0] <= stream_guard[0][s.stream];
+        guard_held[1] <= stream_guard[1][s.stream];
+      end
+      last_stream = s.stream;
+      s.next_beat++;
+    end
+    rst_n <= !hold_reset;
+    pipe_beat[1] = pipe_beat[0];
+    pipe_reset[1] = pipe_reset[0];
+    pipe_ignore[1] = pipe_ignore[0];
+    pipe_beat[0] = b;
+    pipe_reset[0] = hold_reset;
+    pipe_ignore[0] = 1'b0;
+
+    // Skip the beat ahead of a reset, which an asynchronous reset may clear
+    if (hold_reset && !reset_driven) pipe_ignore[1] = 1'b1;
+    reset_driven = hold_reset;
   endtask
 
-  // Build a checked sector from the random parameters
-  function automatic sector_t random_checked(int length_bytes);
-    sector_t s = new(length_bytes);
-    s.check   = 1'($urandom_range(0, 3) != 0);
-    s.pitype  = 2'($urandom);
-    s.prchk   = 3'($urandom);
-    s.appmask = ($urandom_range(0, 1) == 0) ? 16'hFFFF : 16'($urandom);
-    mutate_tuple(s);
+  // Advance one edge: check, then drive
+  task automatic step(pi_sector s);
+    @(posedge clk);
+    check_outputs();
+    drive(s);
+  endtask
+
+  task automatic flush();
+    repeat (2) step(null);
+  endtask
+
+  // Interleave the sectors of several streams beat by beat, with random gaps
+  task automatic run_streams(pi_sector streams[NumStreams][$], int gap_pct);
+    forever begin
+      int ready[$];
+      for (int n = 0; n < NumStreams; n++) if (streams[n].size() != 0) ready.push_back(n);
+      if (ready.size() == 0) break;
+      if ($urandom_range(0, 99) < gap_pct) begin
+        step(null);
+      end else begin
+        int n = ready[$urandom_range(0, ready.size() - 1)];
+        pi_sector s = streams[n][0];
+        s.stream = n;
+        step(s);
+        if (s.next_beat == s.beats()) void'(streams[n].pop_front());
+      end
+    end
+    flush();
+  endtask
+
+  int next_id = 0;
+
+  function automatic pi_sector new_sector(int pif, int bytes, bit fill = 1'b1);
+    pi_sector s = new(pif, bytes, fill);
+    s.id = next_id++;
     return s;
   endfunction
 
-  // Check known answers from the bit-serial model
-  task automatic known_answers();
-    byte unsigned text[9] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
-    logic [15:0] crc = 16'h0000;
-    sector_t s;
-    foreach (text[i]) crc = crc_byte(crc, text[i]);
-    if (crc == 16'hD0DB) begin
-      passed++;
-    end else begin
-      $error("model check value %h, expected d0db", crc);
+  // Run sectors one after another on one stream
+  task automatic run_serial(pi_sector list[$], int gap_pct);
+    pi_sector streams[NumStreams][$];
+    streams[0] = list;
+    run_streams(streams, gap_pct);
+  endtask
+
+  function automatic void tally(string name, bit ok);
+    if (ok) passed++;
+    else begin
       failed++;
+      $error("cycle %0d: %s", cycle, name);
     end
-    for (int pattern = 0; pattern < 4; pattern++) begin
-      for (int size = 512; size <= MaxBytes; size += MaxBytes - 512) begin
-        s = new(size);
-        foreach (s.data[i]) begin
-          case (pattern)
-            0: s.data[i] = 8'h00;
-            1: s.data[i] = 8'hFF;
-            2: s.data[i] = 8'(i);
-            default: s.data[i] = (i == 0) ? 8'h80 : 8'h00;
-          endcase
-        end
-        s.compute_crc();
-        s.tuple = pack(s.crc, s.apptag, s.reftag);
-        s.check = 1'b1;
-        run_pair(s, null, 0);
-        $display("  known answer: pattern %0d, %0d bytes, guard %h", pattern, size, s.crc);
+  endfunction
+
+  task automatic report(string name);
+    $display("[%0t] %s: %0d passed, %0d failed so far", $time, name, passed, failed);
+  endtask
+
+  // Check the guard references against the published check values
+  task automatic guard_references();
+    byte unsigned text[] = new[9];
+    logic [63:0] expected[3] = '{64'hD0DB, 64'hE306_9283, 64'hAE8B_1486_0A79_9888};
+    foreach (text[i]) text[i] = 8'h31 + 8'(i);
+    for (int pif = 0; pif < 3; pif++) begin
+      logic [63:0] seen = tb_guard::of_bytes(pif, text);
+      tally($sformatf("%s guard of \"123456789\" is %0h, expected %0h", format_name(pif), seen,
+                      expected[pif]), seen === expected[pif]);
+    end
+    report("guard references");
+  endtask
+
+  // Drive the field logic with one value and check it at the next edge
+  task automatic field_case(int pif, int sts, logic [79:0] srt);
+    logic [79:0] ref_mask = ref_mask_of(pif, sts);
+    logic [79:0] st_mask = st_mask_of(pif, sts);
+    logic [79:0] next = srt_next_of(pif, sts, srt);
+    field_pif <= 2'(pif);
+    field_sts <= 7'(sts);
+    field_srt <= srt;
+    step(null);
+    tally($sformatf("field %s sts %0d srt %0h: masks %0h %0h next %0h, expected %0h %0h %0h",
+                    format_name(pif), sts, srt, field_ref_mask, field_st_mask, field_srt_next,
+                    ref_mask, st_mask, next),
+          field_ref_mask === ref_mask && field_st_mask === st_mask && field_srt_next === next);
+  endtask
+
+  // Sweep every STS of every format, with reference tags at the wrap
+  task automatic field_sweep();
+    for (int pif = 0; pif < 3; pif++) begin
+      logic [79:0] all = low_ones(field_width(pif));
+      for (int sts = sts_min(pif); sts <= sts_max(pif); sts++) begin
+        logic [79:0] ref_mask = ref_mask_of(pif, sts);
+        logic [79:0] st_mask = st_mask_of(pif, sts);
+        logic [79:0] noise = {$urandom, $urandom, $urandom} & all;
+        field_case(pif, sts, '0);
+        field_case(pif, sts, all);
+        field_case(pif, sts, ref_mask);
+        field_case(pif, sts, (noise & st_mask) | ref_mask);
+        field_case(pif, sts, (noise & st_mask) | (ref_mask & ~80'd1));
+        field_case(pif, sts, st_mask);
+        for (int n = 0; n < 4; n++) field_case(pif, sts, {$urandom, $urandom, $urandom} & all);
       end
+    end
+    step(null);
+    report("storage and reference field");
+  endtask
+
+  // Every format, type, size, PRCHK and direction with clean tuples
+  task automatic clean_sweep();
+    pi_sector list[$];
+    for (int pif = 0; pif < 3; pif++) begin
+      for (int pitype = 0; pitype < 4; pitype++) begin
+        for (int size = 0; size < 2; size++) begin
+          for (int check = 0; check < 2; check++) begin
+            for (int prchk = 0; prchk < 8; prchk++) begin
+              pi_sector s = new_sector(pif, size ? 4096 : 512);
+              s.pitype = pitype;
+              s.check = check;
+              s.prchk = 3'(prchk);
+              s.sts = $urandom_range(sts_min(pif), sts_max(pif));
+              s.stc = (s.sts != 0) && $urandom_range(0, 1);
+              case ((prchk + check) % 4)
+                1: foreach (s.data[i]) s.data[i] = 8'h00;
+                2: foreach (s.data[i]) s.data[i] = 8'hFF;
+                3: foreach (s.data[i]) s.data[i] = 8'(i);
+                default: ;
+              endcase
+              s.guard = tb_guard::of_bytes(pif, s.data);
+              s.store_clean();
+              list.push_back(s);
+            end
+          end
+        end
+      end
+      run_serial(list, 0);
+      list.delete();
+      report($sformatf("clean sectors, %s", format_name(pif)));
     end
   endtask
 
-  // Sweep every type, PRCHK and tuple fault
-  task automatic check_rules();
-    for (int pitype = 0; pitype < 4; pitype++) begin
-      for (int prchk = 0; prchk < 8; prchk++) begin
-        for (int fault = 0; fault < 10; fault++) begin
-          sector_t s = new(512);
-          logic [15:0] g = s.crc;
-          logic [15:0] a = s.apptag;
-          logic [31:0] r = s.reftag;
-          s.check  = (fault != 9);
-          s.pitype = 2'(pitype);
-          s.prchk  = 3'(prchk);
-          case (fault)
-            1: g ^= 16'h0100;
-            2: a ^= 16'h0010;
-            3: r ^= 32'h0100_0000;
-            4: begin
-              g = ~g;
-              a = ~a;
-              r = ~r;
-            end
-            5: a = 16'hFFFF;
-            6: begin
-              a = 16'hFFFF;
-              r = 32'hFFFF_FFFF;
-              g = ~g;
-            end
-            7: begin
-              r = 32'hFFFF_FFFF;
-              g = ~g;
-            end
-            8: begin
-              s.appmask = 16'h00F0;
-              a ^= 16'hFF0F;
-            end
-            9: begin
-              g = ~g;
-              a = ~a;
-              r = ~r;
-            end
-            default: ;
-          endcase
-          s.tuple = pack(g, a, r);
-          run_pair(s, null, 10);
+  // Flip each bit of each tuple field, one sector per bit
+  task automatic bit_flips();
+    for (int pif = 0; pif < 3; pif++) begin
+      pi_sector base = new_sector(pif, 512);
+      for (int pitype = 1; pitype < 4; pitype++) begin
+        pi_sector list[$];
+        for (int k = 0; k < 8 * tuple_bytes(pif); k++) begin
+          pi_sector s = new_sector(pif, 512, 1'b0);
+          s.share_data(base);
+          s.pitype = pitype;
+          s.sts = (sts_min(pif) + sts_max(pif)) / 2;
+          s.stc = 1'b1;
+          s.appmask = (k % 3 == 2) ? 16'($urandom) : 16'hFFFF;
+          s.prchk = (k % 5 == 4) ? 3'($urandom) : 3'b111;
+          s.store_clean();
+          s.tuple[k] = ~s.tuple[k];
+          s.fault = $sformatf("tuple bit %0d flipped, appmask %h", k, s.appmask);
+          list.push_back(s);
         end
+        run_serial(list, 10);
       end
-      $display("  rules: type %0d done, %0d passed, %0d failed", pitype, passed, failed);
+      report($sformatf("single-bit faults, %s", format_name(pif)));
     end
   endtask
 
-  // Run random interleaved sectors with faults
-  task automatic random_pairs(int count);
+  // Sweep STS with STC on and off, faulting each side of the tag boundary
+  task automatic storage_tags();
+    for (int pif = 0; pif < 3; pif++) begin
+      pi_sector base = new_sector(pif, 512);
+      pi_sector list[$];
+      for (int sts = sts_min(pif); sts <= sts_max(pif); sts++) begin
+        int w = field_width(pif) - sts;
+        for (int stc = 0; stc < 2; stc++) begin
+          for (int fault = 0; fault < 4; fault++) begin
+            pi_sector s = new_sector(pif, 512, 1'b0);
+            logic [79:0] srt;
+            s.share_data(base);
+            s.pitype = 1 + (fault + sts) % 3;
+            s.sts = sts;
+            s.stc = stc;
+            s.store_clean();
+            srt = s.srt;
+            case (fault)
+              1: if (w > 0) srt[w-1] = ~srt[w-1];
+              2: if (sts > 0) srt[w] = ~srt[w];
+              3: if (sts > 0) srt[field_width(pif)-1] = ~srt[field_width(pif)-1];
+              default: ;
+            endcase
+            s.tuple = (s.tuple & ~tuple_mask(pif)) | pack_tuple(pif, s.guard, s.apptag, srt);
+            s.fault = $sformatf("stored field %0h", srt);
+            list.push_back(s);
+          end
+        end
+      end
+      run_serial(list, 5);
+      report($sformatf("storage tags, %s", format_name(pif)));
+    end
+  endtask
+
+  // Escape values, and values that just miss them
+  task automatic escapes();
+    pi_sector list[$];
+    for (int pif = 0; pif < 3; pif++) begin
+      int sts_choice[3] = '{sts_min(pif), (sts_min(pif) + sts_max(pif)) / 2, sts_max(pif)};
+      for (int pitype = 0; pitype < 4; pitype++) begin
+        for (int pick = 0; pick < 3; pick++) begin
+          for (int kind = 0; kind < 6; kind++) begin
+            pi_sector s = new_sector(pif, 512);
+            logic [79:0] all = low_ones(field_width(pif));
+            logic [15:0] app = 16'hFFFF;
+            logic [79:0] srt = all;
+            s.pitype = pitype;
+            s.sts = sts_choice[pick];
+            s.stc = (s.sts != 0);
+            s.prchk = 3'b111;
+            case (kind)
+              1: srt = ~s.srt & all;
+              2: srt[$urandom_range(0, field_width(pif) - 1)] = 1'b0;
+              3: app = 16'hFFFE;
+              4: app = 16'h7FFF;
+              5: begin
+                s.apptag = 16'hFFFF;
+                app = 16'hFFFF;
+                srt = s.srt;
+              end
+              default: ;
+            endcase
+            s.tuple = pack_tuple(pif, ~s.guard, app, srt);
+            s.fault = $sformatf("escape case %0d, stored app %h field %0h, guard inverted", kind,
+                                app, srt);
+            list.push_back(s);
+          end
+        end
+      end
+    end
+    run_serial(list, 20);
+    report("escapes");
+  endtask
+
+  // Commands whose reference tags cross the wrap, then stored fields that miss it
+  task automatic reference_wrap();
+    pi_sector list[$];
+    for (int pif = 0; pif < 3; pif++) begin
+      int sts_choice[4] = '{sts_min(pif), (sts_min(pif) + sts_max(pif)) / 2, sts_max(pif) - 1,
+                            sts_max(pif)};
+      for (int pick = 0; pick < 4; pick++) begin
+        for (int pitype = 1; pitype < 4; pitype++) begin
+          int sts = sts_choice[pick];
+          logic [79:0] all = low_ones(field_width(pif));
+          logic [79:0] srt = ({$urandom, $urandom, $urandom} & st_mask_of(pif, sts)) |
+              (ref_mask_of(pif, sts) & ~80'd1);
+          pi_sector command[$];
+          for (int i = 0; i < 6; i++) begin
+            pi_sector s = new_sector(pif, (i == 1) ? 4096 : 512);
+            logic [79:0] stored;
+            s.pitype = pitype;
+            s.sts = sts;
+            s.stc = 1'b1;
+            s.srt = (i < 4) ? srt : command[2].srt;
+            stored = s.srt;
+            if (i == 4) begin
+              stored = (command[1].srt + 80'd1) & all;
+              s.fault = $sformatf("stored field %0h carried past the reference tag", stored);
+            end else if (i == 5) begin
+              stored = command[1].srt;
+              s.fault = $sformatf("stored field %0h of the sector before", stored);
+            end else begin
+              s.fault = $sformatf("sector %0d of the command", i);
+            end
+            s.tuple = pack_tuple(pif, s.guard, s.apptag, stored);
+            command.push_back(s);
+            list.push_back(s);
+            if (pitype != 3) srt = srt_next_of(pif, sts, srt);
+          end
+        end
+      end
+    end
+    run_serial(list, 10);
+    report("reference tag wrap");
+  endtask
+
+  // Build one random command of a stream, clean or with a fault per sector
+  function automatic sector_list random_command(int fault_pct);
+    int pif = $urandom_range(0, 2);
+    int pitype = $urandom_range(0, 3);
+    int sts = $urandom_range(sts_min(pif), sts_max(pif));
+    bit stc = (sts != 0) && $urandom_range(0, 1);
+    bit check = $urandom_range(0, 3) != 0;
+    bit [2:0] prchk = 3'($urandom);
+    logic [15:0] apptag = 16'($urandom_range(0, 16'hFFFE));
+    logic [15:0] appmask = $urandom_range(0, 1) ? 16'hFFFF : 16'($urandom);
+    logic [79:0] ref_mask = ref_mask_of(pif, sts);
+    logic [79:0] srt = {$urandom, $urandom, $urandom} & low_ones(field_width(pif));
+    int count = $urandom_range(1, 6);
+    int bytes = $urandom_range(0, 3) == 0 ? 4096 : 512;
+    sector_list list;
+    if ($urandom_range(0, 2) == 0) srt = (srt & ~ref_mask) | ((ref_mask - 80'($urandom_range(0, 3))) & ref_mask);
+    for (int i = 0; i < count; i++) begin
+      pi_sector s = new_sector(pif, bytes);
+      s.pitype = pitype;
+      s.sts = sts;
+      s.stc = stc;
+      s.check = check;
+      s.prchk = prchk;
+      s.apptag = apptag;
+      s.appmask = appmask;
+      s.srt = srt;
+      s.store_clean();
+      if ($urandom_range(0, 99) < fault_pct) begin
+        case ($urandom_range(0, 3))
+          0: begin
+            int k = $urandom_range(0, 8 * tuple_bytes(pif) - 1);
+            s.tuple[k] = ~s.tuple[k];
+            s.fault = $sformatf("tuple bit %0d flipped", k);
+          end
+          1: begin
+            s.tuple = pack_tuple(pif, ~s.guard, 16'hFFFF, s.srt);
+            s.fault = "application tag escape";
+          end
+          2: begin
+            s.tuple = pack_tuple(pif, s.guard, 16'hFFFF, low_ones(field_width(pif)));
+            s.fault = "escape of every type";
+          end
+          default: begin
+            s.tuple = {$urandom, $urandom, $urandom, $urandom};
+            s.fault = "random tuple";
+          end
+        endcase
+      end
+      list.push_back(s);
+      if (pitype != 3) srt = srt_next_of(pif, sts, srt);
+    end
+    return list;
+  endfunction
+
+  // Interleave random commands on every stream
+  task automatic interleaved(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      pi_sector streams[NumStreams][$];
+      for (int n = 0; n < NumStreams; n++) begin
+        int commands = $urandom_range(1, 3);
+        for (int c = 0; c < commands; c++) streams[n] = {streams[n], random_command(30)};
+      end
+      run_streams(streams, $urandom_range(0, 3) * 15);
+      if (r % 10 == 9) report($sformatf("interleaved streams, round %0d", r + 1));
+    end
+  endtask
+
+  // Reset in the middle of sectors, then run clean traffic
+  task automatic reset_mid_sector(int count);
     for (int n = 0; n < count; n++) begin
-      int size_a = ($urandom_range(0, 3) == 0) ? 4096 : 512;
-      int size_b = ($urandom_range(0, 3) == 0) ? 4096 : 512;
-      run_pair(random_checked(size_a), random_checked(size_b), $urandom_range(0, 40));
-      if (n % 50 == 49)
-        $display("  random: %0d pairs, %0d passed, %0d failed", n + 1, passed, failed);
+      pi_sector streams[NumStreams][$];
+      pi_sector list[$];
+      pi_sector s = new_sector($urandom_range(0, 2), 4096);
+      int held = $urandom_range(1, 4);
+      s.store_clean();
+      repeat ($urandom_range(2, 40)) step(s);
+      hold_reset = 1'b1;
+      repeat (held) step($urandom_range(0, 1) ? s : null);
+      hold_reset = 1'b0;
+      step(null);
+      for (int m = 0; m < NumStreams; m++) streams[m] = random_command(30);
+      run_streams(streams, 20);
     end
-  endtask
-
-  // Reset in the middle of a sector, then send a sector at once
-  task automatic reset_mid_sector();
-    sector_t a = random_checked(4096);
-    sector_t b;
-    int stop_after = $urandom_range(3, 40);
-    for (int n = 0; n < stop_after; n++) begin
-      @(posedge clk);
-      #1;
-      check_outputs();
-      drive_beat(a, 0);
-    end
-    rst_n = 1'b0;
-    @(posedge clk);
-    #1;
-    drive_beat(a, 0);
-    for (int n = 0; n < 3; n++) begin
-      @(posedge clk);
-      #1;
-      if (out_valid !== 1'b0 || out_last !== 1'b0 || out_guard_err || out_app_err || out_ref_err) begin
-        $error("outputs active in reset");
-        a.failed = 1'b1;
-      end
-      drive_beat(a, 0);
-    end
-    score(a);
-    b = random_checked(512);
-    rst_n = 1'b1;
-    drive_beat(b, 0);
-    run_pair(b, null, 0);
+    report("reset in mid-sector");
   endtask
 
   initial begin
-    drive_idle();
-    in_reftag  = '0;
-    in_apptag  = '0;
-    in_appmask = '0;
-    in_pitype  = '0;
-    in_prchk   = '0;
-    repeat (4) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
+    $display("[%0t] protection information engine, %0d streams", $time, NumStreams);
+    repeat (4) step(null);
+    hold_reset = 1'b0;
+    step(null);
 
-    $display("known answers");
-    known_answers();
-    $display("check and escape rules");
-    check_rules();
-    $display("random interleaved sectors");
-    random_pairs(400);
-    $display("reset in mid-sector");
-    for (int n = 0; n < 10; n++) reset_mid_sector();
+    guard_references();
+    field_sweep();
+    clean_sweep();
+    bit_flips();
+    storage_tags();
+    escapes();
+    reference_wrap();
+    interleaved(60);
+    reset_mid_sector(8);
 
-    $display("write side: %0d sectors checked, %0d of them failing", write_checked, write_failed);
-    if ((write_checked == 0) || (write_failed == 0)) begin
-      $error("write side checks not reached");
+    $display("[%0t] %0d sectors, %0d of them with an expected error", $time, sector_count,
+             error_sectors);
+    if (error_sectors == 0 || error_sectors == sector_count) begin
+      $error("the sectors never or always expect an error");
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
