@@ -578,6 +578,12 @@ module tb_smb_pi;
               s.prchk = 3'(prchk);
               s.sts = $urandom_range(sts_min(pif), sts_max(pif));
               s.stc = (s.sts != 0) && $urandom_range(0, 1);
+
+              // Type 0 ignores STS, so give it values outside the format's range too
+              if (pitype == 0 && prchk >= 4) begin
+                s.sts = $urandom_range(0, 127);
+                s.stc = $urandom_range(0, 1);
+              end
               case ((prchk + check) % 4)
                 1: foreach (s.data[i]) s.data[i] = 8'h00;
                 2: foreach (s.data[i]) s.data[i] = 8'hFF;
