@@ -1176,7 +1176,8 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - CSTS.CFS set
      - None
      - 30h
-     - Write response
+     - Write response [17:16] and CID [15:0]. The queue ID field holds the command's SQ
+       ID and the tag field is 0.
    * - MSI-X write error
      - Logged only
      - None

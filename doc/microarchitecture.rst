@@ -905,7 +905,8 @@ each), builds the CQE from tail and phase flops per CQ, and writes it. A complet
 that finds its CQ full is held and reads its CQ context again every cycle, so the
 fullness check sees a head at most one cycle old. The CQE is posted and its tag freed
 once its write address has been issued. Write responses are matched in issue order
-through a 16-entry FIFO.
+through a 16-entry FIFO, which keeps the SQ ID and CID of each CQE write rather than
+its tag, because the tag may carry a new command by the time the response returns.
 
 Messages are built in ``smb_cq_irq``, which sees each posted CQE (its vector and
 interrupt enable) and hands the parent a message address and data to write when one

@@ -79,7 +79,7 @@ module smb_cq #(
 
   localparam NCQ = `SMB_NQ;
   localparam WF_W = `SMB_CQE_W + `SMB_STRB_W;
-  localparam BF_W = 1 + `SMB_QID_W + `SMB_TAG_W;
+  localparam BF_W = 1 + `SMB_QID_W + `SMB_CID_W;
   localparam BF_DEPTH = 16;
   localparam BF_PTR_W = 4;
 
@@ -119,6 +119,8 @@ module smb_cq #(
   reg     [              1:0] s2_lane_reg;
   reg     [   `SMB_CQE_W-1:0] s2_cqe_reg;
   reg     [   `SMB_TAG_W-1:0] s2_tag_reg;
+  reg     [   `SMB_QID_W-1:0] s2_sqid_reg;
+  reg     [   `SMB_CID_W-1:0] s2_cid_reg;
   reg     [   `SMB_QID_W-1:0] s2_cqid_reg;
   reg                         s2_ien_reg;
   reg     [   `SMB_VEC_W-1:0] s2_vector_reg;
@@ -275,6 +277,8 @@ module smb_cq #(
       s2_lane_reg   <= entry_addr[5:4];
       s2_cqe_reg    <= cqe;
       s2_tag_reg    <= s1_tag_reg;
+      s2_sqid_reg   <= s1_sqid_reg;
+      s2_cid_reg    <= s1_cid_reg;
       s2_cqid_reg   <= s1_cqid_reg;
       s2_ien_reg    <= cqctx_ien;
       s2_vector_reg <= cqctx_vector;
@@ -330,8 +334,10 @@ module smb_cq #(
   assign w_last = 1'b1;
 
   // Match B responses in issue order
-  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec, {`SMB_TAG_W{1'b0}}}
-      : {1'b0, s2_cqid_reg, s2_tag_reg};
+  // A CQE write keeps its SQ ID and CID rather than its tag, which is freed once the
+  // address is taken and may carry a new command by the time the response returns.
+  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec, {`SMB_CID_W{1'b0}}}
+      : {1'b0, s2_sqid_reg, s2_cid_reg};
 
   smb_fifo #(
       .WIDTH(BF_W),
@@ -361,10 +367,14 @@ module smb_cq #(
 
   always @(posedge clk) begin
     ev_data_reg <= {`SMB_EV_W{1'b0}};
-    ev_data_reg[`SMB_EV_CODE] <= bf_out_data[BF_W-1] ? `SMB_EVC_MSIX_WRITE_ERR : `SMB_EVC_CQE_WRITE_ERR;
-    ev_data_reg[`SMB_EV_QID] <= bf_out_data[`SMB_TAG_W+:`SMB_QID_W];
-    ev_data_reg[`SMB_EV_TAG] <= bf_out_data[`SMB_TAG_W-1:0];
-    ev_data_reg[`SMB_EV_INFO] <= {30'd0, b_resp};
+    ev_data_reg[`SMB_EV_QID] <= bf_out_data[`SMB_CID_W+:`SMB_QID_W];
+    if (bf_out_data[BF_W-1]) begin
+      ev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_MSIX_WRITE_ERR;
+      ev_data_reg[`SMB_EV_INFO] <= {30'd0, b_resp};
+    end else begin
+      ev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_CQE_WRITE_ERR;
+      ev_data_reg[`SMB_EV_INFO] <= {14'd0, b_resp, bf_out_data[`SMB_CID_W-1:0]};
+    end
   end
 
   assign ev_valid = ev_valid_reg;

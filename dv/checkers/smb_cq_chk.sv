@@ -93,6 +93,17 @@ module smb_cq_chk (
   logic                         sendable_past;
   logic                         w_held;
 
+  // Write beats in issue order, for the error-log entry of a failed write
+  typedef struct packed {
+    logic                  msg;
+    logic [`SMB_QID_W-1:0] sqid;
+    logic [`SMB_CID_W-1:0] cid;
+  } wr_rec_t;
+  wr_rec_t wr_q[$];
+  wr_rec_t err_rec;
+  logic    err_due;
+  logic [1:0] err_resp;
+
   // Track open completions and outstanding writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,6 +134,26 @@ module smb_cq_chk (
       sendable_last <= cfg_msix_enable && !cfg_msix_func_mask;
       sendable_past <= sendable_last;
       w_held <= w_valid && !w_ready;
+    end
+  end
+
+  // Take the SQ ID and CID from each CQE beat, and tell a message by its 4 strobed bytes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_q.delete();
+      err_due <= 1'b0;
+    end else begin
+      if (w_valid && w_ready) begin
+        wr_q.push_back('{msg: $countones(w_strb) == 4, sqid: `SMB_QID_W'(w_data[`SMB_CQE_SQID]),
+                         cid: w_data[`SMB_CQE_CID]});
+      end
+      err_due <= 1'b0;
+      if (b_valid && wr_q.size() != 0) begin
+        err_due  <= b_resp[1];
+        err_rec  <= wr_q[0];
+        err_resp <= b_resp;
+        void'(wr_q.pop_front());
+      end
     end
   end
 
@@ -193,6 +224,18 @@ module smb_cq_chk (
   a_pba_set_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
       pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
+
+  // A failed CQE write is logged by SQ ID and CID, since its tag may be in use again
+  a_write_err_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_due |-> ev_valid && (err_rec.msg ?
+      (ev_data[`SMB_EV_CODE] == `SMB_EVC_MSIX_WRITE_ERR) && (ev_data[`SMB_EV_INFO] == {30'd0, err_resp}) :
+      (ev_data[`SMB_EV_CODE] == `SMB_EVC_CQE_WRITE_ERR) && (ev_data[`SMB_EV_QID] == err_rec.sqid)
+      && (ev_data[`SMB_EV_TAG] == '0)
+      && (ev_data[`SMB_EV_INFO] == {14'd0, err_resp, err_rec.cid})));
+
+  a_write_err_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> err_due);
 
   // Idle means nothing outstanding
   a_idle_quiet :

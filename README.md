@@ -394,9 +394,6 @@ Work on the block may land with known issues. These are the ones open now:
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
   that cycle would not be flagged.
-- A CQE write error (event 30h) logs the tag of the command, which may already carry a
-  new command, because a tag is freed once its CQE write is issued. The error also
-  sets CSTS.CFS.
 - The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
   also take the sampled `rst_n` wherever values sampled in reset could fail them, but
   their cover points still count the edge that ends a reset, and none of their checks
