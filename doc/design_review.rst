@@ -258,8 +258,7 @@ the tests found it, and says where a test fails.
      - medium
      - Both bits are registered in the same stage where they enter ``smb_cq``.
      - ``msix_enable_mask`` (both bits changed alone and in one cycle, with PBA bits
-       pending). It fails as a known issue, because a message decided before a mask
-       can reach ``m_axi`` later than the two cycles that the test allows.
+       pending)
    * - P4
      - A ready of the Read intake that took the urgent bit from a register would, in
        the cycle after an urgent record left, offer the reserved context to a normal

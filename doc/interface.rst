@@ -311,13 +311,23 @@ its PBA bit set, and MSI-X is enabled and the function unmasked, the message is 
 and the PBA bit clears. A message is a 4-byte write of the message data to the
 message address.
 
-The block samples ``cfg_msix_enable`` and ``cfg_msix_func_mask`` into registers, so a
-change of either takes effect on the messages that the block decides from two cycles
-after it appears at the port. A message decided before that is still sent. Its write
-address can appear on ``m_axi`` later, because the host port queues it behind the data
-writes granted before it (up to 76 cycles in the test ``msix_enable_mask`` of ``make test``). A host
-that masks a vector must therefore accept a message from it for a short time after the
-mask.
+A message whose vector closes before its write address is shown on ``m_axi`` is
+withdrawn. Its PBA bit is set, and it is sent when the vector opens again. The table
+below gives the last clock edge at which the address of such a message can still be
+first sampled with ``m_axi_awvalid`` high. A message whose address is shown by then is
+sent, and one that is not is held back.
+
+.. list-table:: Messages held back by a closing change
+   :header-rows: 1
+
+   * - Change
+     - Last edge at which a message of a closed vector can first show its address
+   * - ``cfg_msix_enable`` falls or ``cfg_msix_func_mask`` rises, first sampled at
+       edge T
+     - T + 2, for every vector
+   * - A BAR0 write to the MSI-X table sets the vector's mask bit
+     - The edge at which ``s_axi_bvalid`` is first sampled high with that write's
+       response, for that vector only
 
 Firmware registers (APB)
 ------------------------

@@ -924,10 +924,21 @@ this section the MSI-X state is that registered copy, one cycle behind the port.
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
 is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A message read
-can therefore still start in the cycle after MSI-X Enable falls or Function Mask rises
-at the port, and that message is sent. A read started in the first cycle of a quiesce
-is dropped before its write and clears no PBA bit.
+mask or state also blocks it, and waits a cycle while the two disagree. A read started
+in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+
+A message that has been read waits for the write address channel, and it is offered to
+``smb_hif`` only while its vector is open. The vector's mask bit and the MSI-X state are
+sampled every cycle into one open flag, with the vector held one-hot so that the
+sample is a short AND-OR. An address taken by ``smb_hif`` is confirmed in the next
+cycle by holding ``aw_valid`` high, and only then does the write take effect here (the
+W beat, the response FIFO, the post and the tag free). A message whose open flag has
+dropped by then is withdrawn instead, and so is a message that is still waiting when
+its vector closes. A withdrawn message sets its pending bit again, so it is parked in
+the PBA and sent once the vector opens. A table write that sets a mask bit changes the
+flop in the cycle of its response, so a message taken in that cycle is still withdrawn.
+The mask cannot gate the take itself, because a path from the mask port to
+``aw_valid`` does not fit the port budget of the unit.
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
@@ -1015,7 +1026,13 @@ address FIFO are charged at the pick. A grant whose request was withdrawn (a qui
 moves nothing. ``pace_depth`` is sampled into a register, so a new depth takes effect
 one cycle after its write. Two write clients
 (device-to-host data and CQ) are granted round robin on the address channel, and a
-small FIFO of granted clients keeps the data beats in address order. Read data and
+small FIFO of granted clients keeps the data beats in address order. A CQ address is
+taken only while the address FIFO is empty, so it is at the head in the next cycle.
+There it is shown on ``m_axi`` if ``c_aw_valid`` is still high, and otherwise removed
+without being shown. The confirmation enters the order FIFO and the count of
+outstanding writes, and no other address is taken in that cycle. The CQ client keeps
+its turn while it waits for the empty FIFO, and the data client is not granted in that
+time. Read data and
 write responses are registered once and routed by ID. ``idle`` is high when no read
 and no write is outstanding.
 

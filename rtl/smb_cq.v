@@ -130,6 +130,7 @@ module smb_cq #(
   // AW selection
   wire                        sel_msg;
   reg                         aw_pending_reg;
+  reg                         aw_check_reg;
   reg                         aw_sel_msg_reg;
   wire                        aw_fire;
   wire                        msg_fire;
@@ -146,6 +147,7 @@ module smb_cq #(
 
   // Message writes
   wire                        msg_wait;
+  wire                        msg_open;
   wire                        post_room;
   wire    [   `SMB_VEC_W-1:0] msg_vec;
   wire    [             63:0] msg_addr;
@@ -256,7 +258,7 @@ module smb_cq #(
     end
   end
 
-  // Hold the entry until its AW is taken
+  // Hold the entry until its AW is confirmed
   assign s2_drop_now = s2_valid_reg && (s2_drop_reg || qsc_stop);
   assign s2_fire = aw_fire && !sel_msg;
 
@@ -287,11 +289,16 @@ module smb_cq #(
 
   // Choose the next AW
   // A request that was offered and not taken keeps its place, so the address never changes
-  // under a raised valid. Only a rising qsc_stop withdraws it.
-  assign sel_msg = aw_pending_reg ? aw_sel_msg_reg : msg_wait;
+  // under a raised valid. A rising qsc_stop withdraws it, and so does a message whose
+  // vector closes.
+  assign sel_msg = (aw_pending_reg || aw_check_reg) ? aw_sel_msg_reg : msg_wait;
   assign aw_valid = rst_n && !qsc_stop && wf_in_ready && bf_in_ready
-      && (sel_msg || (s2_valid_reg && !s2_drop_reg && post_room));
-  assign aw_fire = aw_valid && aw_ready;
+      && (sel_msg ? (msg_wait && msg_open) : (s2_valid_reg && !s2_drop_reg && post_room));
+
+  // Confirm a taken AW in the next cycle
+  // smb_hif shows the address only if aw_valid is still high then, so the write takes
+  // effect here at the confirmation. A dropped valid withdraws it.
+  assign aw_fire = aw_check_reg && aw_valid;
   assign msg_fire = aw_fire && sel_msg;
   assign aw_id = `SMB_ID_CQ;
   assign aw_addr = sel_msg ? {msg_addr[63:6], 6'b000000} : s2_addr_reg;
@@ -300,9 +307,11 @@ module smb_cq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_pending_reg <= 1'b0;
+      aw_check_reg   <= 1'b0;
       aw_sel_msg_reg <= 1'b0;
     end else begin
-      aw_pending_reg <= aw_valid && !aw_ready;
+      aw_pending_reg <= aw_valid && !aw_ready && !aw_check_reg;
+      aw_check_reg   <= aw_valid && aw_ready;
       aw_sel_msg_reg <= sel_msg;
     end
   end
@@ -419,6 +428,7 @@ module smb_cq #(
       .post_vector       (s2_vector_reg),
       .post_room         (post_room),
       .msg_wait          (msg_wait),
+      .msg_open          (msg_open),
       .msg_fire          (msg_fire),
       .msg_vec           (msg_vec),
       .msg_addr          (msg_addr),

@@ -25,6 +25,7 @@ module smb_cq_irq #(
 
     // Message write
     output wire                  msg_wait,
+    output wire                  msg_open,
     input  wire                  msg_fire,
     output wire [`SMB_VEC_W-1:0] msg_vec,
     output wire [          63:0] msg_addr,
@@ -91,6 +92,9 @@ module smb_cq_irq #(
   wire                     take_bitmap;
   wire                     send_start;
   wire    [`SMB_VEC_W-1:0] start_vec;
+  reg     [ `SMB_NVEC-1:0] msg_hot_reg;
+  reg                      msg_open_reg;
+  wire                     msg_withdraw;
 
   // Coalescing
   reg     [    TICK_W-1:0] tick_count_reg;
@@ -260,6 +264,22 @@ module smb_cq_irq #(
     end
   end
 
+  // Withdraw a waiting message whose vector closed
+  // The mask is sampled every cycle, so a message that the host port took in the cycle of
+  // the table write response is still withdrawn in its confirmation cycle. A withdrawn
+  // message goes back to its pending bit, which parks it in the PBA while the vector
+  // stays closed.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg_open_reg <= 1'b0;
+    end else begin
+      msg_open_reg <= sendable && !(|(msix_mask & msg_hot_reg));
+    end
+  end
+
+  assign msg_open = msg_open_reg;
+  assign msg_withdraw = (send_state_reg == SEND_WAIT) && !qsc_stop && !msg_open_reg;
+
   // Update pending interrupts
   always @(*) begin
     irq_pending_next = irq_pending_reg;
@@ -271,6 +291,9 @@ module smb_cq_irq #(
     end
     if (msg_fire) begin
       irq_pending_next[msg_vec_reg] = 1'b0;
+    end
+    if (msg_withdraw) begin
+      irq_pending_next[msg_vec_reg] = 1'b1;
     end
     irq_pending_next = irq_pending_next | irq_due;
   end
@@ -320,7 +343,7 @@ module smb_cq_irq #(
         SEND_WAIT: begin
           if (qsc_stop) begin
             send_state_reg <= SEND_IDLE;
-          end else if (msg_fire) begin
+          end else if (msg_fire || msg_withdraw) begin
             send_state_reg <= SEND_GAP;
           end
         end
@@ -334,6 +357,7 @@ module smb_cq_irq #(
   always @(posedge clk) begin
     if (send_start) begin
       msg_vec_reg <= start_vec;
+      msg_hot_reg <= take_bitmap ? send_grant : ({{(`SMB_NVEC - 1) {1'b0}}, 1'b1} << mq_out_data);
     end
     if (send_state_reg == SEND_READ) begin
       msg_addr_reg <= msix_rd_addr;

@@ -357,10 +357,14 @@ module smb_hif (
 
   // Refuse new bursts while quiescing. A client withdraws an unsent address then, since
   // its burst has not started.
-  wire aw_open = rst_n && cfg_bus_master_en && !qsc_stop && aw_fifo_in_ready && order_in_ready;
+  reg cq_check_reg;
+  wire aw_open = rst_n && cfg_bus_master_en && !qsc_stop && aw_fifo_in_ready && order_in_ready
+      && !cq_check_reg;
   wire aw_rr_valid;
   wire [1:0] aw_rr_grant;
   wire aw_rr_idx;
+
+  wire aw_take;
 
   smb_rr_pick #(
       .N    (2),
@@ -369,13 +373,33 @@ module smb_hif (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        ({c_aw_valid, d_aw_valid}),
-      .advance    (aw_open),
+      .advance    (aw_take),
       .grant_valid(aw_rr_valid),
       .grant      (aw_rr_grant),
       .grant_idx  (aw_rr_idx)
   );
 
-  wire aw_take = aw_open && aw_rr_valid;
+  // Take a CQ address only into an empty address FIFO
+  // It is then at the head in the next cycle, so a message is never queued behind a data
+  // write where its vector could close unseen. The CQ client keeps its turn while it waits.
+  wire aw_cq_wait = aw_rr_grant[1] && aw_fifo_out_valid;
+  assign aw_take = aw_open && aw_rr_valid && !aw_cq_wait;
+
+  // Check a CQ address in the cycle after it is taken
+  // smb_cq confirms it by holding c_aw_valid, or withdraws it by dropping c_aw_valid, and a
+  // withdrawn address is removed from the head without being shown. No other address is
+  // taken in that cycle, so the confirmation is the only entry of the order FIFO.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_check_reg <= 1'b0;
+    end else begin
+      cq_check_reg <= aw_take && aw_rr_grant[1];
+    end
+  end
+
+  wire cq_confirm = cq_check_reg && c_aw_valid;
+  wire cq_cancel = cq_check_reg && !c_aw_valid;
+  wire order_push = (aw_take && !aw_rr_grant[1]) || cq_confirm;
   assign d_aw_ready = aw_take && aw_rr_grant[0];
   assign c_aw_ready = aw_take && aw_rr_grant[1];
 
@@ -409,8 +433,8 @@ module smb_hif (
     end
   end
 
-  assign m_axi_awvalid = rst_n && aw_fifo_out_valid && (bme_reg || aw_shown_reg);
-  assign aw_out_ready = m_axi_awvalid && m_axi_awready;
+  assign m_axi_awvalid = rst_n && aw_fifo_out_valid && (bme_reg || aw_shown_reg) && !cq_cancel;
+  assign aw_out_ready = (m_axi_awvalid && m_axi_awready) || cq_cancel;
   assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_fifo_out_data;
   assign m_axi_awsize = AXI_SIZE_64;
   assign m_axi_awburst = AXI_BURST_INCR;
@@ -435,9 +459,9 @@ module smb_hif (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (aw_take),
+      .in_valid (order_push),
       .in_ready (order_in_ready),
-      .in_data  (aw_rr_grant[1]),
+      .in_data  (cq_confirm),
       .out_valid(order_out_valid),
       .out_ready(w_take && w_pick_last),
       .out_data (order_client),
@@ -511,7 +535,7 @@ module smb_hif (
   reg [OUT_W-1:0] writes_out_reg;
   wire read_start = |ar_take;
   wire read_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  wire write_start = aw_take;
+  wire write_start = order_push;
   wire write_end = m_axi_bvalid && m_axi_bready;
 
   always @(posedge clk) begin

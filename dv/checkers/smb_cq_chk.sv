@@ -75,7 +75,13 @@ module smb_cq_chk (
     // Status
     input wire                 ev_valid,
     input wire [`SMB_EV_W-1:0] ev_data,
-    input wire                 idle
+    input wire                 idle,
+
+    // Address choice and confirmation inside the unit
+    input wire                  sel_msg,
+    input wire [`SMB_VEC_W-1:0] msg_vec,
+    input wire                  aw_check_reg,
+    input wire                  aw_fire
 );
 
   logic        [ `SMB_NTAG-1:0] tag_open;
@@ -91,7 +97,10 @@ module smb_cq_chk (
   logic        [ `SMB_NVEC-1:0] mask_past;
   logic                         sendable_last;
   logic                         sendable_past;
+  logic                         sendable_old;
   logic                         w_held;
+  logic                         msg_closed;
+  logic                         port_open;
 
   // Write beats in issue order, for the error-log entry of a failed write
   typedef struct packed {
@@ -116,7 +125,7 @@ module smb_cq_chk (
     end else begin
       if (tag_free_valid) tag_open[tag_free_tag] <= 1'b0;
       if (cpl_valid && cpl_ready) tag_open[cpl_tag] <= 1'b1;
-      writes_out   <= writes_out + 6'(aw_valid && aw_ready) - 6'(b_valid);
+      writes_out   <= writes_out + 6'(aw_fire) - 6'(b_valid);
       ctx_rd_past  <= cqctx_rd_en;
       ctx_qid_past <= cqctx_rd_qid;
       if (ctx_rd_past) begin
@@ -128,11 +137,12 @@ module smb_cq_chk (
             - ((msix_rd_en && (32'(msix_rd_vec) == v) && (owed[v] != 0)) ? 1 : 0);
       end
       if (qsc_clear) owed <= '{default: 0};
-      aw_held <= aw_valid && !aw_ready;
+      aw_held <= aw_valid && !aw_ready && !aw_check_reg;
       mask_past <= msix_mask;
       // The unit registers the MSI-X bits on entry, so its send decision is two cycles behind
       sendable_last <= cfg_msix_enable && !cfg_msix_func_mask;
       sendable_past <= sendable_last;
+      sendable_old <= sendable_past;
       w_held <= w_valid && !w_ready;
     end
   end
@@ -175,10 +185,14 @@ module smb_cq_chk (
   // The disable reads rst_n after the edge, so it does not cover the edge that ends a
   // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
 
+  // A message may be withdrawn once its vector is closed as the unit sees it
+  assign msg_closed = !sendable_last || msix_mask[msg_vec];
+  assign port_open  = cfg_msix_enable && !cfg_msix_func_mask;
+
   // AXI write rules
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && aw_held && !qsc_stop |-> aw_valid && $stable(
+      rst_n && aw_held && !qsc_stop && !(sel_msg && msg_closed) |-> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id
@@ -220,6 +234,18 @@ module smb_cq_chk (
 
   a_msix_not_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) msix_rd_en |-> !$past(qsc_stop));
+
+  // The host port shows a confirmed address in the cycle of its confirmation. A message
+  // confirmed with its mask bit set in the cycle before, or with the port bits closed
+  // through the last four cycles, would reach m_axi later than the masking rule allows.
+  a_msix_aw_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && sel_msg |-> !mask_past[msg_vec]
+      && (port_open || sendable_last || sendable_past || sendable_old));
+
+  // A taken address is confirmed or withdrawn in the next cycle, never taken twice
+  a_aw_check :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_check_reg |-> !aw_ready);
 
   a_pba_set_masked :
   assert property (@(posedge clk) disable iff (!rst_n)

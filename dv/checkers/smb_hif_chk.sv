@@ -174,6 +174,17 @@ module smb_hif_chk (
   a_stop_aw :
   assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d_aw_ready && !c_aw_ready);
 
+  // A CQE or message address is shown on m_axi in the cycle after it is taken if smb_cq
+  // still holds its valid then, and is never shown otherwise
+  a_cq_aw_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_aw_valid && c_aw_ready |=> (m_axi_awvalid == c_aw_valid) && (!c_aw_valid || (
+      m_axi_awid == $past(
+      c_aw_id
+  )) && (m_axi_awaddr == $past(
+      c_aw_addr
+  ))));
+
   // One grant a cycle, and an urgent fetch goes first
   a_one_ar :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -279,6 +290,7 @@ module smb_hif_chk (
   int writes_out;
   int w_count;
   int aw_len_q[$];
+  bit c_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -288,6 +300,7 @@ module smb_hif_chk (
       writes_out = 0;
       w_count = 0;
       aw_len_q.delete();
+      c_taken = 0;
     end else begin
       if (idle) begin
         a_idle_reads : assert (reads_out == 0);
@@ -312,10 +325,12 @@ module smb_hif_chk (
       // Idle only with nothing outstanding
       if (charge != 0) reads_out++;
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_out--;
-      if ((d_aw_valid && d_aw_ready) || (c_aw_valid && c_aw_ready)) begin
+      // A CQ address counts once it is confirmed in the cycle after its take
+      if ((d_aw_valid && d_aw_ready) || (c_taken && c_aw_valid)) begin
         writes_out++;
         aw_len_q.push_back((d_aw_valid && d_aw_ready) ? int'(d_aw_len) : int'(c_aw_len));
       end
+      c_taken = c_aw_valid && c_aw_ready;
       if (m_axi_bvalid && m_axi_bready) writes_out--;
       a_no_read_underflow : assert (reads_out >= 0);
       a_no_write_underflow : assert (writes_out >= 0);

@@ -398,10 +398,3 @@ Work on the block may land with known issues. These are the ones open now:
   also take the sampled `rst_n` wherever values sampled in reset could fail them, but
   their cover points still count the edge that ends a reset, and none of their checks
   runs at the edge that starts one, where the block still works normally.
-- `msix_enable_mask` fails (`dv/known_issues.list`). It expects no MSI-X message on
-  `m_axi` later than two cycles after MSI-X Enable, Function Mask or the vector's mask
-  closed the vector, and sees messages 3 to 76 cycles after. These are messages that
-  the block decided before the change took effect and that waited in the host port
-  behind earlier data writes. The interface specification (MSI-X table and PBA) now
-  describes this, so a host must accept such a message for a short time after a mask,
-  but the test keeps the stricter rule.
