@@ -190,6 +190,10 @@ flops. Fetching is stopped during the clear, and the admin registers are static 
 the controller is enabled. Context parity is worked out when a queue operation is
 accepted, ahead of the RAM writes.
 
+The per-queue flags are vectors of 129 bits. A queue number above 128 reads the bit of
+queue 128, so no index passes the end of its vector. Each such read either takes a
+number that cannot exceed 128 or is qualified by the range check of its number.
+
 Every output of ``smb_qctx`` is driven from a register, so no input port reaches an
 output in the same cycle. ``qop_ready`` is gated by a run flop that is cleared in
 reset and set in the first cycle after it, so it stays low from the second cycle of a

@@ -128,6 +128,16 @@ module smb_qctx (
 
   integer rq;
 
+  // Read the bit of one queue
+  // Rows past the last queue fold onto it, so the index always stays inside the vector.
+  function row_bit;
+    input [NQ-1:0] bits;
+    input [QW-1:0] row;
+    begin
+      row_bit = row[QW-1] ? bits[NQ-1] : bits[{1'b0, row[QW-2:0]}];
+    end
+  endfunction
+
   // Pack an error-log record
   function [EW-1:0] event_record;
     input [7:0] code;
@@ -306,6 +316,8 @@ module smb_qctx (
     end
   end
 
+  wire check_open = row_bit(sq_created, check_qid) && !row_bit(sq_deleting, check_qid) && !halt_reg;
+
   smb_qctx_pick u_pick (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -330,7 +342,7 @@ module smb_qctx (
       .check_qid         (check_qid),
       .check_cqid        (check_cqid),
       .check_cq_hot      (check_cq_hot),
-      .check_open        (sq_created[check_qid] && !sq_deleting[check_qid] && !halt_reg),
+      .check_open        (check_open),
       .check_cq_free     (check_cq_free),
       .tag_avail         (tag_avail),
       .admin_inflight    (admin_inflight),

@@ -63,6 +63,16 @@ module smb_qctx_doorbell (
   localparam SIZE_RAM_W = SW + 1;
   localparam [QW-1:0] LAST_QID = NQ - 1;
 
+  // Read the bit of one queue
+  // Rows past the last queue fold onto it, so the index always stays inside the vector.
+  function row_bit;
+    input [NQ-1:0] bits;
+    input [QW-1:0] row;
+    begin
+      row_bit = row[QW-1] ? bits[NQ-1] : bits[{1'b0, row[QW-2:0]}];
+    end
+  endfunction
+
   integer                  dq;
 
   // Doorbell stages
@@ -191,10 +201,11 @@ module smb_qctx_doorbell (
       (admin_load && (db0_row == {QW{1'b0}}));
   wire db0_head_ahead = db_cq_apply && (db2_qid_reg == db0_row);
 
+  wire [PW-1:0] db0_head_row = db0_row[QW-1] ? cq_head_row[NQ-1] : cq_head_row[{1'b0, db0_row[QW-2:0]}];
+
   always @(posedge clk) begin
     if (db0_valid_reg) begin
-      db1_head_reg <= db0_head_clear ? {PW{1'b0}} : db0_head_ahead ? db2_value_reg :
-          cq_head_row[db0_row];
+      db1_head_reg <= db0_head_clear ? {PW{1'b0}} : db0_head_ahead ? db2_value_reg : db0_head_row;
     end
   end
 
@@ -217,7 +228,9 @@ module smb_qctx_doorbell (
   wire [SW-1:0] db1_size = db1_admin ? (db1_cq_reg ? admin_cq_size : admin_sq_size) :
       size_ram_rd_data[SW-1:0];
   wire db1_parity = db1_qid_ok && !db1_admin && db1_written && (^size_ram_rd_data);
-  wire db1_created = db1_qid_ok && (db1_cq_reg ? cq_created[db1_row] : sq_created[db1_row]);
+  wire db1_cq_created = row_bit(cq_created, db1_row);
+  wire db1_sq_created = row_bit(sq_created, db1_row);
+  wire db1_created = db1_qid_ok && (db1_cq_reg ? db1_cq_created : db1_sq_created);
   wire db1_in_range = (db1_value_reg[15:SW] == 2'b00) && (db1_value_reg[SW-1:0] <= db1_size);
   wire [SW-1:0] db1_entries = db1_size + 1'b1;
   wire [SW-1:0] db1_value = db1_value_reg[PW-1:0];

@@ -58,6 +58,16 @@ module smb_qctx_qop (
   localparam SW = `SMB_QSIZE_W;
   localparam [QW-1:0] LAST_QID = NQ - 1;
 
+  // Read the bit of one queue
+  // Rows past the last queue fold onto it, so the index always stays inside the vector.
+  function row_bit;
+    input [NQ-1:0] bits;
+    input [QW-1:0] row;
+    begin
+      row_bit = row[QW-1] ? bits[NQ-1] : bits[{1'b0, row[QW-2:0]}];
+    end
+  endfunction
+
   // The SQ stays marked deleting for a few cycles before the in-flight count is
   // trusted, so that picks already in the arbiter and reservations not yet
   // counted by smb_ctag have settled.
@@ -99,9 +109,9 @@ module smb_qctx_qop (
 
   wire                      io_qid = (qid_reg != {QW{1'b0}}) && (qid_reg <= LAST_QID);
   wire                      io_cqid = (cqid_reg != {QW{1'b0}}) && (cqid_reg <= LAST_QID);
-  wire                      sq_exists = io_qid && sq_created[qid_reg];
-  wire                      cq_exists = io_qid && cq_created[qid_reg];
-  wire                      bound_cq_exists = io_cqid && cq_created[cqid_reg];
+  wire                      sq_exists = io_qid && row_bit(sq_created, qid_reg);
+  wire                      cq_exists = io_qid && row_bit(cq_created, qid_reg);
+  wire                      bound_cq_exists = io_cqid && row_bit(cq_created, cqid_reg);
 
   // Find an SQ still bound to the CQ
   always @(*) begin
@@ -171,7 +181,7 @@ module smb_qctx_qop (
       drained_reg <= 1'b0;
     end else begin
       drained_reg <= (state_reg == QOP_DEL_WAIT) && (settle_reg == 3'd0) &&
-          !sq_inflight_nz[qid_reg] && !sq_masked[qid_reg] && !drained_reg;
+          !row_bit(sq_inflight_nz, qid_reg) && !row_bit(sq_masked, qid_reg) && !drained_reg;
     end
   end
 
