@@ -150,7 +150,8 @@ synthesizes to about 98,000 cells and is placed and routed at full size.
      - The merge of the error-log sources
 
 ``smb_qctx`` itself keeps the admin pair, the quiesce clear and admin load one cycle
-late, the urgent-class flag, and the halt after a context parity error. It wires the
+late, the urgent-class flag, the halt after a context parity error, and the run flop
+that gates the readies in reset. It wires the
 modules by name and reads the free count of a picked SQ's CQ for the pick pipeline.
 
 A doorbell is registered as it arrives, and in that cycle its queue number is decoded

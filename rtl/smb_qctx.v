@@ -244,9 +244,20 @@ module smb_qctx (
     end
   end
 
+  // Hold the readies low from the second cycle of a reset through the first cycle after it
+  reg run_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
   smb_qctx_qop u_qop (
       .clk            (clk),
       .rst_n          (rst_n),
+      .run            (run_reg),
       .admin_load     (load_reg),
       .qop_valid      (qop_valid),
       .qop_ready      (qop_ready),

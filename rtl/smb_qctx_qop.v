@@ -5,6 +5,7 @@
 module smb_qctx_qop (
     input wire clk,
     input wire rst_n,
+    input wire run,
     input wire admin_load,
 
     // Firmware request
@@ -185,16 +186,6 @@ module smb_qctx_qop (
     end
   end
 
-  // Accept requests from the cycle after reset
-  reg run_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      run_reg <= 1'b0;
-    end else begin
-      run_reg <= 1'b1;
-    end
-  end
-
   // Step through the operation
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,7 +266,7 @@ module smb_qctx_qop (
     end
   end
 
-  assign qop_ready       = run_reg && (state_reg == QOP_IDLE);
+  assign qop_ready       = run && (state_reg == QOP_IDLE);
   assign qop_done_valid  = done_reg;
   assign qop_done_status = status_reg;
   assign sqdel_valid     = (state_reg == QOP_DEL_REQ);
