@@ -185,8 +185,9 @@ module smb_cq_chk (
   // The disable reads rst_n after the edge, so it does not cover the edge that ends a
   // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
 
-  // A message may be withdrawn once its vector is closed as the unit sees it
-  assign msg_closed = !sendable_last || msix_mask[msg_vec];
+  // A message may be withdrawn once its vector is closed as the unit sees it, with the
+  // mask one cycle and the port bits two cycles behind
+  assign msg_closed = !sendable_past || mask_past[msg_vec];
   assign port_open  = cfg_msix_enable && !cfg_msix_func_mask;
 
   // AXI write rules
