@@ -312,10 +312,11 @@ and the PBA bit clears. A message is a 4-byte write of the message data to the
 message address.
 
 A message whose vector closes before its write address is shown on ``m_axi`` is
-withdrawn. Its PBA bit is set, and it is sent when the vector opens again. The table
-below gives the last clock edge at which the address of such a message can still be
-first sampled with ``m_axi_awvalid`` high. A message whose address is shown by then is
-sent, and one that is not is held back.
+withdrawn. It stays pending, so its PBA bit is set while the vector is closed, and it
+is sent when the vector opens again. The table below gives the last clock edge at
+which the address of such a message can still be first sampled with ``m_axi_awvalid``
+high. A message whose address is shown by then is sent, and one that is not is held
+back.
 
 .. list-table:: Messages held back by a closing change
    :header-rows: 1
