@@ -47,7 +47,7 @@ This README describes release 1.0 of the block. On the RTL of this release:
 | `make formal` | Every proof passes except the listed 8-entry staging proof. |
 | `make mutants` | 21 killed, 6 proved equivalent and 1 waived, with M15 and M28 not built because their lines had moved. With their rows moved, a run of those two killed M15 and left M28 waived: 22, 6 and 2 in all, none survived. |
 | `make coverage` | 99.5% of lines and 98.0% of branches, every unit over its goal, 21 of 21 cover points, 261 of 262 covergroup bins (the one missed is unreachable). |
-| `make test` | 107 of 108 simulations pass. `msix_enable_mask` fails and is listed below. |
+| `make test` | All 108 simulations pass. |
 | `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 40.6 ps. |
 | `make pnr` | All 13 designs route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. |
 | Equivalence | Every routed netlist is proved equal to its RTL. |
