@@ -177,7 +177,8 @@ synthesizes to about 98,000 cells and is placed and routed at full size.
      - The merge of the error-log sources
 
 ``smb_qctx`` itself keeps the admin pair, the quiesce clear and admin load one cycle
-late, the urgent-class flag, and the halt after a context parity error. It wires the
+late, the urgent-class flag, the halt after a context parity error, and the run flop
+that gates the readies in reset. It wires the
 modules by name and reads the free count of a picked SQ's CQ for the pick pipeline.
 
 A doorbell is registered as it arrives, and in that cycle its queue number is decoded
@@ -216,6 +217,10 @@ queue load take effect one cycle after they arrive, because each reaches thousan
 flops. Fetching is stopped during the clear, and the admin registers are static while
 the controller is enabled. Context parity is worked out when a queue operation is
 accepted, ahead of the RAM writes.
+
+The per-queue flags are vectors of 129 bits. A queue number above 128 reads the bit of
+queue 128, so no index passes the end of its vector. Each such read either takes a
+number that cannot exceed 128 or is qualified by the range check of its number.
 
 Every output of ``smb_qctx`` is driven from a register, so no input port reaches an
 output in the same cycle. ``qop_ready`` is gated by a run flop that is cleared in
@@ -1159,7 +1164,8 @@ each), builds the CQE from tail and phase flops per CQ, and writes it. A complet
 that finds its CQ full is held and reads its CQ context again every cycle, so the
 fullness check sees a head at most one cycle old. The CQE is posted and its tag freed
 once its write address has been issued. Write responses are matched in issue order
-through a 16-entry FIFO.
+through a 16-entry FIFO, which keeps the SQ ID and CID of each CQE write rather than
+its tag, because the tag may carry a new command by the time the response returns.
 
 Messages are built in ``smb_cq_irq``, which sees each posted CQE (its vector and
 interrupt enable) and hands the parent a message address and data to write when one
@@ -1177,10 +1183,21 @@ this section the MSI-X state is that registered copy, one cycle behind the port.
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
 is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A message read
-can therefore still start in the cycle after MSI-X Enable falls or Function Mask rises
-at the port, and that message is sent. A read started in the first cycle of a quiesce
-is dropped before its write and clears no PBA bit.
+mask or state also blocks it, and waits a cycle while the two disagree. A read started
+in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+
+A message that has been read waits for the write address channel, and it is offered to
+``smb_hif`` only while its vector is open. The vector's mask bit and the MSI-X state are
+sampled every cycle into one open flag, with the vector held one-hot so that the
+sample is a short AND-OR. An address taken by ``smb_hif`` is confirmed in the next
+cycle by holding ``aw_valid`` high, and only then does the write take effect here (the
+W beat, the response FIFO, the post and the tag free). A message whose open flag has
+dropped by then is withdrawn instead, and so is a message that is still waiting when
+its vector closes. A withdrawn message sets its pending bit again, so it is parked in
+the PBA and sent once the vector opens. A table write that sets a mask bit changes the
+flop in the cycle of its response, so a message taken in that cycle is still withdrawn.
+The mask cannot gate the take itself, because a path from the mask port to
+``aw_valid`` does not fit the port budget of the unit.
 
 Completions pass through this single path, not through per-CQ pending lists, so a
 held completion would stop every CQ. The CQ entry reservation made at fetch keeps it
@@ -1268,7 +1285,13 @@ address FIFO are charged at the pick. A grant whose request was withdrawn (a qui
 moves nothing. ``pace_depth`` is sampled into a register, so a new depth takes effect
 one cycle after its write. Two write clients
 (device-to-host data and CQ) are granted round robin on the address channel, and a
-small FIFO of granted clients keeps the data beats in address order. Read data and
+small FIFO of granted clients keeps the data beats in address order. A CQ address is
+taken only while the address FIFO is empty, so it is at the head in the next cycle.
+There it is shown on ``m_axi`` if ``c_aw_valid`` is still high, and otherwise removed
+without being shown. The confirmation enters the order FIFO and the count of
+outstanding writes, and no other address is taken in that cycle. The CQ client keeps
+its turn while it waits for the empty FIFO, and the data client is not granted in that
+time. Read data and
 write responses are registered once and routed by ID. ``idle`` is high when no read
 and no write is outstanding.
 

@@ -79,7 +79,7 @@ module smb_cq #(
 
   localparam NCQ = `SMB_NQ;
   localparam WF_W = `SMB_CQE_W + `SMB_STRB_W;
-  localparam BF_W = 1 + `SMB_QID_W + `SMB_TAG_W;
+  localparam BF_W = 1 + `SMB_QID_W + `SMB_CID_W;
   localparam BF_DEPTH = 16;
   localparam BF_PTR_W = 4;
 
@@ -119,6 +119,8 @@ module smb_cq #(
   reg     [              1:0] s2_lane_reg;
   reg     [   `SMB_CQE_W-1:0] s2_cqe_reg;
   reg     [   `SMB_TAG_W-1:0] s2_tag_reg;
+  reg     [   `SMB_QID_W-1:0] s2_sqid_reg;
+  reg     [   `SMB_CID_W-1:0] s2_cid_reg;
   reg     [   `SMB_QID_W-1:0] s2_cqid_reg;
   reg                         s2_ien_reg;
   reg     [   `SMB_VEC_W-1:0] s2_vector_reg;
@@ -128,6 +130,7 @@ module smb_cq #(
   // AW selection
   wire                        sel_msg;
   reg                         aw_pending_reg;
+  reg                         aw_check_reg;
   reg                         aw_sel_msg_reg;
   wire                        aw_fire;
   wire                        msg_fire;
@@ -144,6 +147,7 @@ module smb_cq #(
 
   // Message writes
   wire                        msg_wait;
+  wire                        msg_open;
   wire                        post_room;
   wire    [   `SMB_VEC_W-1:0] msg_vec;
   wire    [             63:0] msg_addr;
@@ -254,7 +258,7 @@ module smb_cq #(
     end
   end
 
-  // Hold the entry until its AW is taken
+  // Hold the entry until its AW is confirmed
   assign s2_drop_now = s2_valid_reg && (s2_drop_reg || qsc_stop);
   assign s2_fire = aw_fire && !sel_msg;
 
@@ -275,6 +279,8 @@ module smb_cq #(
       s2_lane_reg   <= entry_addr[5:4];
       s2_cqe_reg    <= cqe;
       s2_tag_reg    <= s1_tag_reg;
+      s2_sqid_reg   <= s1_sqid_reg;
+      s2_cid_reg    <= s1_cid_reg;
       s2_cqid_reg   <= s1_cqid_reg;
       s2_ien_reg    <= cqctx_ien;
       s2_vector_reg <= cqctx_vector;
@@ -283,11 +289,16 @@ module smb_cq #(
 
   // Choose the next AW
   // A request that was offered and not taken keeps its place, so the address never changes
-  // under a raised valid. Only a rising qsc_stop withdraws it.
-  assign sel_msg = aw_pending_reg ? aw_sel_msg_reg : msg_wait;
+  // under a raised valid. A rising qsc_stop withdraws it, and so does a message whose
+  // vector closes.
+  assign sel_msg = (aw_pending_reg || aw_check_reg) ? aw_sel_msg_reg : msg_wait;
   assign aw_valid = rst_n && !qsc_stop && wf_in_ready && bf_in_ready
-      && (sel_msg || (s2_valid_reg && !s2_drop_reg && post_room));
-  assign aw_fire = aw_valid && aw_ready;
+      && (sel_msg ? (msg_wait && msg_open) : (s2_valid_reg && !s2_drop_reg && post_room));
+
+  // Confirm a taken AW in the next cycle
+  // smb_hif shows the address only if aw_valid is still high then, so the write takes
+  // effect here at the confirmation. A dropped valid withdraws it.
+  assign aw_fire = aw_check_reg && aw_valid;
   assign msg_fire = aw_fire && sel_msg;
   assign aw_id = `SMB_ID_CQ;
   assign aw_addr = sel_msg ? {msg_addr[63:6], 6'b000000} : s2_addr_reg;
@@ -296,9 +307,11 @@ module smb_cq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_pending_reg <= 1'b0;
+      aw_check_reg   <= 1'b0;
       aw_sel_msg_reg <= 1'b0;
     end else begin
-      aw_pending_reg <= aw_valid && !aw_ready;
+      aw_pending_reg <= aw_valid && !aw_ready && !aw_check_reg;
+      aw_check_reg   <= aw_valid && aw_ready;
       aw_sel_msg_reg <= sel_msg;
     end
   end
@@ -330,8 +343,10 @@ module smb_cq #(
   assign w_last = 1'b1;
 
   // Match B responses in issue order
-  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec, {`SMB_TAG_W{1'b0}}}
-      : {1'b0, s2_cqid_reg, s2_tag_reg};
+  // A CQE write keeps its SQ ID and CID rather than its tag, which is freed once the
+  // address is taken and may carry a new command by the time the response returns.
+  assign bf_in_data = sel_msg ? {1'b1, {(`SMB_QID_W - `SMB_VEC_W) {1'b0}}, msg_vec, {`SMB_CID_W{1'b0}}}
+      : {1'b0, s2_sqid_reg, s2_cid_reg};
 
   smb_fifo #(
       .WIDTH(BF_W),
@@ -361,10 +376,14 @@ module smb_cq #(
 
   always @(posedge clk) begin
     ev_data_reg <= {`SMB_EV_W{1'b0}};
-    ev_data_reg[`SMB_EV_CODE] <= bf_out_data[BF_W-1] ? `SMB_EVC_MSIX_WRITE_ERR : `SMB_EVC_CQE_WRITE_ERR;
-    ev_data_reg[`SMB_EV_QID] <= bf_out_data[`SMB_TAG_W+:`SMB_QID_W];
-    ev_data_reg[`SMB_EV_TAG] <= bf_out_data[`SMB_TAG_W-1:0];
-    ev_data_reg[`SMB_EV_INFO] <= {30'd0, b_resp};
+    ev_data_reg[`SMB_EV_QID] <= bf_out_data[`SMB_CID_W+:`SMB_QID_W];
+    if (bf_out_data[BF_W-1]) begin
+      ev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_MSIX_WRITE_ERR;
+      ev_data_reg[`SMB_EV_INFO] <= {30'd0, b_resp};
+    end else begin
+      ev_data_reg[`SMB_EV_CODE] <= `SMB_EVC_CQE_WRITE_ERR;
+      ev_data_reg[`SMB_EV_INFO] <= {14'd0, b_resp, bf_out_data[`SMB_CID_W-1:0]};
+    end
   end
 
   assign ev_valid = ev_valid_reg;
@@ -409,6 +428,7 @@ module smb_cq #(
       .post_vector       (s2_vector_reg),
       .post_room         (post_room),
       .msg_wait          (msg_wait),
+      .msg_open          (msg_open),
       .msg_fire          (msg_fire),
       .msg_vec           (msg_vec),
       .msg_addr          (msg_addr),

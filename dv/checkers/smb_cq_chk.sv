@@ -75,7 +75,13 @@ module smb_cq_chk (
     // Status
     input wire                 ev_valid,
     input wire [`SMB_EV_W-1:0] ev_data,
-    input wire                 idle
+    input wire                 idle,
+
+    // Address choice and confirmation inside the unit
+    input wire                  sel_msg,
+    input wire [`SMB_VEC_W-1:0] msg_vec,
+    input wire                  aw_check_reg,
+    input wire                  aw_fire
 );
 
   logic        [ `SMB_NTAG-1:0] tag_open;
@@ -91,7 +97,21 @@ module smb_cq_chk (
   logic        [ `SMB_NVEC-1:0] mask_past;
   logic                         sendable_last;
   logic                         sendable_past;
+  logic                         sendable_old;
   logic                         w_held;
+  logic                         msg_closed;
+  logic                         port_open;
+
+  // Write beats in issue order, for the error-log entry of a failed write
+  typedef struct packed {
+    logic                  msg;
+    logic [`SMB_QID_W-1:0] sqid;
+    logic [`SMB_CID_W-1:0] cid;
+  } wr_rec_t;
+  wr_rec_t wr_q[$];
+  wr_rec_t err_rec;
+  logic    err_due;
+  logic [1:0] err_resp;
 
   // Track open completions and outstanding writes
   always_ff @(posedge clk) begin
@@ -105,7 +125,7 @@ module smb_cq_chk (
     end else begin
       if (tag_free_valid) tag_open[tag_free_tag] <= 1'b0;
       if (cpl_valid && cpl_ready) tag_open[cpl_tag] <= 1'b1;
-      writes_out   <= writes_out + 6'(aw_valid && aw_ready) - 6'(b_valid);
+      writes_out   <= writes_out + 6'(aw_fire) - 6'(b_valid);
       ctx_rd_past  <= cqctx_rd_en;
       ctx_qid_past <= cqctx_rd_qid;
       if (ctx_rd_past) begin
@@ -117,12 +137,33 @@ module smb_cq_chk (
             - ((msix_rd_en && (32'(msix_rd_vec) == v) && (owed[v] != 0)) ? 1 : 0);
       end
       if (qsc_clear) owed <= '{default: 0};
-      aw_held <= aw_valid && !aw_ready;
+      aw_held <= aw_valid && !aw_ready && !aw_check_reg;
       mask_past <= msix_mask;
       // The unit registers the MSI-X bits on entry, so its send decision is two cycles behind
       sendable_last <= cfg_msix_enable && !cfg_msix_func_mask;
       sendable_past <= sendable_last;
+      sendable_old <= sendable_past;
       w_held <= w_valid && !w_ready;
+    end
+  end
+
+  // Take the SQ ID and CID from each CQE beat, and tell a message by its 4 strobed bytes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_q.delete();
+      err_due <= 1'b0;
+    end else begin
+      if (w_valid && w_ready) begin
+        wr_q.push_back('{msg: $countones(w_strb) == 4, sqid: `SMB_QID_W'(w_data[`SMB_CQE_SQID]),
+                         cid: w_data[`SMB_CQE_CID]});
+      end
+      err_due <= 1'b0;
+      if (b_valid && wr_q.size() != 0) begin
+        err_due  <= b_resp[1];
+        err_rec  <= wr_q[0];
+        err_resp <= b_resp;
+        void'(wr_q.pop_front());
+      end
     end
   end
 
@@ -144,10 +185,15 @@ module smb_cq_chk (
   // The disable reads rst_n after the edge, so it does not cover the edge that ends a
   // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
 
+  // A message may be withdrawn once its vector is closed as the unit sees it, with the
+  // mask one cycle and the port bits two cycles behind
+  assign msg_closed = !sendable_past || mask_past[msg_vec];
+  assign port_open  = cfg_msix_enable && !cfg_msix_func_mask;
+
   // AXI write rules
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && aw_held && !qsc_stop |-> aw_valid && $stable(
+      rst_n && aw_held && !qsc_stop && !(sel_msg && msg_closed) |-> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id
@@ -190,9 +236,33 @@ module smb_cq_chk (
   a_msix_not_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) msix_rd_en |-> !$past(qsc_stop));
 
+  // The host port shows a confirmed address in the cycle of its confirmation. A message
+  // confirmed with its mask bit set in the cycle before, or with the port bits closed
+  // through the last four cycles, would reach m_axi later than the masking rule allows.
+  a_msix_aw_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && sel_msg |-> !mask_past[msg_vec]
+      && (port_open || sendable_last || sendable_past || sendable_old));
+
+  // A taken address is confirmed or withdrawn in the next cycle, never taken twice
+  a_aw_check :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_check_reg |-> !aw_ready);
+
   a_pba_set_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
       pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
+
+  // A failed CQE write is logged by SQ ID and CID, since its tag may be in use again
+  a_write_err_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_due |-> ev_valid && (err_rec.msg ?
+      (ev_data[`SMB_EV_CODE] == `SMB_EVC_MSIX_WRITE_ERR) && (ev_data[`SMB_EV_INFO] == {30'd0, err_resp}) :
+      (ev_data[`SMB_EV_CODE] == `SMB_EVC_CQE_WRITE_ERR) && (ev_data[`SMB_EV_QID] == err_rec.sqid)
+      && (ev_data[`SMB_EV_TAG] == '0)
+      && (ev_data[`SMB_EV_INFO] == {14'd0, err_resp, err_rec.cid})));
+
+  a_write_err_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> err_due);
 
   // Idle means nothing outstanding
   a_idle_quiet :

@@ -47,7 +47,7 @@ This README describes release 1.0 of the block. On the RTL of this release:
 | `make formal` | Every proof passes except the listed 8-entry staging proof. |
 | `make mutants` | 21 killed, 6 proved equivalent and 1 waived, with M15 and M28 not built because their lines had moved. With their rows moved, a run of those two killed M15 and left M28 waived: 22, 6 and 2 in all, none survived. |
 | `make coverage` | 99.5% of lines and 98.0% of branches, every unit over its goal, 21 of 21 cover points, 261 of 262 covergroup bins (the one missed is unreachable). |
-| `make test` | 107 of 108 simulations pass. `msix_enable_mask` fails and is listed below. |
+| `make test` | All 108 simulations pass. |
 | `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 40.6 ps. |
 | `make pnr` | All 13 designs route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. |
 | Equivalence | Every routed netlist is proved equal to its RTL. |
@@ -394,17 +394,7 @@ Work on the block may land with known issues. These are the ones open now:
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
   that cycle would not be flagged.
-- A CQE write error (event 30h) logs the tag of the command, which may already carry a
-  new command, because a tag is freed once its CQE write is issued. The error also
-  sets CSTS.CFS.
 - The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
   also take the sampled `rst_n` wherever values sampled in reset could fail them, but
   their cover points still count the edge that ends a reset, and none of their checks
   runs at the edge that starts one, where the block still works normally.
-- `msix_enable_mask` fails (`dv/known_issues.list`). It expects no MSI-X message on
-  `m_axi` later than two cycles after MSI-X Enable, Function Mask or the vector's mask
-  closed the vector, and sees messages 3 to 76 cycles after. These are messages that
-  the block decided before the change took effect and that waited in the host port
-  behind earlier data writes. The interface specification (MSI-X table and PBA) now
-  describes this, so a host must accept such a message for a short time after a mask,
-  but the test keeps the stricter rule.
