@@ -10,11 +10,41 @@ class tb_ns_cfg;
   bit valid;
   bit [63:0] size;
   bit lba4k;
-  bit ms8;
+  int ms;
   int pitype;
+  int pif;
+  int sts;
+
+  // Storage tag that the back end keeps in every tuple of the namespace
+  bit [63:0] stag;
 
   function int sector_bytes();
     return lba4k ? 4096 : 512;
+  endfunction
+
+  // Entries with a reserved format, an STS out of range or metadata size 3 are not valid
+  function bit usable();
+    if (!valid) return 0;
+    if (pitype != 0) return tb_pi::sts_ok(pif, sts);
+    return ms != 3;
+  endfunction
+
+  function int meta_bytes();
+    if (pitype != 0) return tb_pi::entry_bytes(pif);
+    return (ms == 1) ? 8 : (ms == 2) ? 16 : 0;
+  endfunction
+
+  function bit has_meta();
+    return meta_bytes() != 0;
+  endfunction
+
+  function int ref_width();
+    return tb_pi::ref_width(pif, sts);
+  endfunction
+
+  function string describe();
+    if (pitype == 0) return $sformatf("%0d-byte sectors, %0d bytes of metadata", sector_bytes(), meta_bytes());
+    return $sformatf("%0d-byte sectors, PI type %0d, %s, STS %0d", sector_bytes(), pitype, tb_pi::name(pif), sts);
   endfunction
 endclass
 
@@ -27,6 +57,10 @@ class tb_be_job;
   int nlb;
   bit lba4k;
   int pitype;
+  bit meta;
+  bit tuple16;
+  int pif;
+  int sts;
   longint due;
   bit [10:0] status;
   bit wait_dd;
@@ -181,6 +215,10 @@ class tb_be_agent;
         j.nlb = d[`SMB_DESC_NLB];
         j.lba4k = d[`SMB_DESC_LBA4K];
         j.pitype = d[`SMB_DESC_PITYPE];
+        j.meta = d[`SMB_DESC_META];
+        j.tuple16 = d[`SMB_DESC_TUPLE16];
+        j.pif = d[`SMB_DESC_PIF];
+        j.sts = d[`SMB_DESC_STS];
         j.status = `SMB_ST_SUCCESS;
         j.due = now + latency();
         j.wait_dd = (j.opc == `SMB_OPC_WRITE);
@@ -248,29 +286,38 @@ class tb_be_agent;
     cpl_pending = 1;
   endfunction
 
-  // Put a Read's data and tuples into the tag's slots
+  // Put a Read's data and tuples into the tag's slots, laid out as the descriptor says
   function void place_read(tb_be_job j);
     int sector = j.lba4k ? 4096 : 512;
     int lines_per = sector / 64;
+    int entry = j.tuple16 ? 16 : 8;
     bit [39:0] slot = data_base + (40'(j.tag) << `SMB_SLOT_SHIFT);
     bit [39:0] mslot = meta_base + (40'(j.tag) << `SMB_MSLOT_SHIFT);
     for (int s = 0; s <= j.nlb; s++) begin
-      bit [15:0] guard = 16'h0000;
+      bit [63:0] lba = j.slba + 64'(s);
+      bit [63:0] state = tb_guard::init(j.pif);
       for (int l = 0; l < lines_per; l++) begin
-        bit [511:0] line = tb_ns_line(j.nsidx, j.slba + s, l);
+        bit [511:0] line = tb_ns_line(j.nsidx, lba, l);
         dram_mem.write_line(64'(slot) + 64'(s * sector + l * 64), line, '1);
-        if (j.pitype != 0) for (int b = 0; b < 64; b++) guard = tb_crc16::update(guard, line[8*b+:8]);
+        if (j.pitype != 0) state = tb_guard_table::update_line(j.pif, state, line);
       end
-      if (j.pitype != 0) begin
-        bit [63:0] tuple;
-        bit [31:0] reftag = 32'(j.slba + s);
-        if (j.corrupt_guard && s == j.nlb) guard = ~guard;
-        // Store the tuple big-endian
-        tuple = {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24], 8'h00, 8'h00,
-                 guard[7:0], guard[15:8]};
-        dram_mem.write64(64'(mslot) + 64'(8 * s), tuple);
+      if (j.pitype != 0 && j.meta) begin
+        bit [63:0] guard = tb_guard::final_guard(j.pif, state);
+        bit [79:0] field = tb_pi::compose(j.pif, j.sts, ns[j.nsidx].stag, lba);
+        if (j.corrupt_guard && s == j.nlb) guard = ~guard & tb_guard::mask(j.pif);
+        write_entry(64'(mslot) + 64'(entry * s), tb_pi::pack(j.pif, guard, 16'h0000, field), entry);
       end
     end
     if (place_hook != null) place_hook.placed(j, mslot);
+  endfunction
+
+  function void write_entry(bit [63:0] addr, bit [127:0] value, int bytes);
+    for (int b = 0; b < bytes; b++) dram_mem.write_byte(addr + 64'(b), value[8*b+:8]);
+  endfunction
+
+  function bit [127:0] read_entry(bit [63:0] addr, int bytes);
+    bit [127:0] value = '0;
+    for (int b = 0; b < bytes; b++) value[8*b+:8] = dram_mem.read_byte(addr + 64'(b));
+    return value;
   endfunction
 endclass

@@ -42,6 +42,9 @@ class tb_cmd;
   bit [31:0] eilbrt;
   bit [15:0] elbat;
   bit [15:0] elbatm;
+  bit [31:0] cdw2;
+  bit [31:0] cdw3;
+  bit stc;
   bit [63:0] mptr;
   bit [63:0] prp1;
   bit [63:0] prp2;
@@ -122,6 +125,9 @@ class tb_cmd;
       e[`SMB_SQE_EILBRT] = eilbrt;
       e[`SMB_SQE_ELBAT] = elbat;
       e[`SMB_SQE_ELBATM] = elbatm;
+      e[`SMB_SQE_CDW2] = cdw2;
+      e[`SMB_SQE_CDW3] = cdw3;
+      e[`SMB_SQE_STC] = stc;
     end
     return e;
   endfunction

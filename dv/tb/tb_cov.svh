@@ -92,6 +92,11 @@ class tb_cov;
   int phase;
   int mask;
   int coalesce;
+  int pi_format;
+  int pi_type;
+  int pract;
+  int pi_check;
+  int entry;
 
   // Bookkeeping of the sampling side
   longint sqe_ar_t[int];
@@ -140,6 +145,39 @@ class tb_cov;
     op_x_length: cross cp_op, cp_length;
     prot_x_sector: cross cp_prot, cp_sector;
     dptr_x_offset: cross cp_dptr, cp_offset;
+  endgroup
+
+  // Protected Reads and Writes that reached the back end
+  covergroup cg_pi;
+    cp_format: coverpoint pi_format {bins guard16 = {0}; bins guard32 = {1}; bins guard64 = {2};}
+    cp_type: coverpoint pi_type {bins type1 = {1}; bins type2 = {2}; bins type3 = {3};}
+    cp_pract: coverpoint pract {bins clear = {0}; bins set = {1};}
+    cp_op: coverpoint op {bins read = {0}; bins write = {1};}
+    cp_sector: coverpoint sector {bins lba512 = {0}; bins lba4k = {1};}
+    format_x_type_x_pract_x_op_x_sector: cross cp_format, cp_type, cp_pract, cp_op, cp_sector;
+  endgroup
+
+  // Protection information failures by format
+  covergroup cg_pi_fail;
+    cp_format: coverpoint pi_format {bins guard16 = {0}; bins guard32 = {1}; bins guard64 = {2};}
+    cp_check: coverpoint pi_check {
+      bins guard = {0};
+      bins application_tag = {1};
+      bins reference_tag = {2};
+      bins storage_tag = {3};
+      bins invalid_pi = {4};
+    }
+    cp_op: coverpoint op {bins read = {0}; bins write = {1};}
+    format_x_check: cross cp_format, cp_check;
+    format_x_check_x_op: cross cp_format, cp_check, cp_op;
+  endgroup
+
+  // Metadata without protection information
+  covergroup cg_plain_meta;
+    cp_entry: coverpoint entry {bins bytes8 = {8}; bins bytes16 = {16};}
+    cp_op: coverpoint op {bins read = {0}; bins write = {1};}
+    cp_sector: coverpoint sector {bins lba512 = {0}; bins lba4k = {1};}
+    entry_x_op_x_sector: cross cp_entry, cp_op, cp_sector;
   endgroup
 
   // Every completion by opcode and status class
@@ -279,6 +317,9 @@ class tb_cov;
     cg_control = new();
     cg_msix_cqe = new();
     cg_msix_message = new();
+    cg_pi = new();
+    cg_pi_fail = new();
+    cg_plain_meta = new();
   endfunction
 
   function longint now();
@@ -361,8 +402,8 @@ class tb_cov;
     bit [63:0] a = addr & 64'hFF_FFFF_FFFF;
     tb_cmd c;
     if (a >= env.be.data_base && a < env.be.data_base + (64'd1024 << 17)) c = cmd_of_tag(int'((a - env.be.data_base) >> 17));
-    else if (a >= env.be.meta_base && a < env.be.meta_base + (64'd1024 << 11))
-      c = cmd_of_tag(int'((a - env.be.meta_base) >> 11));
+    else if (a >= env.be.meta_base && a < env.be.meta_base + (64'd1024 << `SMB_MSLOT_SHIFT))
+      c = cmd_of_tag(int'((a - env.be.meta_base) >> `SMB_MSLOT_SHIFT));
     if (c == null) return;
     clear_backend();
     if (write) dram_write_state = state_of(c);
@@ -451,6 +492,35 @@ class tb_cov;
       shape(c);
       cg_command.sample();
     end
+    if (c.is_io_data()) protection(c, st);
+  endfunction
+
+  // Format, type and failed check of a Read or Write
+  function void protection(tb_cmd c, bit [10:0] st);
+    tb_ns_cfg n;
+    if (c.nsid < 1 || c.nsid > 16) return;
+    n = sb.ref_model.ns[c.nsid-1];
+    if (!n.usable()) return;
+    op = (c.opc == `SMB_OPC_READ) ? 0 : 1;
+    sector = n.lba4k;
+    if (n.pitype == 0) begin
+      entry = n.meta_bytes();
+      if (entry != 0 && c.reaches_be) cg_plain_meta.sample();
+      return;
+    end
+    pi_format = n.pif;
+    pi_type = n.pitype;
+    pract = c.prinfo[3];
+    if (c.reaches_be) cg_pi.sample();
+    case (st)
+      `SMB_ST_GUARD_ERROR: pi_check = 0;
+      `SMB_ST_APPTAG_ERROR: pi_check = 1;
+      `SMB_ST_REFTAG_ERROR: pi_check = 2;
+      `SMB_ST_STORTAG_ERROR: pi_check = 3;
+      `SMB_ST_INVALID_PI: pi_check = 4;
+      default: return;
+    endcase
+    cg_pi_fail.sample();
   endfunction
 
   function int status_class(tb_cmd c, bit [10:0] st);
@@ -461,7 +531,7 @@ class tb_cov;
                    `SMB_ST_SGL_TYPE, `SMB_ST_SGL_OFFSET})
       return 2;
     if (st == `SMB_ST_DATA_XFER_ERROR) return 3;
-    if (st inside {`SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR}) return 4;
+    if (st inside {`SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR, `SMB_ST_STORTAG_ERROR}) return 4;
     return 5;
   endfunction
 
@@ -481,7 +551,7 @@ class tb_cov;
     end else begin
       dptr = (c.pages.size() <= 1) ? 0 : (c.pages.size() == 2) ? 1 : (c.list_pages.size() > 1) ? 3 : 2;
     end
-    if (!n.ms8) prot = 0;
+    if (!n.has_meta()) prot = 0;
     else if (n.pitype == 0) prot = 1;
     else prot = 2 * n.pitype + (c.prinfo[3] ? 0 : 1);
     sector = n.lba4k;

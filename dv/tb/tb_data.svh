@@ -23,24 +23,6 @@ class tb_sgl_seg;
   bit [63:0] addr;
 endclass
 
-// Pack and unpack a big-endian 8-byte tuple
-function automatic bit [63:0] tb_tuple_pack(bit [15:0] guard, bit [15:0] app, bit [31:0] ref_tag);
-  return {ref_tag[7:0], ref_tag[15:8], ref_tag[23:16], ref_tag[31:24], app[7:0], app[15:8], guard[7:0],
-          guard[15:8]};
-endfunction
-
-function automatic bit [15:0] tb_tuple_guard(bit [63:0] t);
-  return {t[7:0], t[15:8]};
-endfunction
-
-function automatic bit [15:0] tb_tuple_app(bit [63:0] t);
-  return {t[23:16], t[31:24]};
-endfunction
-
-function automatic bit [31:0] tb_tuple_ref(bit [63:0] t);
-  return {t[39:32], t[47:40], t[55:48], t[63:56]};
-endfunction
-
 function automatic bit [127:0] tb_sgl_bits(bit [3:0] dtype, bit [63:0] addr, bit [31:0] len);
   bit [127:0] d = '0;
   d[`SMB_SGL_ADDR] = addr;
@@ -62,7 +44,7 @@ class tb_data_cmd extends tb_cmd;
   bit [63:0] meta_addr;
   bit [63:0] msgl_addr;
   int meta_len;
-  bit [63:0] tuples[$];
+  bit [127:0] tuples[$];
   int meta_written;
   int bucket_bytes;
   int cache_index;
@@ -184,8 +166,8 @@ class tb_data_model;
   tb_data_watch watch;
   tb_data_cmd cmds[$];
   tb_data_cmd admin_by_cid[int];
-  bit [63:0] tuple_xor[bit [63:0]];
-  bit [15:0] guard_cache[bit [63:0]];
+  bit [127:0] tuple_xor[bit [63:0]];
+  bit [63:0] guard_cache[bit [63:0]];
   bit [63:0] pack_page;
   int pack_cursor;
   bit identify_sgls;
@@ -214,15 +196,22 @@ class tb_data_model;
 
   // Namespace 7 (512 B) and 8 (4 KiB) carry 8-byte metadata without protection information
   function void meta_namespaces();
-    for (int n = 6; n < 8; n++) begin
-      tb_ns_cfg c = env.be.ns[n];
-      c.valid = 1;
-      c.size = 64'h1_0000_0000;
-      c.lba4k = n == 7;
-      c.ms8 = 1;
-      c.pitype = 0;
-      env.ref_model.ns[n] = c;
-    end
+    for (int n = 6; n < 8; n++) set_namespace(n + 1, n == 7, 1, 0, 0, 0);
+  endfunction
+
+  // Configure one namespace before firmware loads the table
+  function void set_namespace(int nsid, bit lba4k, int ms, int pitype, int pif, int sts,
+                              bit [63:0] size = 64'h1_0000_0000);
+    tb_ns_cfg c = env.be.ns[nsid-1];
+    c.valid = 1;
+    c.size = size;
+    c.lba4k = lba4k;
+    c.ms = ms;
+    c.pitype = pitype;
+    c.pif = pif;
+    c.sts = sts;
+    c.stag = {$urandom, $urandom} & tb_pi::mask64(sts);
+    env.ref_model.ns[nsid-1] = c;
   endfunction
 
   function tb_ns_cfg ns_of(tb_cmd c);
@@ -235,7 +224,7 @@ class tb_data_model;
     longint bytes;
     if (!(c.opc inside {`SMB_OPC_READ, `SMB_OPC_WRITE, `SMB_OPC_FLUSH})) return `SMB_ST_INVALID_OPCODE;
     if (c.fuse != 0) return `SMB_ST_INVALID_FIELD;
-    if (c.nsid < 1 || c.nsid > 16 || !env.be.ns[c.nsid-1].valid) return `SMB_ST_INVALID_NS;
+    if (c.nsid < 1 || c.nsid > 16 || !env.be.ns[c.nsid-1].usable()) return `SMB_ST_INVALID_NS;
     if (c.opc == `SMB_OPC_FLUSH) return `SMB_ST_SUCCESS;
     n = env.be.ns[c.nsid-1];
     if (c.slba + c.nlb + 1 > n.size) return `SMB_ST_LBA_RANGE;
@@ -248,61 +237,60 @@ class tb_data_model;
         if (c.prp1[11:0] + bytes > 8192 && c.prp2[1:0] != 0) return `SMB_ST_PRP_OFFSET;
       end
     end
-    if (n.ms8 && c.psdt == `SMB_PSDT_PRP && c.mptr[1:0] != 0) return `SMB_ST_INVALID_FIELD;
-    if (n.ms8 && c.psdt == `SMB_PSDT_SGL_MSGL && c.mptr[2:0] != 0) return `SMB_ST_INVALID_FIELD;
-    return `SMB_ST_SUCCESS;
+    if (n.has_meta() && c.psdt == `SMB_PSDT_PRP && c.mptr[1:0] != 0) return `SMB_ST_INVALID_FIELD;
+    if (n.has_meta() && c.psdt == `SMB_PSDT_SGL_MSGL && c.mptr[2:0] != 0) return `SMB_ST_INVALID_FIELD;
+    return env.ref_model.pi_admission(c);
   endfunction
 
   // Guard of one stored sector
-  function bit [15:0] stored_guard(int nsidx, bit [63:0] lba);
-    bit [63:0] key = {nsidx[3:0], lba[59:0]};
-    bit [15:0] g = 0;
+  function bit [63:0] stored_guard(int nsidx, bit [63:0] lba);
+    int pif = env.be.ns[nsidx].pif;
+    bit [63:0] key = {2'(pif), nsidx[3:0], lba[57:0]};
+    bit [63:0] state = tb_guard::init(pif);
     int lines = env.be.ns[nsidx].lba4k ? 64 : 8;
     if (guard_cache.exists(key)) return guard_cache[key];
-    for (int l = 0; l < lines; l++) begin
-      bit [511:0] line = tb_ns_line(nsidx, lba, l);
-      for (int b = 0; b < 64; b++) g = tb_crc16::update(g, line[8*b+:8]);
-    end
-    guard_cache[key] = g;
-    return g;
+    for (int l = 0; l < lines; l++) state = tb_guard_table::update_line(pif, state, tb_ns_line(nsidx, lba, l));
+    guard_cache[key] = tb_guard::final_guard(pif, state);
+    return guard_cache[key];
   endfunction
 
   // Tuple or metadata the back end keeps for one sector
-  function bit [63:0] stored_tuple(int nsidx, bit [63:0] lba);
+  function bit [127:0] stored_tuple(int nsidx, bit [63:0] lba);
+    tb_ns_cfg n = env.be.ns[nsidx];
     bit [63:0] key = {nsidx[3:0], lba[59:0]};
-    bit [63:0] t;
-    if (env.be.ns[nsidx].pitype != 0) t = tb_tuple_pack(stored_guard(nsidx, lba), 16'h0000, lba[31:0]);
-    else t = tb_mix64(64'h3E7A_0000_0000_0000 ^ (64'(nsidx) << 52) ^ lba);
+    bit [127:0] t;
+    if (n.pitype != 0) t = tb_pi::pack(n.pif, stored_guard(nsidx, lba), 16'h0000, tb_pi::compose(n.pif, n.sts, n.stag, lba));
+    else t = {tb_mix64(64'h3E7B_0000_0000_0000 ^ (64'(nsidx) << 52) ^ lba),
+              tb_mix64(64'h3E7A_0000_0000_0000 ^ (64'(nsidx) << 52) ^ lba)};
+    if (n.meta_bytes() == 8) t[127:64] = '0;
     if (tuple_xor.exists(key)) t ^= tuple_xor[key];
     return t;
   endfunction
 
-  function void corrupt_stored(int nsidx, bit [63:0] lba, bit [63:0] mask);
+  function void corrupt_stored(int nsidx, bit [63:0] lba, bit [127:0] mask);
     tuple_xor[{nsidx[3:0], lba[59:0]}] = mask;
   endfunction
 
-  // Check one tuple as PRCHK asks
-  function bit [10:0] pi_check(tb_cmd c, bit [63:0] t, bit [15:0] guard, int s);
-    int pitype = ns_of(c).pitype;
-    bit [15:0] app = tb_tuple_app(t);
-    bit [31:0] rt = tb_tuple_ref(t);
-    if (pitype == 0) return `SMB_ST_SUCCESS;
-    if (app == 16'hFFFF && (pitype != 3 || rt == 32'hFFFF_FFFF)) return `SMB_ST_SUCCESS;
-    if (c.prinfo[`SMB_PRCHK_GUARD] && tb_tuple_guard(t) != guard) return `SMB_ST_GUARD_ERROR;
-    if (c.prinfo[`SMB_PRCHK_APP] && ((app ^ c.elbat) & c.elbatm) != 0) return `SMB_ST_APPTAG_ERROR;
-    if (c.prinfo[`SMB_PRCHK_REF] && pitype != 3 && rt != c.eilbrt + 32'(s)) return `SMB_ST_REFTAG_ERROR;
-    return `SMB_ST_SUCCESS;
+  // Make the back end hold a given tuple for one sector
+  function void set_stored(int nsidx, bit [63:0] lba, bit [127:0] t);
+    bit [63:0] key = {nsidx[3:0], lba[59:0]};
+    tuple_xor.delete(key);
+    tuple_xor[key] = stored_tuple(nsidx, lba) ^ t;
   endfunction
 
-  function bit [15:0] host_guard(tb_data_cmd c, int s);
-    int sector = ns_of(c).sector_bytes();
-    bit [15:0] g = 0;
-    for (int b = 0; b < sector; b++) g = tb_crc16::update(g, env.hmem.read_byte(c.host_addr(s * sector + b)));
-    return g;
+  // Check one tuple as PRCHK and STC ask
+  function bit [10:0] pi_check(tb_cmd c, bit [127:0] t, bit [63:0] guard, int s);
+    tb_ns_cfg n = ns_of(c);
+    return tb_pi::check(n.pif, n.sts, n.pitype, c.prinfo[2:0], c.stc, t, guard, c.elbat, c.elbatm,
+                        env.ref_model.init_field(c), s);
   endfunction
 
-  // Expected tuple in the metadata slot after a Write
-  function bit [63:0] slot_tuple(tb_data_cmd c, int s);
+  function bit [63:0] host_guard(tb_data_cmd c, int s);
+    return env.ref_model.host_guard(c, s);
+  endfunction
+
+  // Expected entry in the metadata slot after a Write
+  function bit [127:0] slot_tuple(tb_data_cmd c, int s);
     if (ns_of(c).pitype != 0 && c.prinfo[3]) return env.ref_model.write_tuple(c, s);
     return c.tuples[s];
   endfunction
@@ -320,12 +308,7 @@ class tb_data_model;
     c.bytes = (nlb + 1) * n.sector_bytes();
     c.fua = tb_chance(10);
     c.stop = c.bytes;
-    if (n.pitype != 0) begin
-      c.prinfo = {1'b1, 3'($urandom)};
-      c.eilbrt = c.slba[31:0];
-      c.elbat = 16'($urandom);
-      c.elbatm = 16'h0000;
-    end
+    if (n.pitype != 0) env.ref_model.default_pi_fields(c);
     pack_page = 0;
     return c;
   endfunction
@@ -521,7 +504,7 @@ class tb_data_model;
 
   // Host metadata buffer, by MPTR or by a metadata SGL
   function void use_meta(tb_data_cmd c, bit msgl, bit aligned = 0, int extra = 0);
-    int len = 8 * c.sectors();
+    int len = ns_of(c).meta_bytes() * c.sectors();
     int off = aligned ? 64 * tb_urand_range(0, 60) : tb_urand_range(0, 4095);
     bit [63:0] base;
     if (c.psdt == `SMB_PSDT_PRP && !aligned) off &= ~3;
@@ -546,22 +529,29 @@ class tb_data_model;
   // Host tuples of a Write, correct unless a test changes them
   function void host_tuples(tb_data_cmd c);
     tb_ns_cfg n = ns_of(c);
+    bit [79:0] init = env.ref_model.init_field(c);
     c.tuples.delete();
     for (int s = 0; s < c.sectors(); s++) begin
-      bit [63:0] t;
-      if (n.pitype == 0) t = {$urandom, $urandom};
+      bit [127:0] t;
+      if (n.pitype == 0) t = {$urandom, $urandom, $urandom, $urandom};
       else begin
         bit [15:0] app = (c.elbat & c.elbatm) | (16'($urandom) & ~c.elbatm);
-        bit [31:0] rt = (n.pitype == 3) ? $urandom : c.eilbrt + 32'(s);
+        bit [63:0] stag = tb_pi::stag_of(n.pif, n.sts, init);
+        bit [63:0] ref_tag = tb_pi::expected_ref(n.pif, n.sts, n.pitype, init, s);
+        if (n.pitype == 3) ref_tag = {$urandom, $urandom};
+        if (!c.stc) stag = {$urandom, $urandom};
         if (app == 16'hFFFF) app = 16'hFFFE & ~c.elbatm | (c.elbat & c.elbatm);
-        t = tb_tuple_pack(host_guard(c, s), app, rt);
+        t = tb_pi::pack(n.pif, host_guard(c, s), app, tb_pi::compose(n.pif, n.sts, stag, ref_tag));
       end
+      if (n.meta_bytes() == 8) t[127:64] = '0;
       c.tuples.push_back(t);
     end
   endfunction
 
   function void write_host_tuples(tb_data_cmd c);
-    foreach (c.tuples[s]) for (int b = 0; b < 8; b++) env.hmem.write_byte(c.meta_addr + 64'(8 * s + b), c.tuples[s][8*b+:8]);
+    int entry = ns_of(c).meta_bytes();
+    foreach (c.tuples[s])
+      for (int b = 0; b < entry; b++) env.hmem.write_byte(c.meta_addr + 64'(entry * s + b), c.tuples[s][8*b+:8]);
   endfunction
 
   // Status and stop point of a command as placed
@@ -571,7 +561,7 @@ class tb_data_model;
     c.exp_status.delete();
     c.reaches_be = st == `SMB_ST_SUCCESS;
     if (c.stop < 0) c.stop = c.bytes;
-    if (c.opc == `SMB_OPC_READ && n.ms8 && c.reaches_be) begin
+    if (c.opc == `SMB_OPC_READ && n.has_meta() && c.reaches_be) begin
       c.tuples.delete();
       for (int s = 0; s < c.sectors(); s++) c.tuples.push_back(stored_tuple(c.nsid - 1, c.slba + 64'(s)));
     end
@@ -836,8 +826,9 @@ class tb_data_model;
         if (!w.strb[b][i]) continue;
         if (c.host_meta && a >= c.meta_addr && a < c.meta_addr + 64'(c.meta_len)) begin
           int j = int'(a - c.meta_addr);
+          int entry = ns_of(c).meta_bytes();
           c.meta_written++;
-          want = c.tuples[j/8][8*(j%8)+:8];
+          want = c.tuples[j/entry][8*(j%entry)+:8];
           if (!c.admin && !(ns_of(c).pitype != 0 && c.prinfo[3])) begin
             if (w.data[b][8*i+:8] != want && errors++ < 3)
               tb_log::error($sformatf("%s: metadata byte %0d at %h is %02h, expected %02h", c.name(), j, a,
@@ -895,10 +886,11 @@ class tb_data_model;
     end
     if (env.sb.meta_lines.exists(c.tag)) begin
       int lines[int] = env.sb.meta_lines[c.tag];
+      int entry = ns_of(c).meta_bytes();
       foreach (lines[x]) begin
-        for (int k = 0; k < 8; k++) begin
-          int s = x / 8 + k;
-          bit [63:0] got;
+        for (int k = 0; k < 64 / entry; k++) begin
+          int s = x / entry + k;
+          bit [127:0] got;
           if (s > c.nlb) break;
           if ((s + 1) * sector > c.stop) begin
             if (errors++ < 3)
@@ -906,7 +898,7 @@ class tb_data_model;
                                       c.name(), s, c.stop));
             continue;
           end
-          got = env.dmem.read64(64'(mslot) + 64'(8 * s));
+          got = env.be.read_entry(64'(mslot) + 64'(entry * s), entry);
           if (got != slot_tuple(c, s) && errors++ < 3)
             tb_log::error($sformatf("%s: metadata slot of sector %0d holds %h, expected %h", c.name(), s, got,
                                     slot_tuple(c, s)));
@@ -916,23 +908,27 @@ class tb_data_model;
     return 1;
   endfunction
 
-  // Strobes of a metadata slot write cover exactly the tuples of the command in that block
+  // Strobes of a metadata slot write cover exactly the entries of the command in that block
   function void meta_strobes(tb_wr_rec w);
     bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
     int tag;
     int x;
+    int entry;
     tb_cmd c;
-    if (w.id != `SMB_DID_META_WRITE || a < env.be.meta_base || a >= env.be.meta_base + (64'd1024 << 11)) return;
-    tag = int'((a - env.be.meta_base) >> 11);
-    x = int'((a - env.be.meta_base) & 64'h7C0);
+    if (w.id != `SMB_DID_META_WRITE || a < env.be.meta_base ||
+        a >= env.be.meta_base + (64'd1024 << `SMB_MSLOT_SHIFT))
+      return;
+    tag = int'((a - env.be.meta_base) >> `SMB_MSLOT_SHIFT);
+    x = int'((a - env.be.meta_base) & ((64'd1 << `SMB_MSLOT_SHIFT) - 64));
     if (!env.sb.by_tag.exists(tag)) return;
     c = env.sb.by_tag[tag];
+    entry = ns_of(c).meta_bytes();
+    if (entry == 0) return;
     foreach (w.strb[b]) begin
-      int first = (x + 64 * b) / 8;
-      int count = c.nlb + 1 - first;
+      int bytes = (c.nlb + 1) * entry - (x + 64 * b);
       bit [63:0] want;
-      if (count > 8) count = 8;
-      want = (count <= 0) ? 64'd0 : (count == 8) ? '1 : (64'd1 << (8 * count)) - 1;
+      if (bytes > 64) bytes = 64;
+      want = (bytes <= 0) ? 64'd0 : (bytes == 64) ? '1 : (64'd1 << bytes) - 1;
       if (w.strb[b] != want)
         tb_log::error($sformatf("%s: metadata slot write at block %0d with strobe %h, expected %h", c.name(),
                                 (x + 64 * b) / 64, w.strb[b], want));
@@ -941,8 +937,10 @@ class tb_data_model;
 
   // Metadata of Reads in the back end's slot
   function void placed(tb_be_job j, bit [39:0] mslot);
-    if (!env.be.ns[j.nsidx].ms8) return;
-    for (int s = 0; s <= j.nlb; s++) env.dmem.write64(64'(mslot) + 64'(8 * s), stored_tuple(j.nsidx, j.slba + 64'(s)));
+    int entry = env.be.ns[j.nsidx].meta_bytes();
+    if (entry == 0) return;
+    for (int s = 0; s <= j.nlb; s++)
+      env.be.write_entry(64'(mslot) + 64'(entry * s), stored_tuple(j.nsidx, j.slba + 64'(s)), entry);
   endfunction
 
   // Checks after every command has completed

@@ -55,8 +55,11 @@ class tb_env;
       c.valid = n < 6;
       c.size = 64'h1_0000_0000;
       c.lba4k = n % 2 == 1;
-      c.ms8 = n >= 2 && n < 6;
+      c.ms = (n >= 2 && n < 6) ? 1 : 0;
       c.pitype = (n >= 2 && n < 4) ? 1 : (n == 4) ? 2 : (n == 5) ? 3 : 0;
+      c.pif = 0;
+      c.sts = 0;
+      c.stag = 0;
       ref_model.ns[n] = c;
     end
   endfunction
@@ -149,12 +152,9 @@ class tb_env;
       c.bytes = (nlb + 1) * n.sector_bytes();
       c.fua = tb_chance(10);
       if (n.pitype != 0) begin
-        c.prinfo = {1'b1, 3'($urandom)};
+        ref_model.default_pi_fields(c);
         // The back end stores incrementing reference tags, which type 3 would not check against
         if (n.pitype == 3) c.prinfo[0] = 1'b0;
-        c.eilbrt = c.slba[31:0];
-        c.elbat = 16'($urandom);
-        c.elbatm = 16'h0000;
       end
       c.build_prps(drv.dalloc, hmem, offset, near_end);
       tb_log::debug($sformatf("%s: %0d bytes, PRP1 %h, PRP2 %h, %0d pages, %0d list pages", c.name(),

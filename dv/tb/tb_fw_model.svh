@@ -84,6 +84,12 @@ class tb_fw_model;
     apb_access(0, addr, 0, data);
   endtask
 
+  function bit [31:0] ns_format(tb_ns_cfg c);
+    return 32'(c.valid) | (32'(c.lba4k) << SMB_NS_FMT_LBA4K_SHIFT) | (32'(c.ms & 3) << SMB_NS_FMT_MS_SHIFT) |
+        (32'(c.pitype & 3) << SMB_NS_FMT_PITYPE_SHIFT) | (32'(c.pif & 3) << SMB_NS_FMT_PIF_SHIFT) |
+        (32'(c.sts & 'h7F) << SMB_NS_FMT_STS_SHIFT);
+  endfunction
+
   // Namespace table, slot bases and interrupt enables
   task init();
     bit [31:0] value;
@@ -93,9 +99,7 @@ class tb_fw_model;
       tb_ns_cfg c = be.ns[n];
       write(16'(SMB_APB_NS_BASE + 16 * n), c.size[31:0]);
       write(16'(SMB_APB_NS_BASE + 16 * n + 4), c.size[63:32]);
-      write(16'(SMB_APB_NS_BASE + 16 * n + 8),
-            32'(c.valid) | (32'(c.lba4k) << SMB_NS_FMT_LBA4K_SHIFT) |
-                (32'(c.ms8) << SMB_NS_FMT_MS8_SHIFT) | (32'(c.pitype) << SMB_NS_FMT_PITYPE_SHIFT));
+      write(16'(SMB_APB_NS_BASE + 16 * n + 8), ns_format(c));
     end
     write(16'(SMB_APB_DATA_BASE_LO), data_base[31:0]);
     write(16'(SMB_APB_DATA_BASE_HI), {24'd0, data_base[39:32]});

@@ -5,6 +5,7 @@
 package tb_pkg;
 `include "tb_regs.svh"
 `include "tb_crc.svh"
+`include "tb_pi.svh"
 `include "tb_base.svh"
 `include "tb_axi_slave.svh"
 `include "tb_be_agent.svh"

@@ -57,7 +57,7 @@ class tb_ref_model;
     if (c.admin) return `SMB_ST_SUCCESS;
     if (!(c.opc inside {`SMB_OPC_READ, `SMB_OPC_WRITE, `SMB_OPC_FLUSH})) return `SMB_ST_INVALID_OPCODE;
     if (c.fuse != 0) return `SMB_ST_INVALID_FIELD;
-    if (c.nsid < 1 || c.nsid > 16 || !ns[c.nsid-1].valid) return `SMB_ST_INVALID_NS;
+    if (c.nsid < 1 || c.nsid > 16 || !ns[c.nsid-1].usable()) return `SMB_ST_INVALID_NS;
     if (c.opc == `SMB_OPC_FLUSH) return `SMB_ST_SUCCESS;
     n = ns[c.nsid-1];
     if (c.slba + c.nlb + 1 > n.size) return `SMB_ST_LBA_RANGE;
@@ -68,9 +68,43 @@ class tb_ref_model;
       if (c.prp2[1:0] != 0) return `SMB_ST_PRP_OFFSET;
       if (c.prp1[11:0] + bytes <= 8192 && c.prp2[11:0] != 0) return `SMB_ST_PRP_OFFSET;
     end
-    if (n.ms8 && c.mptr[1:0] != 0 && c.psdt == 0) return `SMB_ST_INVALID_FIELD;
-    if (n.ms8 && c.mptr[2:0] != 0 && c.psdt == 2'b10) return `SMB_ST_INVALID_FIELD;
+    if (n.has_meta() && c.mptr[1:0] != 0 && c.psdt == 0) return `SMB_ST_INVALID_FIELD;
+    if (n.has_meta() && c.mptr[2:0] != 0 && c.psdt == 2'b10) return `SMB_ST_INVALID_FIELD;
+    return pi_admission(c);
+  endfunction
+
+  // Protection information rules, checked after every other admission check
+  function bit [10:0] pi_admission(tb_cmd c);
+    tb_ns_cfg n = ns[c.nsid-1];
+    bit [79:0] init;
+    if (n.pitype == 0 || !(c.opc inside {`SMB_OPC_READ, `SMB_OPC_WRITE})) return `SMB_ST_SUCCESS;
+    init = init_field(c);
+    if (n.pitype == 1 && c.prinfo[`SMB_PRCHK_REF] &&
+        tb_pi::ref_of(n.pif, n.sts, init) != (c.slba & tb_pi::mask64(n.ref_width())))
+      return `SMB_ST_INVALID_PI;
+    if (c.stc && n.sts == 0) return `SMB_ST_INVALID_PI;
     return `SMB_ST_SUCCESS;
+  endfunction
+
+  // Initial storage and reference field of a command, in its namespace's format
+  function bit [79:0] init_field(tb_cmd c);
+    return tb_pi::sqe_field(ns[c.nsid-1].pif, c.cdw2, c.cdw3, c.eilbrt);
+  endfunction
+
+  // Place LBST and ILBRT in the command dwords of the namespace's format
+  function void set_pi_field(tb_cmd c, bit [63:0] lbst, bit [63:0] ilbrt);
+    tb_ns_cfg n = ns[c.nsid-1];
+    tb_pi::split_field(n.pif, tb_pi::compose(n.pif, n.sts, lbst, ilbrt), c.cdw2, c.cdw3, c.eilbrt);
+  endfunction
+
+  // Fields of a fresh command on a protected namespace that pass every check
+  function void default_pi_fields(tb_cmd c);
+    tb_ns_cfg n = ns[c.nsid-1];
+    c.prinfo = {1'b1, 3'($urandom)};
+    c.elbat = 16'($urandom);
+    c.elbatm = 16'h0000;
+    c.stc = n.sts != 0 && tb_chance(50);
+    set_pi_field(c, n.stag, c.slba);
   endfunction
 
   function void predict(tb_cmd c);
@@ -104,22 +138,24 @@ class tb_ref_model;
   endfunction
 
   function int meta_blocks(tb_cmd c);
-    int sectors;
     if (c.nsid < 1 || c.nsid > 16) return 0;
-    if (!ns[c.nsid-1].ms8) return 0;
-    sectors = c.nlb + 1;
-    return (8 * sectors + 63) / 64;
+    return ((c.nlb + 1) * ns[c.nsid-1].meta_bytes() + 63) / 64;
+  endfunction
+
+  // Guard of sector i of a command's host data
+  function bit [63:0] host_guard(tb_cmd c, int i);
+    int sector = 1 << lbads(c);
+    int pif = ns[c.nsid-1].pif;
+    bit [63:0] state = tb_guard::init(pif);
+    for (int b = 0; b < sector; b++)
+      state = tb_guard_table::update(pif, state, hmem.read_byte(c.host_addr(i * sector + b)));
+    return tb_guard::final_guard(pif, state);
   endfunction
 
   // Expected tuple of sector i of a Write with PRACT set
-  function bit [63:0] write_tuple(tb_cmd c, int i);
-    int sector = 1 << lbads(c);
-    bit [15:0] guard = 0;
-    bit [31:0] reftag;
-    for (int b = 0; b < sector; b++) guard = tb_crc16::update(guard, hmem.read_byte(c.host_addr(i * sector + b)));
-    reftag = (ns[c.nsid-1].pitype == 3) ? c.eilbrt : c.eilbrt + 32'(i);
-    return {reftag[7:0], reftag[15:8], reftag[23:16], reftag[31:24], c.elbat[7:0], c.elbat[15:8],
-            guard[7:0], guard[15:8]};
+  function bit [127:0] write_tuple(tb_cmd c, int i);
+    tb_ns_cfg n = ns[c.nsid-1];
+    return tb_pi::generate_tuple(n.pif, n.sts, n.pitype, host_guard(c, i), c.elbat, init_field(c), i);
   endfunction
 endclass
 
@@ -154,6 +190,12 @@ class tb_dram_watch extends tb_axi_observer;
   tb_scoreboard sb;
   function new(tb_scoreboard sb);
     this.sb = sb;
+  endfunction
+  virtual function void on_ar(string name, tb_rd_req r);
+    sb.dram_burst("read", r.addr, r.len);
+  endfunction
+  virtual function void on_aw(string name, tb_wr_rec w);
+    sb.dram_burst("write", w.addr, w.len);
   endfunction
   virtual function void on_write(string name, tb_wr_rec w);
     sb.dram_write(w);
@@ -879,6 +921,10 @@ class tb_scoreboard;
     if (d[`SMB_DESC_NSID] != 4'(c.nsid - 1)) what = {what, " nsid"};
     if (d[`SMB_DESC_LBA4K] != n.lba4k) what = {what, " lba4k"};
     if (d[`SMB_DESC_PITYPE] != 2'(n.pitype)) what = {what, " pitype"};
+    if (d[`SMB_DESC_META] != n.has_meta()) what = {what, " metadata"};
+    if (n.has_meta() && d[`SMB_DESC_TUPLE16] != (n.meta_bytes() == 16)) what = {what, " entry size"};
+    if (d[`SMB_DESC_PIF] != ((n.pitype != 0) ? 2'(n.pif) : 2'd0)) what = {what, " format"};
+    if (d[`SMB_DESC_STS] != ((n.pitype != 0) ? 7'(n.sts) : 7'd0)) what = {what, " STS"};
     if (c.opc != `SMB_OPC_FLUSH) begin
       if (d[`SMB_DESC_FUA] != c.fua) what = {what, " fua"};
       if (d[`SMB_DESC_NLB] != 16'(c.nlb)) what = {what, " nlb"};
@@ -948,17 +994,19 @@ class tb_scoreboard;
           tb_log::error($sformatf("%s: DRAM data at offset %0d differs from the host data", c.name(), x));
       end
     end
-    if (meta_lines.exists(c.tag) && c.prinfo[3]) begin
+    if (meta_lines.exists(c.tag) && c.prinfo[3] && ref_model.ns[c.nsid-1].pitype != 0) begin
       int lines[int] = meta_lines[c.tag];
+      int entry = ref_model.ns[c.nsid-1].meta_bytes();
       foreach (lines[x]) begin
-        for (int k = 0; k < 8; k++) begin
-          int sector = x / 8 + k;
-          bit [63:0] got;
+        for (int k = 0; k < 64 / entry; k++) begin
+          int sector = x / entry + k;
+          bit [127:0] got;
+          bit [127:0] want;
           if (sector > c.nlb) break;
-          got = dmem.read64(64'(mslot) + 64'(8 * sector));
-          if (got != ref_model.write_tuple(c, sector) && errors++ < 3)
-            tb_log::error($sformatf("%s: tuple of sector %0d is %h, expected %h", c.name(), sector, got,
-                                    ref_model.write_tuple(c, sector)));
+          got = be.read_entry(64'(mslot) + 64'(entry * sector), entry);
+          want = ref_model.write_tuple(c, sector);
+          if (got != want && errors++ < 3)
+            tb_log::error($sformatf("%s: tuple of sector %0d is %h, expected %h", c.name(), sector, got, want));
         end
       end
     end
@@ -1007,9 +1055,9 @@ class tb_scoreboard;
         if (w.strb[b] != '1)
           tb_log::error($sformatf("DRAM data write tag %0d offset %0d with strobe %h", tag, x, w.strb[b]));
       end else if (w.id == `SMB_DID_META_WRITE && a >= be.meta_base &&
-                   a < be.meta_base + (64'd1024 << 11)) begin
-        int tag = int'((a - be.meta_base) >> 11);
-        int x = int'((a - be.meta_base) & 64'h7FF);
+                   a < be.meta_base + (64'd1024 << `SMB_MSLOT_SHIFT)) begin
+        int tag = int'((a - be.meta_base) >> `SMB_MSLOT_SHIFT);
+        int x = int'((a - be.meta_base) & ((64'd1 << `SMB_MSLOT_SHIFT) - 1));
         if (meta_lines.exists(tag) && meta_lines[tag].exists(x))
           tb_log::error($sformatf("DRAM metadata line tag %0d offset %0d written twice", tag, x));
         meta_lines[tag][x] = 1;
@@ -1019,12 +1067,18 @@ class tb_scoreboard;
     end
   endfunction
 
+  // No DRAM burst may cross a 4 KiB boundary
+  function void dram_burst(string what, bit [63:0] addr, int len);
+    if (int'(addr[11:0]) + 64 * len > 4096)
+      tb_log::error($sformatf("DRAM %s burst at %h of %0d beats crosses a 4 KiB boundary", what, addr, len));
+  endfunction
+
   function void dram_bresp(tb_wr_rec w);
     bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
     int tag = -1;
     if (w.resp == 0) return;
     if (w.id == `SMB_DID_WRITE) tag = int'((a - be.data_base) >> 17);
-    else tag = int'((a - be.meta_base) >> 11);
+    else tag = int'((a - be.meta_base) >> `SMB_MSLOT_SHIFT);
     if (by_tag.exists(tag)) begin
       tb_cmd c = by_tag[tag];
       if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();
@@ -1037,7 +1091,8 @@ class tb_scoreboard;
     int tag = -1;
     if (resp == 0) return;
     if (a >= be.data_base && a < be.data_base + (64'd1024 << 17)) tag = int'((a - be.data_base) >> 17);
-    else if (a >= be.meta_base && a < be.meta_base + (64'd1024 << 11)) tag = int'((a - be.meta_base) >> 11);
+    else if (a >= be.meta_base && a < be.meta_base + (64'd1024 << `SMB_MSLOT_SHIFT))
+      tag = int'((a - be.meta_base) >> `SMB_MSLOT_SHIFT);
     if (tag >= 0 && by_tag.exists(tag)) begin
       tb_cmd c = by_tag[tag];
       if (c.status_ok(`SMB_ST_SUCCESS)) c.exp_status.delete();

@@ -411,42 +411,30 @@ class test_pract_clear extends tb_data_test;
   endfunction
 
   // Corrupt field 0 guard, 1 application tag, 2 reference tag, 3 escape, 4 escape with a bad guard
-  function bit [63:0] field_mask(int field);
-    case (field)
-      0: return 64'h0000_0000_0000_8001;
-      1: return 64'h0000_0000_0110_0000;
-      2: return 64'h0100_0000_0000_0000;
-      default: return 64'h0;
-    endcase
-  endfunction
-
   function tb_data_cmd make(bit [7:0] opc, int nsid, bit use_sgl, int prchk, int field, int sqid);
     tb_data_cmd c = model.new_cmd(opc, sqid, nsid, random_nlb(nsid, 31, 5));
-    int pitype = env.be.ns[nsid-1].pitype;
+    tb_ns_cfg n = env.be.ns[nsid-1];
     int s = tb_urand_range(0, c.nlb);
     c.prinfo = {1'b0, 3'(prchk)};
     c.elbatm = tb_chance(50) ? 16'hFFFF : 16'($urandom);
     c.elbat = 16'($urandom) & 16'h7FFF;
-    if (tb_chance(30)) c.eilbrt = 32'($urandom);
+
+    // A type 1 ILBRT off the LBA fails admission when PRCHK asks for the reference tag
+    if (tb_chance(n.pitype == 1 ? 5 : 30)) env.ref_model.set_pi_field(c, n.stag, {$urandom, $urandom});
     if (use_sgl) model.use_sgl(c, tb_urand_range(1, 16), 0, 0, tb_urand_range(1, 6));
     else model.use_prp(c, tb_chance(50) ? 4 * tb_urand_range(0, 1023) : 0, tb_chance(20));
     model.use_meta(c, use_sgl && tb_chance(50));
     if (opc == `SMB_OPC_READ) begin
       // Stored tuples carry application tag 0 and the LBA as reference tag
-      if (!tb_chance(30)) c.eilbrt = c.slba[31:0];
+      if (n.pitype != 1 && !tb_chance(30)) env.ref_model.set_pi_field(c, n.stag, c.slba);
       if (tb_chance(50)) c.elbat = 16'h0000;
-      if (field < 3) model.corrupt_stored(nsid - 1, c.slba + 64'(s), field_mask(field));
-      else begin
-        bit [63:0] t = model.stored_tuple(nsid - 1, c.slba + 64'(s));
-        bit [63:0] escape = tb_tuple_pack(tb_tuple_guard(t) ^ (field == 4 ? 16'h0F0F : 16'h0), 16'hFFFF,
-                                          (pitype == 3) ? 32'hFFFF_FFFF : tb_tuple_ref(t));
-        model.corrupt_stored(nsid - 1, c.slba + 64'(s), t ^ escape);
-      end
+      if (field < 3) model.corrupt_stored(nsid - 1, c.slba + 64'(s), tb_pi::flip(n.pif, n.sts, field));
+      else model.set_stored(nsid - 1, c.slba + 64'(s),
+                            tb_pi::escape(n.pif, n.pitype, model.stored_tuple(nsid - 1, c.slba + 64'(s)), field == 4));
     end else begin
       model.host_tuples(c);
-      if (field < 3) c.tuples[s] ^= field_mask(field);
-      else c.tuples[s] = tb_tuple_pack(tb_tuple_guard(c.tuples[s]) ^ (field == 4 ? 16'h0F0F : 16'h0), 16'hFFFF,
-                                       (pitype == 3) ? 32'hFFFF_FFFF : tb_tuple_ref(c.tuples[s]));
+      if (field < 3) c.tuples[s] ^= tb_pi::flip(n.pif, n.sts, field);
+      else c.tuples[s] = tb_pi::escape(n.pif, n.pitype, c.tuples[s], field == 4);
     end
     c.shape = $sformatf("%s, PRCHK %03b, field %0d of sector %0d", c.shape, prchk, field, s);
     return c;
@@ -454,11 +442,11 @@ class test_pract_clear extends tb_data_test;
 
   virtual task body();
     int statuses[bit [10:0]];
+    bit [10:0] checked[4] = '{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR};
     start();
     bring_up(2);
     for (int nsid = 3; nsid <= 6; nsid++) begin
-      tb_log::info($sformatf("namespace %0d: PI type %0d, %0d-byte sectors", nsid, env.be.ns[nsid-1].pitype,
-                             env.be.ns[nsid-1].sector_bytes()));
+      tb_log::info($sformatf("namespace %0d: %s", nsid, env.be.ns[nsid-1].describe()));
       for (int prchk = 0; prchk < 8; prchk++) begin
         for (int field = 0; field < 6; field++) begin
           for (int dir = 0; dir < 2; dir++) begin
@@ -475,7 +463,9 @@ class test_pract_clear extends tb_data_test;
       int write_fails = 0;
       int read_fails = 0;
       foreach (model.cmds[i]) begin
-        if (model.cmds[i].exp_status[0] == `SMB_ST_SUCCESS) continue;
+        if (!(model.cmds[i].exp_status[0] inside {`SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR,
+                                                  `SMB_ST_STORTAG_ERROR}))
+          continue;
         if (model.cmds[i].opc == `SMB_OPC_WRITE) write_fails++;
         else read_fails++;
       end
@@ -484,8 +474,8 @@ class test_pract_clear extends tb_data_test;
       expect_events(`SMB_EVC_PI_READ_ERR, read_fails);
     end
     foreach (statuses[st]) tb_log::info($sformatf("status %03h: %0d commands", st, statuses[st]));
-    if (statuses.num() != 4) tb_log::error($sformatf("%0d distinct statuses, expected success and the three checks",
-                                                     statuses.num()));
+    foreach (checked[k])
+      if (!statuses.exists(checked[k])) tb_log::error($sformatf("no command completed with status %03h", checked[k]));
   endtask
 endclass
 
