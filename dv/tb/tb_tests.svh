@@ -653,16 +653,50 @@ class test_perf_seq extends tb_perf_test;
     super.new(env);
   endfunction
 
+  // Same stream with host tuples on a protected namespace, PRACT clear and every check on
+  task stream_pi(tb_data_model model, bit [7:0] opc, int nsid, int total, int depth, output real rate);
+    tb_data_cmd cmds[$];
+    longint t_start;
+    longint t_end;
+    longint bytes = 0;
+    int warm = 8;
+    for (int i = 0; i < total; i++) begin
+      tb_data_cmd c = model.new_cmd(opc, 1 + i % 4, nsid, 255);
+      c.prinfo = 4'b0111;
+      model.use_prp(c, 0, 0);
+      model.use_meta(c, 0, 1);
+      if (opc == `SMB_OPC_WRITE) model.host_tuples(c);
+      while (env.outstanding() >= depth) @(posedge env.ctl.clk);
+      model.submit(c);
+      cmds.push_back(c);
+    end
+    env.drain();
+    t_start = cmds[warm-1].t_cqe;
+    t_end = cmds[0].t_cqe;
+    foreach (cmds[i]) begin
+      if (cmds[i].t_cqe > t_end) t_end = cmds[i].t_cqe;
+      if (i >= warm && cmds[i].cqe_seen && cmds[i].cqe[123:113] == 0) bytes += cmds[i].bytes;
+    end
+    rate = (t_end > t_start) ? real'(bytes) / real'(t_end - t_start) : 0.0;
+  endtask
+
   virtual task body();
     real rate;
+    tb_data_model model = new(env);
     env.hw_reset();
     target_mode();
+    model.set_namespace(9, 0, 2, 1, 2, 16, 64'hFFFF_FFFF_FFFF_0000);
     env.bringup(0, 4);
     env.create_io_queues(4, 64, 64, 4);
     stream(`SMB_OPC_READ, 72, 32, rate);
     report_target("128 KiB sequential reads, bytes per cycle", rate, ">=", 40);
     stream(`SMB_OPC_WRITE, 72, 32, rate);
     report_target("128 KiB sequential writes, bytes per cycle", rate, ">=", 40);
+    stream_pi(model, `SMB_OPC_READ, 9, 72, 32, rate);
+    report_target("128 KiB sequential reads, 64b Guard, PRACT clear, bytes per cycle", rate, ">=", 40);
+    stream_pi(model, `SMB_OPC_WRITE, 9, 72, 32, rate);
+    report_target("128 KiB sequential writes, 64b Guard, PRACT clear, bytes per cycle", rate, ">=", 40);
+    model.final_check();
   endtask
 endclass
 
@@ -1679,6 +1713,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_cov_test(name, env);
       if (t == null) t = tb_create_reset_test(name, env);
       if (t == null) t = tb_create_msix_test(name, env);
+      if (t == null) t = tb_create_pif_test(name, env);
       return t;
     end
   endcase
