@@ -79,27 +79,6 @@ function automatic bit tb_chance(int pct);
   return int'($urandom % 100) < pct;
 endfunction
 
-// T10-DIF guard (CRC-16, polynomial 8BB7h, no reflection)
-class tb_crc16;
-  static bit [15:0] table_[256];
-  static bit ready = 0;
-
-  static function void build();
-    for (int i = 0; i < 256; i++) begin
-      bit [15:0] crc;
-      crc = 16'(i) << 8;
-      for (int b = 0; b < 8; b++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
-      table_[i] = crc;
-    end
-    ready = 1;
-  endfunction
-
-  static function bit [15:0] update(bit [15:0] crc, bit [7:0] data);
-    if (!ready) build();
-    return (crc << 8) ^ table_[crc[15:8] ^ data];
-  endfunction
-endclass
-
 // Sparse byte memory of 64-byte lines
 class tb_mem;
   bit [511:0] lines[bit [63:0]];
