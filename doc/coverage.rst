@@ -79,6 +79,19 @@ Covergroups
      - Every MSI-X message
      - Cause (per CQE, coalesced by count, coalesced by time, pending bit after an
        unmask)
+   * - ``cg_pi``
+     - The CQE of every admitted Read and Write on a namespace with protection
+       information
+     - Format (16b, 32b, 64b Guard) by PI type by PRACT by opcode by sector size
+   * - ``cg_pi_fail``
+     - The CQE of every Read and Write on a protected namespace that completes with
+       2/82h, 2/83h, 2/84h, 2/88h or 1/81h
+     - Format by failed check (guard, application tag, reference tag, storage tag,
+       Invalid Protection Information), and that by opcode
+   * - ``cg_plain_meta``
+     - The CQE of every admitted Read and Write on a namespace with metadata and PI
+       type 0
+     - Entry size (8, 16 bytes) by opcode by sector size
 
 The command states are taken from what the agents have seen of the command. An error
 on a CQE write, an MSI-X message or an SQE read is sampled with ``cg_host_write_error``
