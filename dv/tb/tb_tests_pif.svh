@@ -168,7 +168,7 @@ class tb_pif_test extends tb_data_test;
   // LBA whose reference tag is two short of wrapping, apart from every other one used
   function bit [63:0] wrap_lba(int w);
     wrap_count++;
-    return (64'd1 << 60) + (64'(wrap_count) << w) - 2;
+    return (64'd1 << 56) + (64'(wrap_count) << w) - 2;
   endfunction
 endclass
 

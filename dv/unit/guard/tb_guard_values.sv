@@ -105,6 +105,35 @@ module tb_guard_values;
                  tb_pi::stag_of(1, 64, tb_pi::field_of(1, tb_pi::generate_tuple(1, 64, 2, 0, 0,
                      80'hCAFE_0000_0000_0000_FFFF, 1))), 64'hCAFE_0000_0000_0000);
 
+    // A generated tuple passes its own checks, and each broken field fails its check
+    $display("generated tuples against the checks");
+    for (int pif = 0; pif < 3; pif++)
+      for (int choice = 0; choice < 3; choice++)
+        for (int pitype = 1; pitype <= 3; pitype++) begin
+          automatic int sts = (choice == 0) ? tb_pi::sts_min(pif) : (choice == 1) ? tb_pi::sts_max(pif) :
+              (tb_pi::sts_min(pif) + tb_pi::sts_max(pif)) / 2;
+          automatic int w = tb_pi::ref_width(pif, sts);
+          automatic bit [79:0] init = {$urandom, $urandom, $urandom};
+          automatic bit [63:0] guard = {$urandom, $urandom} & tb_guard::mask(pif);
+          automatic int i = $urandom % 256;
+          automatic bit [127:0] t = tb_pi::generate_tuple(pif, sts, pitype, guard, 16'h1234, init, i);
+          automatic string what = $sformatf("%s, STS %0d, type %0d", tb_pi::name(pif), sts, pitype);
+          bit [10:0] want[4];
+          want[0] = `SMB_ST_GUARD_ERROR;
+          want[1] = `SMB_ST_APPTAG_ERROR;
+          want[2] = (pitype == 3 || w == 0) ? `SMB_ST_SUCCESS : `SMB_ST_REFTAG_ERROR;
+          want[3] = (sts == 0) ? `SMB_ST_SUCCESS : `SMB_ST_STORTAG_ERROR;
+          expect_value({what, ", clean"}, 64'(tb_pi::check(pif, sts, pitype, 3'b111, 1, t, guard, 16'h1234, 16'hFFFF,
+                                                          init, i)), 64'(`SMB_ST_SUCCESS));
+          for (int kind = 0; kind < 4; kind++)
+            expect_value($sformatf("%s, field %0d broken", what, kind),
+                         64'(tb_pi::check(pif, sts, pitype, 3'b111, 1, t ^ tb_pi::flip(pif, sts, kind), guard, 16'h1234,
+                                          16'hFFFF, init, i)), 64'(want[kind]));
+          expect_value({what, ", escape with a bad guard"},
+                       64'(tb_pi::check(pif, sts, pitype, 3'b111, 1, tb_pi::escape(pif, pitype, t, 1), guard, 16'h1234,
+                                        16'hFFFF, init, i)), 64'(`SMB_ST_SUCCESS));
+        end
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "guard check values failed");
     $finish;
