@@ -65,6 +65,33 @@ request write is registered from the request state of the next cycle, so
 ``s_apb_pready`` depends on no port and still drops exactly while the previous request
 of that kind is pending.
 
+``smb_regs_cfg`` keeps each namespace format word as written (bits 14:0) and, in the
+same write, stores the flattened entry that ``smb_ctag`` reads, so admission never
+decodes the format. The entry is formed as follows.
+
+.. list-table:: Flattened namespace entry
+   :header-rows: 1
+
+   * - Field
+     - PI type 1 to 3
+     - PI type 0
+   * - ``SMB_NS_VALID``
+     - Valid bit, PI format not 3 and STS within the range of the format
+     - Valid bit and metadata size not 3
+   * - ``SMB_NS_META``
+     - 1
+     - Metadata size not 0
+   * - ``SMB_NS_TUPLE16``
+     - PI format 32b or 64b Guard
+     - Metadata size 2 (16 bytes)
+   * - ``SMB_NS_PIF``, ``SMB_NS_STS``
+     - As written
+     - 0
+
+Because a metadata size of 1 is bit 2 alone, a format word written for the 8-byte
+metadata bit of earlier releases keeps its meaning. The metadata base register holds
+bits 39:12 only.
+
 The firmware port watches ``qsc_stop`` and acts in the first cycle it is high. The
 mailbox pointers are set equal, which drops every entry, and the count dropped is
 written to QSC_DROP together with the queue operation, move and Abort flags. A request
@@ -294,7 +321,8 @@ combinationally. Admission and the outputs that a quiesce holds back (``cmd_vali
 ``h2dq_valid``, ``d2hq_valid``, ``cpl_valid``, ``mbx_valid``, ``aer_return_valid``,
 ``aer_rsv_valid`` and ``abr_ready``) follow a registered copy of the stop, one cycle
 late, and so do the completion pick and the discard of the two entry stages behind
-``sqe_ready``. A transfer in the first cycle of a quiesce is popped as usual and
+``sqe_ready``. The copy is made once in the top of the unit and passed to the
+submodules, as is the run register described below. A transfer in the first cycle of a quiesce is popped as usual and
 dropped by its receiver, which acts on ``qsc_stop`` in that cycle, and ``qsc_clear``
 empties what was admitted then.
 
@@ -316,8 +344,8 @@ waits for credit.
      - Size
      - Use
    * - Command context
-     - 1,024 x 393 bits
-     - SQE fields and namespace format per tag, read to build transfer records
+     - 1,024 x 351 bits
+     - The SQE and namespace fields that the transfer records carry, per tag
    * - Free tag FIFO
      - 1,024 x 10 bits
      - Freed tags, used once the fresh-tag counter has run out
@@ -343,8 +371,17 @@ waits for credit.
 Admission takes one SQE per cycle through two stages. The first runs the checks that
 need no sums (opcode, FUSE, NSID) and decodes PSDT and the MPTR alignment, and the
 second runs the range, length and pointer checks. The PRP offset check is made only for
-PSDT 00b. The namespace's 8-byte metadata bit is stored in the command context and
-copied to ``SMB_XF_MS8`` of each record. Tags come from a fresh counter after reset and
+PSDT 00b. The namespace's metadata and 16-byte entry flags are stored in the command
+context and copied to ``SMB_XF_META`` and ``SMB_XF_TUPLE16`` of each record.
+
+On a namespace with PI type 1 to 3, the first stage also takes the initial storage
+and reference field from CDW2, CDW3 and CDW14 by the PI format, forms the mask of the
+reference tag bits (the field width minus STS, at most 64 on a valid namespace) and
+registers the masked difference between the field and SLBA. The second stage reduces
+the difference and places the two Invalid Protection Information checks last in its
+priority chain. The field, STC, PI format and STS are stored in the command context
+and carried in ``SMB_XF_SRT``, ``SMB_XF_STC``, ``SMB_XF_PIF`` and ``SMB_XF_STS``. With
+PI type 0 all four are 0, and so are PRACT and PRCHK. Tags come from a fresh counter after reset and
 after a clear, and from the free FIFO after that, so no RAM needs initializing.
 
 .. list-table:: Length fields of a transfer record
@@ -572,9 +609,13 @@ The SGL rules that the interface specification leaves open are settled as follow
   to the end of the move must be described.
 
 An I/O command with host metadata first gets one page request with ``PG_META`` set.
-With PSDT 00b and 01b its address is MPTR and it is sent at once. With PSDT 10b the
-walker first reads the descriptor at MPTR as a segment of one descriptor, and only then
-sends the metadata page, or the error page, before it decodes SGL1.
+Its length is the number of sectors times the metadata entry size, 8 bytes, or 16 when
+``XF_TUPLE16`` is set, so it is at most 4,096 bytes. With PSDT 00b and 01b its address
+is MPTR and it is sent at once. With PSDT 10b the walker first reads the descriptor at
+MPTR as a segment of one descriptor, and only then sends the metadata page, or the
+error page, before it decodes SGL1. A metadata Data Block shorter than the page length
+ends the walk with SGL Metadata Length Invalid (0/10h). The walker does not cut the
+metadata page at host pages.
 
 .. list-table:: Limits of ``smb_dptr``
    :header-rows: 1
@@ -601,9 +642,6 @@ group sends about 63.8 bytes of pages per cycle. With one 4 KiB block per segmen
 chain of 32 segments it sends 49.7, because the next segment is read only once its
 Segment descriptor has been decoded, and the one block ahead covers only part of the
 320-cycle read. All three stay above the 40 bytes per cycle of the sequential target.
-SGL walks and metadata pages have so far run only in the unit testbench, because
-admission still refuses PSDT 01b and 10b and no transfer record yet carries
-``XF_MS8`` or ``XF_TOTAL``.
 
 smb_h2d
 -------
@@ -611,7 +649,8 @@ smb_h2d
 ``smb_h2d`` runs eight streams, each with its own read ID and a 64-entry segment of
 the staging SRAM, a metadata unit that builds the tuples of the metadata slot, and one
 drain that writes committed beats and tuple blocks to buffer DRAM. The top module
-registers the returning read beats and the data base, and wires the modules below.
+holds the run register, registers the returning read beats and the data base, and wires
+the modules below.
 
 .. list-table:: Modules of ``smb_h2d``
    :header-rows: 1
@@ -647,11 +686,12 @@ registers the returning read beats and the data base, and wires the modules belo
      - 512 x 512 bits
      - Stream s owns entries 64s to 64s + 63
    * - Tuple buffer
-     - 256 x 64 bits
-     - Tuples, generated or taken from the host, waiting for their metadata block
+     - 256 x 128 bits
+     - Metadata entries of 8 or 16 bytes, generated or taken from the host, waiting for
+       their metadata block
    * - Host metadata blocks
-     - 8 x 512 bits, flops
-     - The host tuples of the page a stream is taking
+     - 8 x 1024 bits, flops
+     - The host entries of the page a stream is taking, in two 512-bit halves
 
 A stream holds up to four commands that are not yet done (32 command places in all),
 and takes a new command only once the previous command's last page has committed and
@@ -659,9 +699,9 @@ its beats in flight have returned. Urgent records take the highest free stream a
 normal records the lowest. A record first reserves its credit, then starts its walk.
 
 No output of ``smb_h2d`` depends combinationally on an input, ``rst_n`` included.
-``h2dq_ready`` comes from the intake state and a run register, which is cleared in
-reset and set at the end of the first cycle after it, so the intake is first offered
-in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
+``h2dq_ready`` comes from the intake state and the unit's run register, which is
+cleared in reset and set at the end of the first cycle after it, so the intake is
+first offered in the second cycle after reset. The ready leaves out the quiesce stop, because the tag unit holds
 ``h2dq_valid`` low during a stop. ``pg_ready`` is the room bit of each stream, which
 is low after reset because every stream is idle. The buffer-DRAM write channels carry
 no reset term in the unit. ``smb_hif`` gates ``m_dram_awvalid`` and ``m_dram_wvalid``
@@ -680,10 +720,14 @@ to 4 KiB.
 Each page is cut into reads that never cross 512 bytes. When the command has host
 metadata, the walker first sends the metadata page request, whose address the stream
 keeps. Before the data of each page, the stream then reads the entries of the sectors
-whose last byte lies in that page, from that address plus 8 times the index of the
-first such sector. They are at most 64 bytes, so one or two reads. Their beats are
-rotated by the same rotator as data into the stream's host metadata block, and never
-enter staging.
+whose last byte lies in that page, from that address plus the entry size (8 or 16
+bytes) times the index of the first such sector. A page of 512-byte sectors brings at
+most 128 bytes of entries, which arrive in one or two reads and up to three beats at
+any byte alignment. Their beats are rotated by the same rotator as data into the
+stream's host metadata block and never enter staging. The block has a fill level from
+0 to 128. Below 64 a beat merges into the low half and its rotated copy is written to
+the high half, which takes the bytes that wrap past lane 63. From 64 on, beats merge
+into the high half.
 
 Incoming data beats are rotated from host to command alignment, with a carry register
 per stream for the partial last beat of a page. A stream keeps a write pointer, a
@@ -721,20 +765,57 @@ that page, and both pages are read again.
      - The page whose entries were read
      - Rollback, event 20h
      - Data Transfer Error, event 21h
-   * - Guard, application tag or reference tag check
+   * - Guard, application tag, reference tag or storage tag check
      - The page that holds the sector's last byte
      - Rollback, event 26h
-     - 2/82h, 2/83h or 2/84h, event 27h
+     - 2/82h, 2/83h, 2/84h or 2/88h, event 27h
 
-The metadata unit sees each staging write one cycle late and feeds it to ``smb_pi``.
-With PRACT set on a protected namespace it generates the tuples. With host metadata
-it passes the stream's host tuple for each finished sector to the check, in order from
-the first entry of the block, and the engine's write side stores that tuple unchanged.
-PI type 0 takes the same path with no check. The entry count, running guard and tuple
-count after each write are kept in a two-stage snapshot and become the stream's
+The metadata unit sees each staging write one cycle late and feeds it to ``smb_pi``,
+which registers its result one cycle later. The error bits of a beat therefore arrive
+two cycles after its staging write in every format, which is exactly the wait of the
+page commit. With PRACT set on a protected namespace the engine generates the tuples.
+With host metadata the unit passes the stream's host entry for each finished sector to
+the check, in order from the first entry of the block, and the engine's write side
+stores that entry unchanged. PI type 0 takes the same path with no check, for 8-byte
+and 16-byte metadata alike.
+
+Each stream keeps the command's PI type, format, STS, STC, PRCHK, LBAT and LBATM, and
+the following state, which is checkpointed together:
+
+.. list-table:: Checkpointed protection state of a stream
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Use
+   * - Entry count
+     - 11 bits
+     - Staging entries of the command written so far, giving the sector boundaries
+   * - Running guard
+     - 64 bits
+     - The engine's raw state after the last beat, zero-extended for the narrower guards
+   * - Expected field
+     - 80 bits
+     - The storage and reference field of the current sector. ``smb_pi_field`` steps it
+       at each sector end for types 1 and 2 and keeps its storage bits. Type 3 keeps
+       it unchanged.
+   * - Tuple count
+     - 6 bits
+     - Tuples written to the stream's part of the tuple buffer
+
+The values after each write are kept in a two-stage snapshot and become the stream's
 checkpoint when the stream commits that beat, so a sector that spans pages keeps the
-guard of its committed pages across a rollback of its last page. Tuples above the
-checkpoint never reach a metadata block.
+guard of its committed pages across a rollback of its last page. A failure restores
+all four, and a rollback with a commit in the same cycle takes the snapshot instead.
+Tuples above the checkpoint never reach a metadata block.
+
+The metadata unit writes each command's entries to its 4 KiB metadata slot at
+META_BASE + tag x 4 KiB. Block b of the slot holds entries 8b to 8b + 7 of 8 bytes or
+4b to 4b + 3 of 16 bytes, and is written in one beat once every entry of it has been
+committed, with strobes over the entries present. A command therefore writes and
+consumes ceil(sectors x entry size / 64) metadata blocks, which is what the intake
+reserves. Because META_BASE is 4 KiB aligned and every write is a single beat, no
+metadata write crosses a 4 KiB boundary.
 
 A deletion sweep visits one command place per cycle, so a command of a deleting SQ is
 marked failed within 32 cycles. A stop from ``smb_ctag``, for an Abort or a command
@@ -789,8 +870,9 @@ finished command to the response tracker and the idle flag.
      - 512 x 512 bits
      - 128 beats per context
    * - Metadata buffer
-     - 128 x 512 bits
-     - 32 beats per context, the whole metadata of a 128 KiB command
+     - 256 x 512 bits
+     - 64 beats per context, the whole metadata of a 128 KiB command with 16-byte
+       entries
 
 Every output of ``smb_d2h`` comes from its own registers, and no input reaches an
 output in the same cycle. A run register, cleared by the reset, holds ``d2hq_ready``
@@ -816,9 +898,12 @@ moves only registers that the reset clears and metadata buffer words that are wr
 again before they are read.
 
 A context needs the metadata slot when its namespace has a PI type other than 0, so
-that the tuples are checked, or when the command has host metadata (8-byte metadata
-with PI type 0 or PRACT clear). It then reads the whole metadata in one burst before
-any data. Each context keeps a queue of four page pieces. A host write address is
+that the tuples are checked, or when the command has host metadata (8-byte or 16-byte
+entries with PI type 0 or PRACT clear). It then reads the whole metadata in one burst
+before any data, of sectors times the entry size rounded up to whole beats. The slot
+address is META_BASE with bits 11:0 taken as 0, plus the tag times 4 KiB, so the burst
+of at most 64 beats never crosses a 4 KiB boundary. Data reads are cut at every 4 KiB
+boundary. Each context keeps a queue of four page pieces. A host write address is
 issued only once every DRAM beat of its page is in the ring, and for a metadata page
 once the whole metadata is in the buffer. A beat shared by two pages stays in the ring
 until the second page has read it, so pages of any byte address and length can follow
@@ -856,6 +941,37 @@ reads the metadata buffer only at the last beat of each sector and never waits. 
 metadata burst that needs the read port in that cycle waits one cycle, so the check
 and the burst never meet on the port.
 
+The tuple check runs in ``smb_d2h_check`` with one ``smb_pi`` for all contexts. At the
+last beat of a sector it reads the metadata beat that holds the sector's entry, which
+is one of eight 8-byte entries or four 16-byte entries, and passes it to the engine
+with the command's format, STS, STC, PRCHK, application tag and mask. The running
+guard of each context is kept as the engine's raw 64-bit state, so a context can
+switch with every beat.
+
+The expected storage and reference field of each context is loaded from ``XF_SRT``
+with the bits above the format's width cleared. It steps through ``smb_pi_field`` at
+the last beat of each sector for types 1 and 2, which adds one to the reference tag
+within its width and keeps the storage tag. Type 3 keeps the field for the whole
+command. The beats of one context arrive in order, so the field always belongs to the
+sector being checked.
+
+.. list-table:: Status of a failing check, first to last within a sector
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - Guard
+     - 2/82h
+   * - Application tag
+     - 2/83h
+   * - Reference tag
+     - 2/84h
+   * - Storage tag
+     - 2/88h
+
+The first failing sector of a Read sets its status, because the context keeps the
+first error. Data and tuples still go to the host after a failure.
+
 A context takes its next record as soon as the previous command's last burst has left
 the ring and its DRAM reads are back. The finished command then waits in a
 per-context FIFO of 8 commands for its write responses. Metadata bursts are counted
@@ -874,13 +990,71 @@ does not withdraw a host write address. It stays up until ``qsc_clear``, and
 smb_pi
 ------
 
-``smb_pi`` computes the CRC-16 guard of one 512-bit beat per cycle as a parity tree
-per guard bit, seeded with the running guard. It generates the tuple at the end of
-each sector or checks the stored one against the guard, the masked application tag and
-the reference tag. One instance serves the streams of ``smb_h2d`` and one checks tuples
-for the contexts of ``smb_d2h``. Its outputs are registered, the running guard holds
-between beats, and the error bits and tuple are valid only with the sector's last
-beat.
+``smb_pi`` computes the guard of one 512-bit beat per cycle in the namespace's
+protection information format and checks or generates the tuple at the end of each
+sector. One instance serves the streams of ``smb_h2d`` and one checks tuples for the
+contexts of ``smb_d2h``. The engine holds no sector state of its own. The running
+guard leaves on ``out_guard``, and you pass it back on ``in_guard`` with the next
+beat of the same sector. Streams and contexts can therefore interleave their beats
+freely.
+
+.. list-table:: Ports of ``smb_pi``
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``in_valid``
+     - 1
+     - A beat is presented this cycle
+   * - ``in_data``
+     - 512
+     - Beat data, byte 0 in bits 7:0 and first in the guard
+   * - ``in_first``, ``in_last``
+     - 1
+     - First beat of a sector (the guard starts from its initial value) and last beat
+       (the tuple is checked and built)
+   * - ``in_guard``
+     - 64
+     - Running state after the sector's previous beat, as ``out_guard`` gave it
+   * - ``in_check``
+     - 1
+     - Check ``in_tuple`` on the last beat
+   * - ``in_tuple``
+     - 128
+     - Stored tuple, tuple byte k in bits 8k+7:8k. Bits 127:64 are ignored with
+       16b Guard.
+   * - ``in_srt``
+     - 80
+     - Expected storage and reference field of the sector, right-aligned and zero above
+       the format's field width
+   * - ``in_apptag``, ``in_appmask``
+     - 16
+     - LBAT and LBATM
+   * - ``in_pitype``, ``in_pif``, ``in_sts``
+     - 2, 2, 7
+     - PI type, format and storage tag size of the namespace. A format code of 3 acts
+       as 64b Guard.
+   * - ``in_prchk``, ``in_stc``
+     - 3, 1
+     - PRCHK and the storage tag check
+   * - ``in_user``
+     - ``USER_W``
+     - Tag that travels with the beat
+   * - ``out_valid``, ``out_data``, ``out_last``, ``out_user``
+     - 1, 512, 1, ``USER_W``
+     - The beat, one cycle later
+   * - ``out_guard``
+     - 64
+     - Running state after this beat, zero above the guard width. It holds while no
+       beat is presented.
+   * - ``out_tuple``
+     - 128
+     - Tuple of the sector with ``out_last``, zero above the tuple size except for
+       plain metadata kept by the write side
+   * - ``out_guard_err``, ``out_app_err``, ``out_ref_err``, ``out_st_err``
+     - 1 each
+     - Mismatches of the sector, only with ``out_last``
 
 .. list-table:: Parameters of ``smb_pi``
    :header-rows: 1
@@ -894,8 +1068,88 @@ beat.
    * - ``WRITE_SIDE``
      - 0
      - When 1, a sector with ``in_check`` set outputs ``in_tuple`` unchanged as its
-       tuple, so the host's tuple is stored after its check. When 0, the tuple is always
-       the generated one.
+       tuple, so the host's tuple is stored after its check. With PI type 0 all 16
+       bytes pass, because plain metadata can be 16 bytes in any format. When 0, the
+       tuple is always the generated one.
+
+Guard matrices
+~~~~~~~~~~~~~~
+
+Each CRC is linear, so the state after a beat is a matrix product over GF(2), with
+``D`` the data matrix and ``S`` the state matrix of the format::
+
+    next = D x in_data  XOR  S x seed
+
+The seed is the initial value on a sector's first beat and ``in_guard`` otherwise.
+The engine keeps the raw register of each CRC, reflected for 32b and 64b Guard, so
+the final XOR is applied only where the guard leaves the engine in a tuple or is
+compared. For the compare the final XOR is applied to the stored guard instead, which
+keeps it off the XOR trees.
+
+.. list-table:: Guard matrices
+   :header-rows: 1
+
+   * - Format
+     - ``D``
+     - ``S``
+     - Inputs per state bit (mean, largest)
+     - Bit order
+   * - 16b Guard
+     - 16 x 512
+     - 16 x 16
+     - 268, 281
+     - Bit 7 of each byte first, shift left
+   * - 32b Guard
+     - 32 x 512
+     - 32 x 32
+     - 272, 293
+     - Bit 0 of each byte first, shift right
+   * - 64b Guard
+     - 64 x 512
+     - 64 x 64
+     - 286, 323
+     - Bit 0 of each byte first, shift right
+
+The matrices are constants computed by functions at elaboration. Row r of ``D``
+is found by stepping one set bit backwards through the beat with zero data. Row r of
+``S`` is not computed separately, because a state bit enters the feedback together
+with one of the first bits of the beat, so ``S`` is ``D`` read at the first 16, 32
+or 64 bits in the order the CRC takes them. All three trees run on every beat and
+``in_pif`` selects the result, so the format select stays off the trees. The
+longest tree is 9 levels of two-input XOR.
+
+Checks
+~~~~~~
+
+On a last beat with ``in_check`` set, a PI type other than 0 and no escape, the
+engine compares the guard whole, the application tag under ``in_appmask``, the
+reference tag (types 1 and 2) and the storage tag (with ``in_stc`` set and STS not 0).
+Each compare is gated by its PRCHK bit and reported on its own flag. When several
+flags are set, you take the first in the order of the check table. The reference tag is the low w
+bits of the field and the storage tag the STS bits above them. ``smb_pi_field``
+gives both masks from the format and STS, and the engine uses it in the same way as
+``smb_h2d``, ``smb_d2h`` and ``smb_ctag``.
+
+``smb_pi_field`` also gives the next sector's expected field for types 1 and 2, with
+the storage tag kept and the reference tag incremented within w bits. The increment
+is 64 bits wide, because no format has a wider reference tag. An STS above the field
+width leaves no reference tag, so the masks never reach past the field.
+
+Latency
+~~~~~~~
+
+Every output is registered exactly one cycle after its beat, in every format. The
+page commit of ``smb_h2d`` lands two cycles after a page's last clean beat and its
+checkpoint snapshot is two stages deep, which covers the cycle in which the metadata
+unit sees the staging write and this one. A further stage would let a bad guard in the
+last sector of a page arrive after the page has committed. If the trees ever miss the
+cycle, the data-only product ``D x in_data`` can move into the staging-write cycle
+and leave the latency unchanged. A longer latency needs the commit wait and snapshot
+depth to follow it from one parameter and the commit protocol model to be rerun.
+
+At the slow corner, synthesized alone, the engine has 17,120 cells and 718 flops. Its
+worst path runs from ``in_data`` through the 64b Guard tree and compare into the
+guard error flop, with 17 ps of slack above the synthesis margin.
 
 smb_cq
 ------
