@@ -5,6 +5,7 @@
 package tb_pkg;
 `include "tb_regs.svh"
 `include "tb_crc.svh"
+`include "tb_pi.svh"
 `include "tb_base.svh"
 `include "tb_axi_slave.svh"
 `include "tb_be_agent.svh"
@@ -18,6 +19,7 @@ package tb_pkg;
 `include "tb_tests.svh"
 `include "tb_tests_recovery.svh"
 `include "tb_tests_data.svh"
+`include "tb_tests_pif.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
 `include "tb_tests_reset.svh"
