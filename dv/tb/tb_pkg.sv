@@ -20,6 +20,7 @@ package tb_pkg;
 `include "tb_tests_recovery.svh"
 `include "tb_tests_data.svh"
 `include "tb_tests_pif.svh"
+`include "tb_tests_pif_review.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
 `include "tb_tests_reset.svh"
