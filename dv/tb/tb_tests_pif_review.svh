@@ -272,16 +272,16 @@ class test_pif_g2_mptr_offsets extends tb_pif_review_test;
     watchdog = 5_000_000;
   endfunction
 
-  // Write with PRACT clear, its metadata at a page offset, and PRP or SGL data
-  function tb_data_cmd offset_write(int nsid, int sqid, bit [2:0] prchk, bit sgl_data, bit msgl, int offset,
-                                    bit full = 1);
+  // Command with PRACT clear, its metadata at a page offset, and PRP or SGL data
+  function tb_data_cmd offset_cmd(bit [7:0] opc, int nsid, int sqid, bit [2:0] prchk, bit sgl_data, bit msgl,
+                                  int offset, bit full = 1);
     int nlb = env.be.ns[nsid-1].lba4k ? 31 : 255;
-    tb_data_cmd c = model.new_cmd(`SMB_OPC_WRITE, sqid, nsid, full ? nlb : tb_urand_range(15, nlb / 4));
+    tb_data_cmd c = model.new_cmd(opc, sqid, nsid, full ? nlb : tb_urand_range(15, nlb / 4));
     clean_fields(c, 0, prchk);
     if (!sgl_data) pointer(c, tb_chance(50) ? 0 : 1);
     else pointer(c, tb_chance(50) ? 2 : 3);
     meta_at(c, msgl, offset);
-    model.host_tuples(c);
+    if (opc == `SMB_OPC_WRITE) model.host_tuples(c);
     c.shape = $sformatf("%s, PRCHK %03b", c.shape, prchk);
     return c;
   endfunction
@@ -314,29 +314,36 @@ class test_pif_g2_mptr_offsets extends tb_pif_review_test;
     tb_log::info("offsets 000h, 03Ch and FFCh, contiguous (PSDT 00b) and through an SGL (PSDT 10b), every PRCHK value");
     for (int i = 0; i < 12; i++) begin
       bit msgl = (i / 3) % 2;
-      send_tracked(offset_write(pi_ns[i%4], 1 + i % 3, 3'(i % 8), msgl, msgl, prp_offsets[i%3]), 12);
+      send_tracked(offset_cmd(`SMB_OPC_WRITE, pi_ns[i%4], 1 + i % 3, 3'(i % 8), msgl, msgl, prp_offsets[i%3]), 12);
     end
 
     tb_log::info("byte-aligned buffers, SGL data with a contiguous MPTR (PSDT 01b), and 4 KiB sectors");
-    send_tracked(offset_write(pi_ns[k++ % 4], 1, 3'b111, 1, 1, sgl_offsets[3], 0), 12);
-    send_tracked(offset_write(pi_ns[k++ % 4], 2, 3'($urandom), 1, 1, sgl_offsets[4], 0), 12);
-    send_tracked(offset_write(pi_ns[k++ % 4], 3, 3'($urandom), 1, 0, sgl_offsets[$urandom%5], 0), 12);
-    send_tracked(offset_write(6, 1, 3'($urandom), 1, 1, sgl_offsets[$urandom%5], 0), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, pi_ns[k++ % 4], 1, 3'b111, 1, 1, sgl_offsets[3], 0), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, pi_ns[k++ % 4], 2, 3'($urandom), 1, 1, sgl_offsets[4], 0), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, pi_ns[k++ % 4], 3, 3'($urandom), 1, 0, sgl_offsets[$urandom%5], 0), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, 6, 1, 3'($urandom), 0, 0, prp_offsets[2], 0), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, 6, 2, 3'($urandom), 1, 1, sgl_offsets[4], 0), 12);
+
+    tb_log::info("Reads that write 16-byte entries to the same offsets");
+    for (int o = 0; o < 5; o++)
+      send_tracked(offset_cmd(`SMB_OPC_READ, (o == 4) ? 6 : pi_ns[o%4], 1 + o % 3, 3'($urandom), o >= 3, o >= 3,
+                              sgl_offsets[o], 0), 12);
 
     tb_log::info("16-byte metadata without protection information");
     for (int o = 0; o < 3; o++)
-      send_tracked(offset_write(5, 1 + o, 3'($urandom), o == 1, o == 1, prp_offsets[o], o == 0), 12);
+      send_tracked(offset_cmd(`SMB_OPC_WRITE, 5, 1 + o, 3'($urandom), o == 1, o == 1, prp_offsets[o], o == 0), 12);
 
     tb_log::info("a broken tuple in the third host beat of a page, checked and unchecked");
     for (int o = 0; o < 4; o++) begin
       int offset = (o < 3) ? prp_offsets[o] : sgl_offsets[3];
-      tb_data_cmd c = offset_write(pi_ns[o%2], 1 + o % 3, (o % 2) ? 3'b100 | 3'($urandom) : 3'b000, o % 2, o % 2,
-                                   offset, 0);
-      if (o % 2 == 0) begin
+      bit checked = o == 1 || o == 2;
+      bit [2:0] prchk = checked ? 3'b100 | 3'($urandom) : 3'b000;
+      tb_data_cmd c = offset_cmd(`SMB_OPC_WRITE, pi_ns[o%2], 1 + o % 3, prchk, o % 2, o % 2, offset, 0);
+      if (!checked) begin
         c.stc = 0;
         model.host_tuples(c);
       end
-      break_last_tuple(c, (o % 2) ? 1 : 1 + $urandom % 3);
+      break_last_tuple(c, checked ? 1 : 1 + $urandom % 3);
       send_tracked(c, 12);
     end
     finish();
@@ -345,11 +352,8 @@ class test_pif_g2_mptr_offsets extends tb_pif_review_test;
     env.be.credit_window = 2048 + 64;
     env.be.credit_lost_pct = 50;
     env.drv.wait_cycles(100);
-    for (int i = 0; i < 2; i++) begin
-      int nsid = (i == 1) ? 5 : pi_ns[$urandom%4];
-      send_tracked(offset_write(nsid, 1 + i % 3, 3'($urandom), i % 2, i % 2, (i % 2) ? sgl_offsets[i%5] :
-                                prp_offsets[i%3]), 12);
-    end
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, pi_ns[$urandom%4], 1, 3'($urandom), 0, 0, prp_offsets[$urandom%3]), 12);
+    send_tracked(offset_cmd(`SMB_OPC_WRITE, 5, 2, 3'($urandom), 1, 1, sgl_offsets[$urandom%5]), 12);
     finish();
     check_failures();
     report_statuses('{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR});
