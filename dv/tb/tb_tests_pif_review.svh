@@ -295,6 +295,21 @@ class test_pif_g2_mptr_offsets extends tb_pif_review_test;
     c.shape = $sformatf("%s, fault %0d in the tuple of sector %0d", c.shape, fault, s);
   endfunction
 
+  // Blocks of each successful Write against ceil(bytes/64) plus ceil(sectors x 16 / 64)
+  function void check_reservations();
+    int checked = 0;
+    foreach (model.cmds[i]) begin
+      tb_data_cmd c = model.cmds[i];
+      int want = c.bytes / 64 + (c.sectors() * env.be.ns[c.nsid-1].meta_bytes() + 63) / 64;
+      if (c.opc != `SMB_OPC_WRITE || !c.dd_seen || c.dd_status != 0) continue;
+      checked++;
+      if (c.dd_blocks != want)
+        tb_log::error($sformatf("%s: data-done with %0d blocks, expected %0d", c.name(), c.dd_blocks, want));
+    end
+    tb_log::info($sformatf("%0d successful Writes consumed their full reservation", checked));
+    if (checked == 0) tb_log::error("no successful Write to check");
+  endfunction
+
   virtual task body();
     int prp_offsets[3] = '{'h000, 'h03C, 'hFFC};
     int sgl_offsets[5] = '{'h000, 'h03C, 'hFFC, 'h03D, 'hFFF};
@@ -356,6 +371,7 @@ class test_pif_g2_mptr_offsets extends tb_pif_review_test;
     send_tracked(offset_cmd(`SMB_OPC_WRITE, 5, 2, 3'($urandom), 1, 1, sgl_offsets[$urandom%5]), 12);
     finish();
     check_failures();
+    check_reservations();
     report_statuses('{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR});
     if (slots.write_bytes == 0) tb_log::error("no metadata slot write seen");
   endtask
