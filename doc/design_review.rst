@@ -8,7 +8,8 @@ review of the changes made after the first release (SGL, host metadata with PRAC
 clear, the two-cycle page commit, the stops of Abort and timeout, the AER holding
 FIFO and the quiesce's drop of firmware work) added cases L1 to L5. A review of the
 change that drives every output of the large units from their registers, so that no
-path runs from an input straight to an output, added cases P1 to P7. Each row gives the
+path runs from an input straight to an output, added cases P1 to P7. A review of the
+32b and 64b Guard formats with storage tags added cases G1 to G4. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers
 it. For L1 to L5 the Fix column gives what the specification requires in that case, as
 the tests found it, and says where a test fails.
@@ -297,3 +298,45 @@ the tests found it, and says where a test fails.
      - The host port takes no write address while ``qsc_stop`` is high, and its
        checker asserts it. The address stays withdrawn when its own Read is stopped.
      - ``cc_en_toggle``, ``shutdown``, ``read_stop_aw_held``
+   * - G1
+     - The metadata slot grows to 4 KiB while its base keeps a 2 KiB alignment. With
+       the base at 0x800, a 128 KiB Read of 512-byte sectors on a 64b Guard namespace
+       reads its 4,096 bytes of tuples in one burst from 0x800 to 0x17FF, across a
+       4 KiB boundary, and a DRAM that wraps returns another tag's tuples.
+     - high
+     - META_BASE is 4 KiB aligned (bits 11:0 read 0), so each slot lies in one 4 KiB
+       block. A checker on ``m_dram`` asserts that no burst crosses 4 KiB, and the
+       device-to-host checker asserts the metadata read's address and length.
+     - ``pif_g1_full_length`` (128 KiB Reads and Writes of 16-byte tuples on several
+       tags at once, with the ``m_dram`` checker), ``pif_g1_meta_base``
+   * - G2
+     - A 4 KiB page of 512-byte sectors brings 128 bytes of 16-byte host tuples, in up
+       to three host beats at an MPTR such as page offset 0x03C, but each stream holds
+       64 bytes. Tuples 4 to 7 overwrite tuples 0 to 3, so correct data fails with
+       2/82h, or with PRCHK 0 wrong tuples are stored.
+     - high
+     - The host metadata block of each stream holds 128 bytes in two halves and is read
+       with one or two host reads.
+     - ``pif_g2_mptr_offsets`` (offsets 0, 0x03C and 0xFFC, byte offsets with SGL
+       metadata, every PRCHK value, 16-byte plain metadata), ``h2d_unit``
+   * - G3
+     - With a wider CRC given more pipeline stages, a bad guard in sector 7 is known
+       only after page 0 has committed, because the commit lands two cycles after the
+       last clean beat and the checkpoint is two stages deep. The page's bytes reach
+       DRAM and credit.
+     - high
+     - Every format folds a whole beat into its guard in the cycle after the staging
+       write, so the check result arrives two cycles after the write in every format.
+       The stream checker asserts that latency.
+     - ``pif_g3_bad_guard_boundary`` (a bad guard in the last sector of a page and in
+       a sector cut by a page, for each format, once and twice), ``h2d_unit`` (the
+       commit cases per format)
+   * - G4
+     - The new admission check of a type 1 reference tag would apply to 32b and 64b
+       Guard while 16b Guard kept its data-path 2/84h, so the same command completes
+       differently by format.
+     - medium
+     - A type 1 command with PRCHK [0] set whose ILBRT is not SLBA modulo 2^w completes
+       with 1/81h in every format, 16b Guard included. The reference model follows the
+       rule.
+     - ``pif_g4_admission``, ``pif_admission``, ``ctag_unit``
