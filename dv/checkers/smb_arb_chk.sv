@@ -26,6 +26,11 @@ module smb_arb_chk (
     input logic [           15:0] last_member_hot_reg
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   localparam int SLOTS = `SMB_NFSLOT;
 
   // Free fetch slots as seen at the ports
@@ -57,100 +62,97 @@ module smb_arb_chk (
 
   // Tokens. A pick leaves at least one slot to the urgent class.
   a_pick_has_token :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (tokens >= 1));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> (tokens >= 1));
 
   a_normal_leaves_urgent_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid && !pick_urgent |-> (tokens >= 2));
 
   a_token_pool :
-  assert property (@(posedge clk) disable iff (!rst_n) (tokens >= 0) && (tokens <= SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (tokens >= 0) && (tokens <= SLOTS));
 
   // Picks
   a_pick_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (pick_qid < `SMB_NQ));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> (pick_qid < `SMB_NQ));
 
   a_pick_max_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid |-> (pick_max >= 1) && (pick_max <= 8));
 
   a_pick_max_admin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid && (pick_qid == 0) |-> (pick_max == 8));
 
   a_pick_max_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && (pick_qid != 0) && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid && (pick_qid != 0) && $stable(
       arb_burst
   ) |-> (pick_max == ((arb_burst >= 3) ? 4'd8 : (4'd1 << arb_burst))));
 
   a_no_pick_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> !$past(qsc_stop));
 
   a_urgent_only_wrr :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_urgent |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid && pick_urgent |-> ($past(
       cc_ams
   ) == `SMB_AMS_WRR));
 
   a_admin_not_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid && (pick_qid == 0) |-> !pick_urgent);
 
   // A picked queue was eligible when the tree sampled it
   a_pick_was_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> eligible_d3[pick_qid]);
-
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> eligible_d3[pick_qid]);
 
   // A queue is not picked again before its eligibility drop is seen
   a_no_repick_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && pick_valid ##1 pick_valid |-> (pick_qid != $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    pick_valid ##1 pick_valid |-> (pick_qid != $past(
       pick_qid
   )));
 
   a_no_repick_2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && pick_valid ##2 pick_valid |-> (pick_qid != $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    pick_valid ##2 pick_valid |-> (pick_qid != $past(
       pick_qid, 2
   )));
 
   a_no_repick_3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && pick_valid ##3 pick_valid |-> (pick_qid != $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    pick_valid ##3 pick_valid |-> (pick_qid != $past(
       pick_qid, 3
   )));
 
   // The decoded last pick matches the registered pick
   a_last_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid && (pick_qid != 0) |-> !last_admin_reg &&
         (last_group_hot_reg == (8'd1 << ((pick_qid - 1) >> 4))) &&
         (last_member_reg == 4'(pick_qid - 1)) &&
         (last_member_hot_reg == (16'd1 << ((pick_qid - 1) & 15))));
 
   a_last_admin_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pick_valid && (pick_qid == 0) |-> last_admin_reg && (last_group_hot_reg == '0) &&
         (last_member_hot_reg == '0));
 
   a_last_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     !pick_valid |-> !last_admin_reg && (last_group_hot_reg == '0) &&
         (last_member_hot_reg == '0));
 
   // Coverage
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_valid ##1 pick_valid ##1 pick_valid);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid ##1 pick_valid ##1 pick_valid);
 
   c_urgent_pick :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_urgent);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid && pick_urgent);
 
   c_urgent_last_slot :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_urgent && (tokens == 1));
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid && pick_urgent && (tokens == 1));
 
   c_tokens_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) tokens == 0);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) tokens == 0);
 
   // Slot releases and cancels return to one pool here
   /* verilator lint_off UNUSEDSIGNAL */

@@ -59,6 +59,11 @@ module smb_be_chk (
     input wire       skid_keep
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   logic [31:0] consumed_model;
   logic [31:0] reserved_model;
   logic [31:0] reserved_next;
@@ -88,30 +93,27 @@ module smb_be_chk (
 
   // Credit rules
   a_reserved_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) !reserved_model[31]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !reserved_model[31]);
 
   a_rsv_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       crd_rsv_valid && crd_rsv_ready |-> !headroom_model[31]
       && (headroom_model >= 32'(crd_rsv_blocks)));
 
   a_quiesce_carries_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       m_desc_valid && (m_desc_data[`SMB_DESC_TYPE] == `SMB_DT_QUIESCE)
       |-> m_desc_data[`SMB_DESC_CONSUMED] == consumed_model);
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // Descriptor handshake
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
       m_desc_data
   ));
 
   a_desc_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       m_desc_valid |-> (m_desc_data[`SMB_DESC_TYPE] >= `SMB_DT_CMD)
       && (m_desc_data[`SMB_DESC_TYPE] <= `SMB_DT_QUIESCE));
 
@@ -125,12 +127,12 @@ module smb_be_chk (
   assign desc_new = m_desc_valid && !desc_held;
 
   a_only_quiesce_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_new && $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) desc_new && $past(
       qsc_stop
   ) |-> m_desc_data[`SMB_DESC_TYPE] == `SMB_DT_QUIESCE);
 
   a_one_source_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !qsc_stop |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !qsc_stop |-> $onehot0(
       {
         qsc_desc_valid && qsc_desc_ready,
         sqdel_valid && sqdel_ready,
@@ -143,24 +145,24 @@ module smb_be_chk (
   // One source is offered the ready at a time, and a descriptor taken always
   // finds room
   a_offer_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offer_reg));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(offer_reg));
 
   a_push_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !out_free |-> !skid_keep);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) push && !out_free |-> !skid_keep);
 
   // The grant is worked out a cycle ahead, so a reservation request holds
   a_rsv_request_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
       crd_rsv_blocks
   ));
 
   // Completion routing
   a_no_bec_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) bec_valid |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) bec_valid |-> !$past(qsc_stop));
 
   a_qsc_cpl_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_cpl_valid |-> $past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_cpl_valid |-> $past(qsc_stop));
 
   a_cpl_always_ready :
   assert property (@(posedge clk) s_cpl_ready == rst_n);

@@ -78,6 +78,11 @@ module smb_cq_chk (
     input wire                 idle
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   logic        [ `SMB_NTAG-1:0] tag_open;
   logic        [           5:0] writes_out;
   logic        [   `SMB_NQ-1:0] ien_of;
@@ -132,22 +137,19 @@ module smb_cq_chk (
 
   // Exactly one retirement per completion
   a_tag_not_open_twice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       cpl_valid && cpl_ready |-> !tag_open[cpl_tag]);
 
   a_free_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> tag_open[tag_free_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tag_free_valid |-> tag_open[tag_free_tag]);
 
   a_post_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_post_valid |-> tag_free_valid);
-
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) cq_post_valid |-> tag_free_valid);
 
   // AXI write rules
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && aw_held && !qsc_stop |-> aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      aw_held && !qsc_stop |-> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id
@@ -156,7 +158,7 @@ module smb_cq_chk (
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) w_held |-> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) w_held |-> w_valid && $stable(
       w_data
   ) && $stable(
       w_strb
@@ -165,38 +167,38 @@ module smb_cq_chk (
   ));
 
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       aw_valid |-> (aw_id == `SMB_ID_CQ) && (aw_len == '0) && (aw_addr[5:0] == 6'd0));
 
   a_w_single :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_last && (w_strb != '0));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) w_valid |-> w_last && (w_strb != '0));
 
   a_no_aw_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !qsc_stop);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aw_valid |-> !qsc_stop);
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> writes_out != '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) b_valid |-> writes_out != '0);
 
   // Interrupt order and masking
   a_msix_after_cqe :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       msix_rd_en |-> (owed[msix_rd_vec] != 0) || (post_irq && (post_vec == msix_rd_vec))
       || msix_pba[msix_rd_vec]);
 
   a_msix_only_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       msix_rd_en |-> sendable_past && !mask_past[msix_rd_vec]);
 
   a_msix_not_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) msix_rd_en |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) msix_rd_en |-> !$past(qsc_stop));
 
   a_pba_set_masked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
 
   // Idle means nothing outstanding
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       idle |-> !aw_valid && !w_valid && (writes_out == '0));
 
   a_reset_quiet :

@@ -113,6 +113,11 @@ module smb_ctag_chk (
     input logic detach_valid
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // No transfer is accepted in the cycle after a reset edge, because the readies come from
   // registers. The form with |=> leaves out the first edge, where $past has no sample and a
   // random start state may hold any ready high.
@@ -125,60 +130,57 @@ module smb_ctag_chk (
       !cpl_valid && !mbx_valid && !aer_return_valid && !aer_rsv_valid && !mvd_valid &&
       !abs_valid && !stop_valid && !ev_valid);
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // Outputs hold until taken, a quiesce withdraws them
   a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
   a_h2dq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
   a_d2hq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cpl_valid && !cpl_ready |=> qsc_stop ||
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      cpl_valid && !cpl_ready |=> qsc_stop ||
       (cpl_valid && $stable({cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0})));
 
   // Nothing leaves during a quiesce after its first cycle, in which the outputs are
   // still offered from registers
   a_quiet_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       qsc_stop && $past(qsc_stop) |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid &&
       !mbx_valid && !abr_ready);
 
   // Internal FIFOs never overflow
   a_h2d_mvd_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && h2d_done_valid && h2d_done_move |-> h2d_mvd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      h2d_done_valid && h2d_done_move |-> h2d_mvd_ready);
   a_d2h_mvd_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      d2h_done_valid && d2h_done_move |-> d2h_mvd_ready);
   a_cmd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) send_cmd |-> cmd_room);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) send_cmd |-> cmd_room);
 
   // A move is taken only when its own FIFO has room
   a_move_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       fwm_valid && fwm_ready[fwm_dir] |-> (fwm_dir ? h2d_move_in_ready : d2h_move_in_ready));
   a_admit_has_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> tag_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) admit |-> tag_ready);
 
   // Counts stay in range
   a_avail_range :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_avail <= `SMB_NTAG);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tag_avail <= `SMB_NTAG);
   a_admin_range :
-  assert property (@(posedge clk) disable iff (!rst_n) admin_inflight <= `SMB_NTAG);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) admin_inflight <= `SMB_NTAG);
   a_admin_nz :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       sq_inflight_nz[0] == (admin_inflight != 0));
 
   // A reservation never exceeds what is free
   a_rsv_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       tag_rsv_valid |-> {7'd0, tag_rsv_count} <= tag_avail);
 
   // Tag life: issued once, completed once, freed once
@@ -214,89 +216,89 @@ module smb_ctag_chk (
   end
 
   a_cmd_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !issued_reg[cmd_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) cmd_take |-> !issued_reg[cmd_tag]);
   a_mbx_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> !issued_reg[mbx_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) mbx_valid |-> !issued_reg[mbx_tag]);
   a_cpl_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_take |-> !completed_reg[cpl_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) cpl_take |-> !completed_reg[cpl_tag]);
   a_free_after_cpl :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       tag_free_valid |-> completed_reg[tag_free_tag]);
   a_h2dq_tag_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       h2dq_valid && h2dq_ready |-> issued_reg[h2dq_xfer[`SMB_XF_TAG]]);
   a_d2hq_tag_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       d2hq_valid && d2hq_ready |-> issued_reg[d2hq_xfer[`SMB_XF_TAG]]);
   a_fwc_admin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       fwc_valid && fwc_ready |-> admin_reg[fwc_tag]);
 
   // An Abort stop comes only with a found answer, a timeout stop one or two cycles after the
   // timeout, and either before the completion has left
   a_stop_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid |-> (stop_status == `SMB_ST_ABORT_REQUESTED) ||
       (stop_status == `SMB_ST_INTERNAL_ERROR));
   a_stop_with_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid && (stop_status == `SMB_ST_ABORT_REQUESTED) |->
       (abs_valid && abs_found) || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stop_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR) |->
       tmo_pend_reg || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      rst_n && tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_stop)
+      tmo_take |=> ##[0:1] stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR));
   a_restop_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      rst_n && restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_stop)
+      restop_take |=> ##[0:2] stop_valid && !abs_valid && !tmo_pend_reg);
   a_restop_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n) restop_take |-> !restop_pend_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) restop_take |-> !restop_pend_reg);
   a_h2d_restop_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_stop)
-      rst_n && h2d_restop_take |=> ##[0:3] stop_valid && !abs_valid && !tmo_pend_reg &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_stop)
+      h2d_restop_take |=> ##[0:3] stop_valid && !abs_valid && !tmo_pend_reg &&
       !restop_pend_reg);
   a_h2d_restop_holds_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) h2d_restop_pend_reg |-> !h2dq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) h2d_restop_pend_reg |-> !h2dq_valid);
   a_timeout_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n) tmo_take |-> !tmo_pend_reg || tmo_out);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tmo_take |-> !tmo_pend_reg || tmo_out);
 
   // A stopped Read is never newly offered to a device-to-host context
   a_halted_read_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       d2hq_valid && !d2hq_offered_reg |-> d2hq_xfer[`SMB_XF_MOVE] ||
       !halted[d2hq_xfer[`SMB_XF_TAG]]);
   a_skip_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       skip_valid |-> issued_reg[d2hq_xfer[`SMB_XF_TAG]] && !completed_reg[d2hq_xfer[`SMB_XF_TAG]]);
 
   // Records carry the whole length and the metadata flag of their command
   a_h2dq_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       h2dq_valid && !h2dq_xfer[`SMB_XF_MOVE] |-> h2dq_xfer[`SMB_XF_TOTAL] == h2dq_xfer[`SMB_XF_BYTES]);
   a_d2hq_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       d2hq_valid && !d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_TOTAL] == d2hq_xfer[`SMB_XF_BYTES]);
   a_move_within_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       d2hq_valid && d2hq_xfer[`SMB_XF_MOVE] |-> d2hq_xfer[`SMB_XF_MS8] == 1'b0);
 
   // Asynchronous Event Requests give back their entry on entry to the mailbox, and are
   // taken off the admin count once, by a pop
   a_aer_release_mbx :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       aer_return_valid |-> mbx_valid && (mbx_sqe[`SMB_SQE_OPC] == `SMB_OPC_ADMIN_AER));
   a_aer_detach_admin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       detach_valid |-> admin_reg[mbx_pop_tag] && !completed_reg[mbx_pop_tag]);
   a_aer_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) aer_rsv_grant |-> aer_rsv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aer_rsv_grant |-> aer_rsv_valid);
   a_aer_quiet_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !aer_rsv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !aer_rsv_valid);
   a_stop_not_completed :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_valid |-> !completed_reg[stop_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) stop_valid |-> !completed_reg[stop_tag]);
 
   // Abort answers follow requests one to one
   int aborts_open;
@@ -307,19 +309,19 @@ module smb_ctag_chk (
   end
 
   a_abs_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) abs_valid |-> aborts_open > 0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) abs_valid |-> aborts_open > 0);
 
   // Handshake coverage
   c_cmd_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) cmd_valid && !cmd_ready);
   c_cpl_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) cpl_valid && !cpl_ready);
   c_sqe_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) sqe_valid && !sqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) sqe_valid && !sqe_ready);
   c_pool_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) tag_avail == 0);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) tag_avail == 0);
   c_events_together :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n_sampled)
       bec_valid && h2d_done_valid && d2h_done_valid);
 
 endmodule

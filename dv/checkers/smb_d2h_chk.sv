@@ -90,75 +90,77 @@ module smb_d2h_chk (
     input wire                  bq_out_ready
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Handshakes of the indexed ready vectors
   wire walk_take = walk_ready[walk_ctx];
   wire pg_take = pg_ready[pg_ctx];
 
   localparam NCTX = `SMB_NCTX;
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // Valid held until ready, payload stable
   a_dram_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid &&
       $stable(
       {m_dram_arid, m_dram_araddr, m_dram_arlen}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && w_valid && !w_ready |=> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      w_valid && !w_ready |=> w_valid && $stable(
       {w_data, w_strb, w_last}
   ));
 
   // Internal address and walk requests may be withdrawn only for quiescing, and an address
   // also once its Read is stopped
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && aw_valid && !aw_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    aw_valid && !aw_ready |=>
       (aw_valid || qsc_stop || stop_reg[aw_id[`SMB_CTX_W-1:0]]) && $stable(
       {aw_id, aw_addr, aw_len}
   ));
 
   a_walk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && walk_valid && !walk_take |=> (walk_valid || qsc_stop) && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    walk_valid && !walk_take |=> (walk_valid || qsc_stop) && $stable(
       {walk_ctx, walk_xfer}
   ));
 
   // Burst shape
   a_dram_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_dram_arvalid |-> (m_dram_arsize == 3'd6) && (m_dram_arburst == 2'b01) &&
       (m_dram_araddr[5:0] == 6'd0) && (({2'b00, m_dram_araddr[11:6]} + m_dram_arlen) <= 8'd63));
 
   a_dram_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_dram_arvalid |-> (m_dram_arid[`SMB_DID_W-1:3] == 0));
 
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     aw_valid |-> (aw_addr[5:0] == 6'd0) && (({2'b00, aw_addr[11:6]} + aw_len) <= 8'd63) &&
       (aw_id[4:2] == 3'b100));
 
   // Nothing new starts while quiescing. A waiting address stays up through a quiesce, and
   // the host port must refuse it.
   a_stop_no_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !(aw_valid && aw_ready));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !(aw_valid && aw_ready));
 
   a_stop_no_new_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     aw_valid && !$past(aw_valid) |-> !$past(qsc_stop));
 
   // The walk request is registered, so it drops from the second cycle of a quiesce
   a_stop_no_intake :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     qsc_stop && $past(qsc_stop) |-> !walk_valid);
 
   a_stop_no_new_dram_read :
-  assert property (@(posedge clk) disable iff (!rst_n) m_dram_arvalid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) m_dram_arvalid && !$past(
       m_dram_arvalid
   ) |-> !$past(
       qsc_stop
@@ -167,30 +169,30 @@ module smb_d2h_chk (
   // The requester holds the intake from the second cycle of a stop, which the ready leaves
   // out. A record taken in the first cycle never reaches the walker and the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !d2hq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(qsc_stop) |-> !d2hq_valid);
 
   // A record is placed in a free context only, and the reserved context stays free for
   // urgent records
   a_intake_free_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !busy_reg[pick_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) accept |-> !busy_reg[pick_ctx]);
 
   a_intake_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     accept && $past(urgent_active) && (pick_ctx == `SMB_CTX_URGENT) |->
       d2hq_xfer[`SMB_XF_URGENT]);
 
   a_urgent_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     walk_valid && walk_take && urgent_active && (walk_ctx == `SMB_CTX_URGENT) |->
       walk_xfer[`SMB_XF_URGENT]);
 
   // The tuple check and a metadata burst never read the metadata buffer in one cycle
   a_meta_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(check_rd && meta_burst_rd));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !(check_rd && meta_burst_rd));
 
   // A metadata page comes only for a Read whose metadata was read, and holds whole tuples
   a_meta_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pg_valid && pg_take && pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
       meta_reg[pg_ctx] && !pg_data[`SMB_PG_BUCKET] && (pg_data[`SMB_PG_OFFSET] == 0) &&
       (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd2048) &&
@@ -198,7 +200,7 @@ module smb_d2h_chk (
 
   // A data page lies within one host page, and a Bit Bucket within 4 KiB
   a_data_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     pg_valid && pg_take && !pg_data[`SMB_PG_META] && !pg_data[`SMB_PG_ERR] |->
       (pg_data[`SMB_PG_LEN] != 0) && (pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       (pg_data[`SMB_PG_BUCKET] ||
@@ -207,21 +209,21 @@ module smb_d2h_chk (
   // A Bit Bucket page passed over, a metadata burst started, an address withdrawn by a stop,
   // and a stop of a Read in a context
   c_bucket_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) |bucket_pop);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) |bucket_pop);
 
   c_meta_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) bq_out_valid && bq_out_ready && bq_meta);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) bq_out_valid && bq_out_ready && bq_meta);
 
   // Count the hits of the withdraw cover, so that a test can require it
   int stop_withdraw_hits;
 
   c_stop_withdraw :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n_sampled)
     aw_valid && !aw_ready ##1 !aw_valid && stop_reg[aw_id[`SMB_CTX_W-1:0]])
     stop_withdraw_hits++;
 
   c_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) |stop_hit);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) |stop_hit);
 
   // Valids and readies are low from the second cycle of a reset through the first cycle
   // after it. The first edge of a run has no sampled reset before it and is skipped.

@@ -46,35 +46,37 @@ module smb_dptr_chk (
     input wire track_out_valid
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
 
   // Bit Bucket pieces are for Reads only and never longer than 4 KiB
   a_h2d_no_bucket :
-  assert property (@(posedge clk) disable iff (!rst_n) h2d_pg_valid |-> !h2d_pg_data[`SMB_PG_BUCKET]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) h2d_pg_valid |-> !h2d_pg_data[`SMB_PG_BUCKET]);
   a_d2h_bucket_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (d2h_pg_valid && d2h_pg_data[`SMB_PG_BUCKET]) |->
       ((d2h_pg_data[`SMB_PG_LEN] != 13'd0) && (d2h_pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       !d2h_pg_data[`SMB_PG_META] && !d2h_pg_data[`SMB_PG_ERR]));
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // List reads are single aligned beats on the list ID
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (ar_valid && !ar_ready && !qsc_clear) |=> (ar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (ar_valid && !ar_ready && !qsc_clear) |=> (ar_valid && $stable(
       ar_addr
   )));
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid |-> ((ar_id == `SMB_ID_LIST) && (ar_len == {`SMB_LEN_W{1'b0}}) && (ar_addr[5:0] == 6'd0)));
   a_ar_not_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (qsc_stop && !ar_valid) |=> !ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (qsc_stop && !ar_valid) |=> !ar_valid);
 
   // Every returned beat is expected
   a_r_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> track_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) r_valid |-> track_out_valid);
 
   // Quiet after a reset edge
   // Check from the reset edge on, because the first edge of a run from random state
@@ -86,7 +88,7 @@ module smb_dptr_chk (
 
   // Clear only when idle
   a_clear_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> (qsc_stop && idle));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> (qsc_stop && idle));
 
 endmodule
 

@@ -27,28 +27,30 @@ module smb_dptr_walk_chk #(
     input wire [N-1:0] busy
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Handshakes of the indexed ready vectors
   wire walk_take = walk_ready[walk_idx];
   wire pg_take = pg_ready[pg_idx];
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // A walker taken in one cycle is not offered in the next
   a_walk_ready_drop :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
-      rst_n && (walk_valid && walk_take) |=> !walk_ready[$past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      (walk_valid && walk_take) |=> !walk_ready[$past(
       walk_idx
   )]);
 
   // A walker is offered only while its own state is idle
   a_walk_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear) (walk_ready & busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear) (walk_ready & busy) == '0);
 
   // Page requests held until taken
   a_pg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (pg_valid && !pg_take && !qsc_clear) |=> (pg_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (pg_valid && !pg_take && !qsc_clear) |=> (pg_valid && $stable(
       pg_idx
   ) && $stable(
       pg_data
@@ -57,7 +59,7 @@ module smb_dptr_walk_chk #(
   // Data pages never cross a host page, and only a last page may be empty
   // Bit Bucket pages are left out only where the group may send them.
   a_pg_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (pg_valid && !pg_data[`SMB_PG_ERR] && !pg_data[`SMB_PG_META] &&
       !(BUCKET_OK && pg_data[`SMB_PG_BUCKET])) |->
       (((pg_data[`SMB_PG_LEN] != 13'd0) || pg_data[`SMB_PG_LAST]) &&
@@ -65,7 +67,7 @@ module smb_dptr_walk_chk #(
 
   // The metadata page is neither the last nor an error, and covers at most 256 sectors
   a_meta_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (pg_valid && pg_data[`SMB_PG_META]) |->
       (!pg_data[`SMB_PG_LAST] && !pg_data[`SMB_PG_ERR] && (pg_data[`SMB_PG_OFFSET] == '0) &&
       (pg_data[`SMB_PG_LEN] != 13'd0) && (pg_data[`SMB_PG_LEN] <= 13'd2048)));
@@ -91,51 +93,51 @@ module smb_dptr_walk_chk #(
   end
 
   a_pg_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
       pg_valid |-> (walk_open[pg_idx] && (!pg_data[`SMB_PG_META] || walk_first[pg_idx])));
 
   // A walk is taken only when the walker's previous walk has ended
   a_walk_closed :
-  assert property (@(posedge clk) disable iff (!rst_n || qsc_clear)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
       (walk_valid && walk_take) |-> !walk_open[walk_idx]);
 
   // SGL decode and segment reads inside the group
   a_sgl_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (u_sgl.d2_valid_reg && u_sgl.d2_push) |-> !u_sgl.q1_valid_reg[u_sgl.d2_idx_reg]);
   a_sgl_one_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       u_sgl.dec_any |-> !u_sgl.dec_busy[u_sgl.dec_idx]);
   a_sgl_fill_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (u_line.seg_fire && !u_line.seg_retry) |-> (u_line.line_state_reg[u_line.seg_line] == 2'd0));
   a_sgl_piece_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       u_sgl.pick_fire |-> u_sgl.q0_valid_reg[u_sgl.pick_idx]);
 
   // Segment reads start only for a walker that is running and never in a stop
   a_sgl_fetch_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       u_line.seg_any |-> (u_line.live[u_line.seg_idx] && !qsc_stop));
 
   // List reads likewise fill an empty slot of a running walker
   a_list_fill_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (u_line.list_fire && !u_line.list_retry) |->
       (u_line.line_state_reg[u_line.list_line] == 2'd0));
   a_list_fetch_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       u_line.list_any |-> (u_line.live[u_line.list_idx] && !qsc_stop));
 
   // Error pages end the walk
   a_err_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (pg_valid && pg_data[`SMB_PG_ERR]) |-> pg_data[`SMB_PG_LAST]);
 
   // Walk requests are held until taken
   a_walk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (walk_valid && !walk_take) |=> (walk_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (walk_valid && !walk_take) |=> (walk_valid && $stable(
       walk_idx
   )));
 

@@ -51,6 +51,11 @@ module smb_err_chk (
     input wire [`SMB_TAG_W-1:0] tmo_tag
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   logic                 loaded;
   logic                 cleared;
   logic [`SMB_NTAG-1:0] live;
@@ -105,54 +110,51 @@ module smb_err_chk (
 
   // Ready and quiesce order
   a_rdy_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(csts_rdy) && $past(rst_n) |-> loaded);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $rose(csts_rdy) && $past(rst_n) |-> loaded);
 
   a_rdy_falls_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(csts_rdy) && $past(rst_n) |-> cleared);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $fell(csts_rdy) && $past(rst_n) |-> cleared);
 
   a_clear_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> qsc_stop && (&unit_idle));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> qsc_stop && (&unit_idle));
 
   a_clear_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_clear |-> $past(&unit_idle) && !$past(qsc_clear));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> $past(&unit_idle) && !$past(qsc_clear));
 
   a_desc_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_desc_valid |-> qsc_stop);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_desc_valid |-> qsc_stop);
 
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_desc_held |-> qsc_desc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_desc_held |-> qsc_desc_valid);
 
   a_load_running :
-  assert property (@(posedge clk) disable iff (!rst_n) admin_load |-> !qsc_stop && !csts_rdy);
-
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) admin_load |-> !qsc_stop && !csts_rdy);
 
   // Fatal status is sticky
   a_cfs_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && csts_cfs |=> csts_cfs);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && csts_cfs |=> csts_cfs);
 
   a_cfs_on_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (|fatal) |=> csts_cfs);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && (|fatal) |=> csts_cfs);
 
   // Aborts
   a_abt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) abt_held |-> abt_valid && $stable(abt_tag));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) abt_held |-> abt_valid && $stable(abt_tag));
 
   a_abt_live_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       abt_valid && !abt_held |-> live[abt_tag] && !aborted[abt_tag]);
 
   // A timeout names a live command whose back-end completion has not arrived, outside a quiesce
   a_tmo_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       tmo_valid |-> live[tmo_tag] && !answered[tmo_tag] && $past(!qsc_stop));
   a_tmo_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) tmo_valid |-> tev_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tmo_valid |-> tev_valid_reg);
 
   // Error log stream
   a_elog_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) elog_held |-> elog_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) elog_held |-> elog_valid && $stable(
       elog_data
   ));
 

@@ -53,6 +53,11 @@ module smb_fetch_chk (
     input logic [`SMB_QID_W-1:0] qid_reg[`SMB_NFSLOT]
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Slots in use, counted from requests and token returns
   int slots_used;
   int entries_open;
@@ -70,36 +75,33 @@ module smb_fetch_chk (
 
   // A request always finds a free slot
   a_fr_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> slots_used < `SMB_NFSLOT);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid |-> slots_used < `SMB_NFSLOT);
   a_fr_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> alloc_found);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid |-> alloc_found);
   a_fr_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       fr_valid |-> fr_count >= 1 && fr_count <= 8);
   a_slots_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       slots_used >= 0 && slots_used <= `SMB_NFSLOT);
 
   // Every entry is released or dropped exactly once
   a_entries_range :
-  assert property (@(posedge clk) disable iff (!rst_n) entries_open >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) entries_open >= 0);
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       idle |-> entries_open == 0 && slots_used == 0);
-
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
 
   // Address requests hold until taken, a quiesce withdraws them
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && ar_valid && !ar_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      ar_valid && !ar_ready |=>
       qsc_stop || (ar_valid && $stable({ar_id, ar_addr, ar_len})));
   a_ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid |-> ar_id < `SMB_NFSLOT && ar_len < 8);
   a_ar_quiet_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !ar_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !ar_valid);
 
   // One read per slot on the bus, beats only for reads in flight
   logic [`SMB_NFSLOT-1:0] reading_reg;
@@ -114,40 +116,40 @@ module smb_fetch_chk (
   end
 
   a_ar_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid && ar_ready |-> !reading_reg[ar_id[2:0]]);
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       r_valid |-> r_id < `SMB_NFSLOT && reading_reg[r_id[2:0]]);
 
   // Released entries hold until taken
   a_sqe_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && sqe_valid && !sqe_ready |=> sqe_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      sqe_valid && !sqe_ready |=> sqe_valid &&
       $stable({sqe_data, sqe_qid, sqe_index, sqe_cqid, sqe_urgent}));
   a_sqhd_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       sqhd_valid == (sqe_valid && sqe_ready));
   a_sqhd_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       sqhd_valid |-> sqhd_qid == sqe_qid && sqhd_index == sqe_index);
 
   // Only retry and fatal events
   a_ev_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ev_valid |-> ev_data[`SMB_EV_CODE] == `SMB_EVC_SQE_RETRY ||
                    ev_data[`SMB_EV_CODE] == `SMB_EVC_SQE_FATAL);
 
   // Coverage
   c_sqe_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) sqe_valid && !sqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) sqe_valid && !sqe_ready);
   c_all_slots :
-  cover property (@(posedge clk) disable iff (!rst_n) slots_used == `SMB_NFSLOT);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) slots_used == `SMB_NFSLOT);
   c_retry :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n_sampled)
       ev_valid && ev_data[`SMB_EV_CODE] == `SMB_EVC_SQE_RETRY);
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_drop_valid);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) fetch_drop_valid);
 
   // The deletion bit of a slot in use is the deletion of its SQ a cycle ago
   logic [`SMB_NQ-1:0] deleting_d1;
@@ -155,7 +157,7 @@ module smb_fetch_chk (
 
   for (genvar slot = 0; slot < `SMB_NFSLOT; slot++) begin : g_slot
     a_deleting_follows :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n_sampled)
       !is_free[slot] && $past(rst_n) |-> (deleting_reg[slot] == deleting_d1[qid_reg[slot]]));
   end
 

@@ -69,19 +69,21 @@ module smb_h2d_chk (
     input logic [             2:0] commit_stream
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Nothing accepted in the cycle after a reset edge
   // The form with |=> leaves out the first edge of a run, where $past has no sample and a
   // random start state may hold a ready high.
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !h2dq_ready && (pg_ready == '0));
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // AR handshake
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && ar_valid && !ar_ready |=> ar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      ar_valid && !ar_ready |=> ar_valid && $stable(
       ar_addr
   ) && $stable(
       ar_id
@@ -89,15 +91,15 @@ module smb_h2d_chk (
       ar_len
   ));
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_id[4:3] == 2'b01);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) ar_valid |-> ar_id[4:3] == 2'b01);
   a_ar_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid |-> (ar_len < 8) && (({1'b0, ar_addr[8:6]} + ar_len[3:0]) < 4'd8));
 
   // AW and W handshakes
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
       m_dram_awaddr
   ) && $stable(
       m_dram_awlen
@@ -105,13 +107,13 @@ module smb_h2d_chk (
       m_dram_awid
   ));
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       m_dram_awvalid |-> (m_dram_awsize == 3'd6) && (m_dram_awburst == 2'b01) &&
       (m_dram_awaddr[5:0] == 6'd0) && ({1'b0, m_dram_awaddr[11:6]} + {1'b0, m_dram_awlen[5:0]} < 7'd64) &&
       (m_dram_awlen[7:6] == 2'd0));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
       m_dram_wdata
   ) && $stable(
       m_dram_wlast
@@ -120,13 +122,13 @@ module smb_h2d_chk (
   // Other handshakes
   // A clear withdraws the request together with every reservation in smb_be
   a_rsv_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      crd_rsv_valid && !crd_rsv_ready && !qsc_clear |=> crd_rsv_valid && $stable(
       crd_rsv_blocks
   ));
   a_dd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && dd_valid && !dd_ready |=> dd_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      dd_valid && !dd_ready |=> dd_valid && $stable(
       dd_tag
   ) && $stable(
       dd_blocks
@@ -134,19 +136,19 @@ module smb_h2d_chk (
   // The requester holds the intake from the second cycle of a stop, which the ready leaves
   // out. A record taken in the first cycle waits in the intake until the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop && $past(qsc_stop) |-> !h2dq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(qsc_stop) |-> !h2dq_valid);
   a_walk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
       walk_stream
   ));
 
   // A stop carries an error and finds at most one slot
   a_stop_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid |-> (stop_status != `SMB_ST_SUCCESS));
   a_stop_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stop_hit));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(stop_hit));
 
   // W beats match the accepted bursts
   int unsigned w_left;
@@ -196,22 +198,22 @@ module smb_h2d_chk (
 
   // A commit comes two beats after its own beat, one stream at a time
   a_commit_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_commit));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(s_commit));
   a_commit_carry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (s_commit != '0) |-> s_commit[commit_stream]);
   a_commit_not_rollback :
-  assert property (@(posedge clk) disable iff (!rst_n) (s_commit & s_rollback) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (s_commit & s_rollback) == '0);
 
   // Metadata beats stay out of staging and the carry
   a_meta_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       beat_valid_reg && s_meta[beat_stream_reg] |-> !s_write[beat_stream_reg] &&
       !s_accept[beat_stream_reg]);
   a_meta_load_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) (s_meta_load & ~s_meta_accept) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (s_meta_load & ~s_meta_accept) == '0);
   a_meta_load_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_meta_load));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(s_meta_load));
 
   // Staging pointers: read <= boundary <= write, at most 64 entries held
   genvar g;
@@ -222,15 +224,15 @@ module smb_h2d_chk (
     wire [6:0] held = wr - rd;
     wire [6:0] committed = boundary - rd;
     a_occupancy :
-    assert property (@(posedge clk) disable iff (!rst_n) held <= 7'd64);
+    assert property (@(posedge clk) disable iff (!rst_n_sampled) held <= 7'd64);
     a_order :
-    assert property (@(posedge clk) disable iff (!rst_n) committed <= held);
+    assert property (@(posedge clk) disable iff (!rst_n_sampled) committed <= held);
     a_write_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n_sampled)
         beat_valid_reg && (beat_stream_reg == g) && s_write[g] |->
         (held < 7'd64) && (s_entry[g*6+:6] == wr[5:0]));
     a_drain_committed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n_sampled)
         ram_rd_en && (ram_rd_addr[8:6] == g) |-> (committed != 7'd0) && (ram_rd_addr[5:0] == rd[5:0]));
   end
 
@@ -275,55 +277,60 @@ module smb_h2d_stream_chk (
     input logic                    check2_end_reg
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // A read stays within its 512-byte block, which the address step relies on
   a_read_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       issuing |-> (({4'd0, issue_low} + len_full) <= 13'd512));
 
   // Start only with nothing in flight
   a_start_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       start_valid |-> (drop_reg == 7'd0) && (out_reads_reg == 4'd0) && (wr_ptr_reg == boundary_ptr_reg));
 
   // Pages only with room
   a_page_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pg_valid |-> pg_room);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pg_valid |-> pg_room);
 
   // Every kept beat has its read, and the read ends where the host ends it
   a_beat_has_read :
-  assert property (@(posedge clk) disable iff (!rst_n) taking |-> queue_head_reg != queue_tail_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) taking |-> queue_head_reg != queue_tail_reg);
   a_beat_last :
-  assert property (@(posedge clk) disable iff (!rst_n) taking |-> (head_end == beat_last));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) taking |-> (head_end == beat_last));
 
   // Counters stay in range
   a_reads_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_reads_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_reads_reg <= 4'd8);
   a_drop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_reg <= out_beats_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) drop_reg <= out_beats_reg);
   a_reads_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (out_reads_reg == 4'd0) |-> (out_beats_reg == 7'd0) && !beat_valid);
   a_descs_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (queue_tail_reg - queue_head_reg) <= {1'b0, out_reads_reg[2:0]} + {out_reads_reg[3], 3'd0});
   // Entries of one page fit one block
   a_meta_read_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       issue_loaded_reg && issue_meta_reg |-> issue_left_reg <= 13'd64);
   a_meta_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) clean_meta |-> meta_sum <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) clean_meta |-> meta_sum <= 7'd64);
 
   // Commit only a checked page end, never with a rollback
   a_commit_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> check2_valid_reg && check2_end_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) commit |-> check2_valid_reg && check2_end_reg);
   a_commit_rollback :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !(commit && rollback));
   a_pipe_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (rollback || stopping) |=> !check2_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (rollback || stopping) |=> !check2_valid_reg);
 
   a_boundary_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);
 
 endmodule
 
@@ -343,17 +350,22 @@ module smb_h2d_meta_chk (
     input logic [ `SMB_NSTREAM-1:0] check_fail
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // The checkpoint snapshot belongs to the committing stream
   a_snapshot_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) (commit_reg != '0) |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (commit_reg != '0) |-> $onehot(
       commit_reg
   ) && commit_reg[snap2_stream_reg]);
 
   // Host tuples are checked only for streams with host metadata
   a_check_host :
-  assert property (@(posedge clk) disable iff (!rst_n) (check_fail & ~host_reg) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (check_fail & ~host_reg) == '0);
   a_check_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_fail));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(check_fail));
 
 endmodule
 

@@ -119,90 +119,92 @@ module smb_hif_chk (
     input wire idle
 );
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
 
   // Valid held until ready, payload stable
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen}
   ));
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_fixed_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     (m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01));
 
   // No address starts after the cycle in which bus mastering falls
   a_bme_ar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_axi_arvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
       m_axi_arvalid && !m_axi_arready
   ));
 
   a_bme_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_axi_awvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
       m_axi_awvalid && !m_axi_awready
   ));
 
   // A read grant is registered, so it follows bus mastering a cycle late
   a_bme_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     !cfg_bus_master_en |-> !d_aw_ready && !c_aw_ready);
   a_bme_read_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_bus_master_en && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !cfg_bus_master_en && !$past(
       cfg_bus_master_en
   ) |-> !f_ar_ready && !l_ar_ready && !h_ar_ready);
 
   // No write burst is granted while quiescing
   a_stop_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) qsc_stop |-> !d_aw_ready && !c_aw_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !d_aw_ready && !c_aw_ready);
 
   // One grant a cycle, and an urgent fetch goes first
   a_one_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(
       {f_ar_ready, l_ar_ready, h_ar_ready}
   ));
 
   a_one_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({d_aw_ready, c_aw_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0({d_aw_ready, c_aw_ready}));
 
   a_urgent_first :
-  assert property (@(posedge clk) disable iff (!rst_n) f_ar_valid && f_ar_urgent && $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) f_ar_valid && f_ar_urgent && $past(
       f_ar_valid && f_ar_urgent && !f_ar_ready
   ) |-> !l_ar_ready && !h_ar_ready);
 
   // A read grant comes from a register and goes to a held request
   a_ar_grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) f_ar_ready |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) f_ar_ready |-> $past(
       f_ar_valid
   ) && !$past(
       f_ar_ready
   ));
   a_ar_list_grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) l_ar_ready |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) l_ar_ready |-> $past(
       l_ar_valid
   ) && !$past(
       l_ar_ready
   ));
   a_ar_h2d_grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) h_ar_ready |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) h_ar_ready |-> $past(
       h_ar_valid
   ) && !$past(
       h_ar_ready
@@ -228,8 +230,8 @@ module smb_hif_chk (
 
   // Beats routed by ID one cycle later
   a_r_route :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && m_axi_rvalid |=> (f_r_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_axi_rvalid |=> (f_r_valid == ($past(
       m_axi_rid
   ) < 5'd8)) && (h_r_valid == ($past(
       m_axi_rid
@@ -250,12 +252,12 @@ module smb_hif_chk (
   )));
 
   a_r_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
 
   a_b_route :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && m_axi_bvalid |=> (d_b_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_axi_bvalid |=> (d_b_valid == ($past(
       m_axi_bid
   ) >= 5'd16 && $past(
       m_axi_bid
@@ -268,8 +270,8 @@ module smb_hif_chk (
   )));
 
   a_b_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !m_axi_bvalid |=> !d_b_valid && !c_b_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      !m_axi_bvalid |=> !d_b_valid && !c_b_valid);
 
   // Pacing against a bucket model
   int balance;

@@ -34,50 +34,52 @@ module smb_pi_chk #(
     input wire [     USER_W-1:0] out_user
 );
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
 
   // Latency of one cycle
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> out_valid);
   a_no_spurious_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !in_valid |=> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> !out_valid);
   a_last_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (in_valid && in_last) |=> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && (in_valid && in_last) |=> out_last);
   a_data_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> (out_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> (out_data == $past(
       in_data
   )));
   a_user_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> (out_user == $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> (out_user == $past(
       in_user
   )));
 
   // Flags only with a last beat
   a_last_has_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) out_last |-> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_last |-> out_valid);
   a_guard_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_guard_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_guard_err |-> out_last);
   a_app_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_app_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_app_err |-> out_last);
   a_ref_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ref_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_ref_err |-> out_last);
 
   // No checks without a request
   a_unchecked_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && (!in_check || in_pitype == 2'd0)) |=>
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (in_valid && (!in_check || in_pitype == 2'd0)) |=>
       !(out_guard_err || out_app_err || out_ref_err));
   a_type3_no_ref :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_pitype == 2'd3) |=> !out_ref_err);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (in_valid && in_pitype == 2'd3) |=> !out_ref_err);
 
   // Generated tuple carries the tags
   wire keep = (WRITE_SIDE != 0) && in_check;
 
   a_tuple_tags :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last && !keep) |=> (out_tuple[63:16] == {
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (in_valid && in_last && !keep) |=> (out_tuple[63:16] == {
         $past(
       in_reftag[7:0]
   ), $past(
@@ -94,14 +96,14 @@ module smb_pi_chk #(
 
   // Host tuple passes unchanged on the write side
   a_tuple_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && (in_valid && in_last && keep) |=> (out_tuple == $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (in_valid && in_last && keep) |=> (out_tuple == $past(
       in_tuple
   )));
 
   // Guard holds between beats
   a_guard_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !in_valid |=> $stable(out_guard));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> $stable(out_guard));
 
   // Quiet while in reset
   a_reset_quiet :

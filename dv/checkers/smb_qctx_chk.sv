@@ -58,6 +58,11 @@ module smb_qctx_chk (
     input logic [`SMB_QSIZE_W-1:0] check_cq_free
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   localparam NQ = `SMB_NQ;
   localparam SW = `SMB_QSIZE_W;
 
@@ -152,112 +157,109 @@ module smb_qctx_chk (
 
   // Fetch requests
   a_fr_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (fr_count >= 1) && (fr_count <= 8));
 
   a_fr_queue_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (int'(fr_index) + int'(fr_count) <= sq_entries[fr_qid]));
 
   a_fr_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (int'(fr_addr[11:6]) + int'(fr_count) <= 64));
 
   a_fr_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (fr_addr == 64'(sq_base[fr_qid] + 64 * longint'(fr_index))));
 
   a_fr_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> (fr_addr[5:0] == 6'd0));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid |-> (fr_addr[5:0] == 6'd0));
 
   // No SQ entry is fetched twice or skipped
   a_fr_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (int'(fr_index) == next_fetch[fr_qid]));
 
   a_fr_not_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid |-> !$past(qsc_stop));
 
   a_fr_not_deleting :
-  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> !deleting_d1[fr_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid |-> !deleting_d1[fr_qid]);
 
   a_rsv_with_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_rsv_valid == fr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tag_rsv_valid == fr_valid);
 
   a_rsv_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (tag_rsv_qid == fr_qid) && (tag_rsv_count == fr_count));
 
   a_cancel_or_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fr_valid && pick_cancel_valid));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !(fr_valid && pick_cancel_valid));
 
   // Picks
   a_pick_not_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !sq_masked[pick_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> !sq_masked[pick_qid]);
 
   a_pick_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (pick_qid < NQ));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) pick_valid |-> (pick_qid < NQ));
 
   a_masked_not_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) (sq_masked & sq_eligible) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (sq_masked & sq_eligible) == '0);
 
   // CQ reservations
   a_cq_reserve_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fr_valid |-> (cq_used[fr_cqid] + int'(fr_count) <= cq_entries[fr_cqid] - 1));
 
   a_cq_drop_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     fetch_drop_valid |-> (cq_used[fetch_drop_cqid] >= 1));
 
   a_cq_doorbell_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     db_cq_apply |-> (cq_used[db2_qid] >= int'(db2_step)));
 
   // The entry leaves the free count a cycle ahead of the grant, so a fetch
   // request for the admin CQ in the grant's cycle was sized without it
   a_aer_grant_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     aer_rsv_grant |-> (cq_used[0] + 1 <= cq_entries[0] - 1) && !(fr_valid && (fr_cqid == '0)));
 
   // The grant is registered, so smb_ctag must still hold the request in its
   // cycle. It drops the request only after a grant or a stop.
   a_aer_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     aer_rsv_grant |-> $past(aer_rsv_valid) && !$past(qsc_stop));
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   a_aer_grant_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && aer_rsv_grant |=> !aer_rsv_grant);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && aer_rsv_grant |=> !aer_rsv_grant);
 
   // Hold the admin SQ back from the cycle after an event request, because the
   // hold is registered and the settle must cover the pick of the first cycle
   a_aer_hold_admin :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(aer_rsv_valid) |-> !sq_eligible[0]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $past(aer_rsv_valid) |-> !sq_eligible[0]);
 
   a_aer_grant_in_reset :
   assert property (@(posedge clk) !rst_n |=> !aer_rsv_grant);
 
     // Queue operations
   a_qop_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (qop_open >= 0) && (qop_open <= 1));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (qop_open >= 0) && (qop_open <= 1));
 
   a_qop_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !qop_ready);
 
   a_sqdel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && sqdel_valid && !sqdel_ready |=> sqdel_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    sqdel_valid && !sqdel_ready |=> sqdel_valid && $stable(
       sqdel_qid
   ));
 
   a_sqdel_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) sqdel_valid |-> sq_deleting[sqdel_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) sqdel_valid |-> sq_deleting[sqdel_qid]);
 
   a_admin_never_deleting :
-  assert property (@(posedge clk) disable iff (!rst_n) !sq_deleting[0]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !sq_deleting[0]);
 
   // Only the code and queue fields of an event are checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -266,30 +268,30 @@ module smb_qctx_chk (
 
   // Events
   a_event_qid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     ev_valid && (ev_data[7:0] != `SMB_EVC_DB_INVALID_REG) |-> (ev_data[15:8] < NQ));
 
   a_event_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     ev_valid |-> (ev_data[7:0] == `SMB_EVC_DB_INVALID_REG) ||
         (ev_data[7:0] == `SMB_EVC_DB_INVALID_VALUE) || (ev_data[7:0] == `SMB_EVC_PARITY));
 
   // Coverage of the interlock cases
   c_doorbell_on_picked :
-  cover property (@(posedge clk) disable iff (!rst_n) db_valid && !db_cq && sq_masked[db_qid]);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) db_valid && !db_cq && sq_masked[db_qid]);
 
   c_back_to_back_pick :
-  cover property (@(posedge clk) disable iff (!rst_n) fr_valid ##1 fr_valid);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) fr_valid ##1 fr_valid);
 
   c_cancel :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_cancel_valid);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) pick_cancel_valid);
 
   c_cq_post :
-  cover property (@(posedge clk) disable iff (!rst_n) cq_post_valid && (cq_post_qid != 0));
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) cq_post_valid && (cq_post_qid != 0));
 
   // The free count read ahead of its stage matches the counter of that stage
   a_cq_free_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     wb_valid |-> (check_cq_free == cq_free[check_cqid*SW+:SW]));
 
 endmodule

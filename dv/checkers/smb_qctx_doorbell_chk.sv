@@ -13,11 +13,16 @@ module smb_qctx_doorbell_chk (
     input logic [`SMB_NQ*`SMB_QSIZE_W-1:0] cq_posted
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   localparam SW = `SMB_QSIZE_W;
 
   // The posted count read ahead of its stage matches the counter of that stage
   a_posted_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     db2_valid_reg && db2_cq_reg && db2_qid_ok_reg |->
         (db2_posted == cq_posted[db2_qid_reg*SW+:SW]));
 

@@ -90,36 +90,38 @@ module smb_regs_chk (
     input wire [           5:0] move_open
 );
 
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   // Nothing is accepted during reset
   a_no_ready_in_reset :
   assert property (@(posedge clk)
     !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_apb_pready && !elog_ready);
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
-
   // Master side holds its requests
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
     $stable(s_axi_awlen) && $stable(s_axi_awburst) && $stable(s_axi_awid));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
     $stable(s_axi_wstrb) && $stable(s_axi_wlast));
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
     $stable(s_axi_arlen) && $stable(s_axi_arburst) && $stable(s_axi_arid));
 
   // Slave responses stay until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) &&
     $stable(s_axi_bresp));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
     $stable(s_axi_rresp) && $stable(s_axi_rlast) && $stable(s_axi_rid));
 
   // Count beats and responses per burst
@@ -179,66 +181,66 @@ module smb_regs_chk (
   end
 
   a_w_needs_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready |-> w_open);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_wvalid && s_axi_wready |-> w_open);
   a_wlast_at_awlen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     s_axi_wvalid && s_axi_wready |-> s_axi_wlast == (w_beats + 1'b1 == w_expect));
   a_one_b_per_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> b_owed != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_bvalid |-> b_owed != 2'd0);
   a_bid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     s_axi_bvalid && b_ids.size() != 0 |-> s_axi_bid == b_ids[0]);
   a_b_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) b_owed <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) b_owed <= 2'd2);
   a_one_write_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awready |-> !w_open);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_awready |-> !w_open);
   a_r_needs_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_open);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> r_open);
   a_rlast_at_arlen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     s_axi_rvalid |-> s_axi_rlast == (r_beats + 1'b1 == r_expect));
   a_rid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> s_axi_rid == r_id);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> s_axi_rid == r_id);
 
   // APB reads never wait and errors are never signaled. An access held through a reset
   // sees pready low in the cycle the reset ends, so the sampled reset is in each
   // antecedent as well as in the disable.
   a_apb_read_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_apb_psel && s_apb_penable && !s_apb_pwrite |-> s_apb_pready);
   a_apb_write_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready == !(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_apb_psel && s_apb_penable && s_apb_pwrite |-> s_apb_pready == !(
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_MOVE_CMD) && fwm_valid) ||
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_CPL_STATUS) && fwc_valid) ||
       (({s_apb_paddr[15:2], 2'b00} == `SMB_APB_ABORT_REQ) && abr_valid)));
   a_apb_no_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) !s_apb_pslverr);
   a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
     $stable(s_apb_pwrite));
 
   // Doorbells stay within the queue range
   a_db_qid :
-  assert property (@(posedge clk) disable iff (!rst_n) db_valid |-> db_qid < `SMB_NQ);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) db_valid |-> db_qid < `SMB_NQ);
 
   // Requests to other units hold until accepted
   a_qop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
     $stable(qop_base) && $stable(qop_size) && $stable(qop_cqid));
   a_fwm_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && fwm_valid && !fwm_ready[fwm_dir] |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    fwm_valid && !fwm_ready[fwm_dir] |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
     $stable(fwm_offset) && $stable(fwm_len));
   a_fwc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
     $stable(fwc_dw0));
   a_abr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
 
   // One queue operation at a time, each answered once
   logic qop_owed;
@@ -254,41 +256,41 @@ module smb_regs_chk (
   end
 
   a_qop_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     qop_done_valid |-> qop_owed || (qop_valid && qop_ready));
   a_qop_single :
-  assert property (@(posedge clk) disable iff (!rst_n) qop_valid |-> !qop_owed);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qop_valid |-> !qop_owed);
 
   // Queues without backpressure never overflow
   a_mbx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) mbx_valid |-> mbx_fill < `SMB_MBX_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) mbx_valid |-> mbx_fill < `SMB_MBX_DEPTH);
   a_mvd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mvd_valid |-> mvd_room);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && mvd_valid |-> mvd_room);
   a_pop_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) mbx_pop_valid |-> $past(mbx_fill) != 0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) mbx_pop_valid |-> $past(mbx_fill) != 0);
 
   // No admin command enters the mailbox while a quiesce runs
   a_mbx_closed_in_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && quiescing |=> mbx_fill == 0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && quiescing |=> mbx_fill == 0);
 
   // A quiesce drops the mailbox and every firmware request, and none starts while it runs
   a_quiesce_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && qsc_start |=> mbx_fill == 0 && !fwm_valid && !fwc_valid && !abr_valid && !qop_busy &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    qsc_start |=> mbx_fill == 0 && !fwm_valid && !fwc_valid && !abr_valid && !qop_busy &&
     move_open == 0);
   a_quiet_requests :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held &&
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held &&
     !mbx_pop_valid);
   a_qop_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
   a_move_count :
-  assert property (@(posedge clk) disable iff (!rst_n) move_open <= 6'd16);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) move_open <= 6'd16);
 
   // Error log pops only a present entry
   a_elog_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) elog_ready |-> elog_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) elog_ready |-> elog_valid);
 
 endmodule
 

@@ -4,18 +4,23 @@ module smb_top_chk (
     input wire clk,
     input wire rst_n,
 
+    input wire s_axi_awvalid,
+    input wire s_axi_arvalid,
     input wire s_axi_awready,
     input wire s_axi_wready,
     input wire s_axi_bvalid,
     input wire s_axi_arready,
     input wire s_axi_rvalid,
 
+    input wire m_axi_bvalid,
+    input wire m_axi_rvalid,
     input wire m_axi_awvalid,
     input wire m_axi_wvalid,
     input wire m_axi_bready,
     input wire m_axi_arvalid,
     input wire m_axi_rready,
 
+    input wire s_apb_psel,
     input wire s_apb_pready,
 
     input wire m_desc_valid,
@@ -27,6 +32,11 @@ module smb_top_chk (
     input wire m_dram_arvalid,
     input wire m_dram_rready
 );
+
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
 
   localparam int GROUP_MAX = 5;
   localparam string SAxiNames[GROUP_MAX] = '{
@@ -107,6 +117,20 @@ module smb_top_chk (
   a_reset_dram :
   assert property (@(posedge clk) !rst_n |-> quiet(dram_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(dram_handshakes), DramNames));
+
+  // Count both edges of a reset
+  wire traffic = m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rvalid || m_axi_bvalid ||
+      m_dram_awvalid || m_dram_wvalid || m_dram_arvalid;
+  wire access = s_axi_awvalid || s_axi_arvalid || s_apb_psel;
+
+  // const'(rst_n) is the value after the edge, so this is the last edge that samples
+  // rst_n high, where every check of the checkers still runs
+  c_reset_entry_busy :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) traffic && !const'(rst_n));
+
+  // rst_n_sampled, as the edge samples it, holds the reset of the edge before
+  c_reset_exit_access :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) !rst_n_sampled && access);
 
 endmodule
 

@@ -283,7 +283,12 @@ lays out SGLs and host metadata buffers and predicts where a failing command's d
 stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
-`dv/checkers/`, as does `smb_top` for the reset rule at its ports. `make test` runs
+`dv/checkers/`, as does `smb_top` for the reset rule at its ports. Each checker is
+disabled by `rst_n` as the clock edge sampled it, held in a register of its own, so its
+checks run at the last edge before a reset, where the block still works normally, and
+no check or cover point counts an edge that samples reset low. Two cover points of the
+`smb_top` checker show both edges in the reset tests: traffic at the last edge before
+a reset, and a BAR0 or APB access at the first edge after one. `make test` runs
 108 simulations, three of them from a random initial state. Among them are random SGL
 shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
@@ -397,10 +402,6 @@ Work on the block may land with known issues. These are the ones open now:
 - A CQE write error (event 30h) logs the tag of the command, which may already carry a
   new command, because a tag is freed once its CQE write is issued. The error also
   sets CSTS.CFS.
-- The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
-  also take the sampled `rst_n` wherever values sampled in reset could fail them, but
-  their cover points still count the edge that ends a reset, and none of their checks
-  runs at the edge that starts one, where the block still works normally.
 - `msix_enable_mask` fails (`dv/known_issues.list`). It expects no MSI-X message on
   `m_axi` later than two cycles after MSI-X Enable, Function Mask or the vector's mask
   closed the vector, and sees messages 3 to 76 cycles after. These are messages that
