@@ -29,7 +29,12 @@ module drain_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
+  default disable iff (!rst_n_sampled);
 
   // Reads and the W channel
   q_read_stream :

@@ -20,7 +20,12 @@ module pool_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // Take reset as the edge sampled it
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
+  default disable iff (!rst_n_sampled);
 
   // Ownership and counts
   p_exclusive :

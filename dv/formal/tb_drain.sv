@@ -32,25 +32,25 @@ module tb_drain;
 
   always #5 clk = !clk;
 
-  // Drive a random stimulus between clock edges
+  // Drive a random stimulus at the edge
   task automatic drive(input bit reset);
-    rst_n     = !reset;
-    clear_req = ($urandom_range(99) < 2);
-    cmd_start = 2'($urandom);
-    cmd_len0  = 7'($urandom_range(64, 1));
-    cmd_len1  = 7'($urandom_range(64, 1));
-    cmd_off0  = 6'($urandom);
-    cmd_off1  = 6'($urandom);
-    cmd_fail  = {$urandom_range(49) == 0, $urandom_range(49) == 0};
-    cmd_close = 2'($urandom);
-    lane_lo   = 6'($urandom);
-    lane_hi   = 6'($urandom);
-    bnd_step0 = 7'($urandom_range(4));
-    bnd_step1 = 7'($urandom_range(4));
-    awready   = ($urandom_range(9) < 8);
-    wready    = ($urandom_range(9) < 8);
-    b_req     = ($urandom_range(9) < 5);
-    b_error   = ($urandom_range(99) == 0);
+    rst_n     <= !reset;
+    clear_req <= ($urandom_range(99) < 2);
+    cmd_start <= 2'($urandom);
+    cmd_len0  <= 7'($urandom_range(64, 1));
+    cmd_len1  <= 7'($urandom_range(64, 1));
+    cmd_off0  <= 6'($urandom);
+    cmd_off1  <= 6'($urandom);
+    cmd_fail  <= {$urandom_range(49) == 0, $urandom_range(49) == 0};
+    cmd_close <= 2'($urandom);
+    lane_lo   <= 6'($urandom);
+    lane_hi   <= 6'($urandom);
+    bnd_step0 <= 7'($urandom_range(4));
+    bnd_step1 <= 7'($urandom_range(4));
+    awready   <= ($urandom_range(9) < 8);
+    wready    <= ($urandom_range(9) < 8);
+    b_req     <= ($urandom_range(9) < 5);
+    b_error   <= ($urandom_range(99) == 0);
   endtask
 
   // Report progress

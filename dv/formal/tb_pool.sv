@@ -31,52 +31,33 @@ module tb_pool;
 
   always #5 clk = !clk;
 
-  // Drive a random stimulus between clock edges, freeing only tags handed out
+  // Drive a random stimulus at the edge, freeing only tags handed out
   task automatic drive(input bit reset, input int phase);
     int pick;
-    rst_n     = !reset;
-    clear     = ($urandom_range(29999) == 0);
-    rsv_req   = ($urandom_range(9) < 5);
-    rsv_qid   = `SMB_QID_W'($urandom_range(3));
-    rsv_count = `SMB_FCNT_W'($urandom_range(8, 1));
-    drop_req  = ($urandom_range(19) == 0);
-    drop_qid  = `SMB_QID_W'($urandom_range(3));
-    alloc_req = ($urandom_range(9) < 6);
-    alloc_qid = `SMB_QID_W'($urandom_range(3));
-    detach_req = (live.size() != 0) && ($urandom_range(9) == 0);
-    detach_tag = (live.size() != 0) ? `SMB_TAG_W'(live[$urandom_range(live.size() - 1)]) : '0;
-    free_req  = (live.size() != 0) && ($urandom_range(99) < ((phase % 2 == 0) ? 20 : 70));
-    free_tag  = '0;
-    if (free_req) begin
-      pick     = $urandom_range(live.size() - 1);
-      free_tag = `SMB_TAG_W'(live[pick]);
+    bit free_now;
+    rst_n     <= !reset;
+    clear     <= ($urandom_range(29999) == 0);
+    rsv_req   <= ($urandom_range(9) < 5);
+    rsv_qid   <= `SMB_QID_W'($urandom_range(3));
+    rsv_count <= `SMB_FCNT_W'($urandom_range(8, 1));
+    drop_req  <= ($urandom_range(19) == 0);
+    drop_qid  <= `SMB_QID_W'($urandom_range(3));
+    alloc_req <= ($urandom_range(9) < 6);
+    alloc_qid <= `SMB_QID_W'($urandom_range(3));
+    detach_req <= (live.size() != 0) && ($urandom_range(9) == 0);
+    detach_tag <= (live.size() != 0) ? `SMB_TAG_W'(live[$urandom_range(live.size() - 1)]) : '0;
+    free_now = (live.size() != 0) && ($urandom_range(99) < ((phase % 2 == 0) ? 20 : 70));
+    free_req  <= free_now;
+    free_tag  <= '0;
+    if (free_now) begin
+      pick = $urandom_range(live.size() - 1);
+      free_tag <= `SMB_TAG_W'(live[pick]);
       live.delete(pick);
     end
   endtask
 
-  initial begin
-    if ($value$plusargs("CYCLES=%d", cycles)) begin
-    end
-    drive(1'b1, 0);
-    repeat (4) @(negedge clk) drive(1'b1, 0);
-    for (int i = 0; i < cycles; i++) begin
-      @(negedge clk);
-      drive(1'b0, i / 3000);
-      if ((i + 1) % 5000 == 0) begin
-        $display("pool: %0d cycles, %0d allocations, %0d frees, %0d tags reused, peak %0d in use",
-                 i + 1, allocs, frees, reused, peak);
-      end
-    end
-    if (reused == 0 || peak < `SMB_NTAG || detaches == 0) begin
-      $error("pool: stimulus missed a case (reused %0d, peak %0d, detaches %0d)", reused, peak,
-             detaches);
-    end
-    $display("1 passed, 0 failed");
-    $finish;
-  end
-
   // Keep the tags handed out, count reuse of freed ones
-  always @(posedge clk) begin
+  task automatic track();
     if (!rst_n || clear) begin
       live.delete();
     end else begin
@@ -93,6 +74,28 @@ module tb_pool;
         peak = live.size();
       end
     end
+  endtask
+
+  initial begin
+    if ($value$plusargs("CYCLES=%d", cycles)) begin
+    end
+    drive(1'b1, 0);
+    repeat (4) @(posedge clk) drive(1'b1, 0);
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge clk);
+      track();
+      drive(1'b0, i / 3000);
+      if ((i + 1) % 5000 == 0) begin
+        $display("pool: %0d cycles, %0d allocations, %0d frees, %0d tags reused, peak %0d in use",
+                 i + 1, allocs, frees, reused, peak);
+      end
+    end
+    if (reused == 0 || peak < `SMB_NTAG || detaches == 0) begin
+      $error("pool: stimulus missed a case (reused %0d, peak %0d, detaches %0d)", reused, peak,
+             detaches);
+    end
+    $display("1 passed, 0 failed");
+    $finish;
   end
 
 endmodule

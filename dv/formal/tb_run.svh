@@ -5,14 +5,14 @@
 task automatic run_cycles(input int stop_odds);
   if ($value$plusargs("CYCLES=%d", cycles)) begin
   end
-  stop = 1'b0;
+  stop <= 1'b0;
   drive(1'b1);
-  repeat (4) @(negedge clk) drive(1'b1);
+  repeat (4) @(posedge clk) drive(1'b1);
   for (int i = 0; i < cycles; i++) begin
-    @(negedge clk);
+    @(posedge clk);
     // Hold stop for a while now and then
     if ($urandom_range(stop_odds - 1) == 0) begin
-      stop = !stop;
+      stop <= !stop;
     end
     drive($urandom_range(19999) == 0);
     if ((i + 1) % 5000 == 0) begin

@@ -40,34 +40,36 @@ module tb_stage;
 
   always #5 clk = !clk;
 
-  // Drive a random stimulus between clock edges
+  // Drive a random stimulus at the edge
   task automatic drive(input bit reset);
-    rst_n       = !reset;
-    clear_req   = ($urandom_range(99) < 2);
-    start_valid = ($urandom_range(9) < 3);
-    start_lane  = ($urandom_range(3) == 0) ? 6'($urandom) : 6'd0;
-    start_bytes = 18'($urandom_range(65536, 1));
-    start_host  = ($urandom_range(3) == 0);
-    start_lba4k = ($urandom_range(1) == 0);
-    open_failed = ($urandom_range(999) < 2);
-    pg_req      = ($urandom_range(9) < 4);
-    pg_addr_low = ($urandom_range(3) == 0) ? 12'($urandom) : 12'd0;
-    pg_length   = ($urandom_range(3) == 0) ? 13'($urandom_range(4096)) : 13'd4096;
-    pg_last     = ($urandom_range(9) < 2);
-    pg_err      = ($urandom_range(199) == 0);
-    pg_meta     = ($urandom_range(9) == 0);
-    issue       = ($urandom_range(9) < 7);
-    beat_req    = ($urandom_range(9) < 6);
-    beat_error  = ($urandom_range(99) < 3);
-    // Poison the beats around a page commit more often
+    rst_n       <= !reset;
+    clear_req   <= ($urandom_range(99) < 2);
+    start_valid <= ($urandom_range(9) < 3);
+    start_lane  <= ($urandom_range(3) == 0) ? 6'($urandom) : 6'd0;
+    start_bytes <= 18'($urandom_range(65536, 1));
+    start_host  <= ($urandom_range(3) == 0);
+    start_lba4k <= ($urandom_range(1) == 0);
+    open_failed <= ($urandom_range(999) < 2);
+    pg_req      <= ($urandom_range(9) < 4);
+    pg_addr_low <= ($urandom_range(3) == 0) ? 12'($urandom) : 12'd0;
+    pg_length   <= ($urandom_range(3) == 0) ? 13'($urandom_range(4096)) : 13'd4096;
+    pg_last     <= ($urandom_range(9) < 2);
+    pg_err      <= ($urandom_range(199) == 0);
+    pg_meta     <= ($urandom_range(9) == 0);
+    issue       <= ($urandom_range(9) < 7);
+    beat_req    <= ($urandom_range(9) < 6);
+    // Poison the beats around a page commit more often. The stages read here are those
+    // of the cycle that ends at this edge, one ahead of the beat driven now.
     if ((u_harness.u_stream.check1_valid_reg && u_harness.u_stream.check1_end_reg) ||
         (u_harness.u_stream.check2_valid_reg && u_harness.u_stream.check2_end_reg) ||
-        u_harness.commit_past) begin
-      beat_error = ($urandom_range(1) == 0);
+        u_harness.beat_commit) begin
+      beat_error <= ($urandom_range(1) == 0);
+    end else begin
+      beat_error <= ($urandom_range(99) < 3);
     end
-    check_fail  = ($urandom_range(99) == 0);
-    tuple_room  = ($urandom_range(9) != 0);
-    drain_step  = 7'($urandom_range(3));
+    check_fail  <= ($urandom_range(99) == 0);
+    tuple_room  <= ($urandom_range(9) != 0);
+    drain_step  <= 7'($urandom_range(3));
   endtask
 
   // Report progress

@@ -40,18 +40,21 @@ module tb_smb_ram_case #(
   );
 
   initial begin
+    logic [ADDR_W-1:0] next_addr;
+    logic [ WIDTH-1:0] next_data = '0;
+
     errors = 0;
     checks = 0;
     done = 0;
     expected_valid = 0;
-    wr_en = 0;
-    rd_en = 0;
-    wr_addr = '0;
-    rd_addr = '0;
-    wr_data = '0;
+    wr_en <= 1'b0;
+    rd_en <= 1'b0;
+    wr_addr <= '0;
+    rd_addr <= '0;
+    wr_data <= '0;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk);
+      @(posedge clk);
 
       // Check the word of the last read, which holds while rd_en is low
       if (expected_valid) begin
@@ -64,18 +67,7 @@ module tb_smb_ram_case #(
         end
       end
 
-      // Drive a random write and read, a quarter of them to the same word
-      wr_en = ($urandom % 3) != 0;
-      rd_en = ($urandom % 3) != 0;
-      wr_addr = ADDR_W'($urandom % DEPTH);
-      rd_addr = ($urandom % 4 == 0) ? wr_addr : ADDR_W'($urandom % DEPTH);
-      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-        wr_data = (wr_data << 32) | WIDTH'($urandom);
-      end
-
-      // Update the model after the edge, so a same-cycle read sees the old word
-      @(posedge clk);
-      #1;
+      // Follow the read and write this edge takes, the read seeing the old word
       if (rd_en) begin
         expected = model[rd_addr];
         expected_valid = model_seen[rd_addr];
@@ -84,6 +76,17 @@ module tb_smb_ram_case #(
         model[wr_addr] = wr_data;
         model_seen[wr_addr] = 1;
       end
+
+      // Drive a random write and read, a quarter of them to the same word
+      next_addr = ADDR_W'($urandom % DEPTH);
+      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        next_data = (next_data << 32) | WIDTH'($urandom);
+      end
+      wr_en <= ($urandom % 3) != 0;
+      rd_en <= ($urandom % 3) != 0;
+      wr_addr <= next_addr;
+      rd_addr <= ($urandom % 4 == 0) ? next_addr : ADDR_W'($urandom % DEPTH);
+      wr_data <= next_data;
     end
     done = 1;
   end
