@@ -67,6 +67,7 @@ formal:
 # Deliberate faults applied to copies of the design
 mutants:
 	SIM_WRAPPER=$(SIM_WRAPPER) dv/mutants/run.sh
+	SIM_WRAPPER=$(SIM_WRAPPER) dv/mutants/run_checker_faults.sh
 
 # Protocol models, outside CI
 model:

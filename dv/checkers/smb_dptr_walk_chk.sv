@@ -96,10 +96,10 @@ module smb_dptr_walk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
       pg_valid |-> (walk_open[pg_idx] && (!pg_data[`SMB_PG_META] || walk_first[pg_idx])));
 
-  // A walk is taken only when the walker's previous walk has ended
+  // A walker is offered, and so taken, only when its previous walk has ended
   a_walk_closed :
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
-      (walk_valid && walk_take) |-> !walk_open[walk_idx]);
+      (walk_ready & walk_open) == '0);
 
   // SGL decode and segment reads inside the group
   a_sgl_push_room :
@@ -134,12 +134,24 @@ module smb_dptr_walk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (pg_valid && pg_data[`SMB_PG_ERR]) |-> pg_data[`SMB_PG_LAST]);
 
-  // Walk requests are held until taken
+  // Require an offered walker to stay offered until a walk takes it. The requests are held by
+  // the rules of the h2d and d2h checkers, which drive them.
+  logic [N-1:0] walk_taken;
+  logic [N-1:0] offer_left;
+
+  always_comb begin
+    walk_taken = '0;
+    if (walk_valid && walk_take) walk_taken[walk_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) offer_left <= '0;
+    else offer_left <= walk_ready & ~walk_taken;
+  end
+
   a_walk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (walk_valid && !walk_take) |=> (walk_valid && $stable(
-      walk_idx
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      (offer_left & ~walk_ready) == '0);
 
 endmodule
 

@@ -376,6 +376,16 @@ mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see b
 they are overwritten: the medium-class bit of an SQ is read only once the SQ is
 created, and the admin CQ size only once the admin queue is loaded.
 
+`make mutants` then applies the deliberate faults of `dv/mutants/checker_faults.tsv`,
+each a one-line change of a copy of the design, and requires each test to stop on the
+assertion named in its row rather than on another check. They show that the walker
+assertions `a_walk_closed` and `a_walk_hold` can fire: the first fault leaves pages in
+flight out of the walker's busy flags, and the second withdraws every idle walker's
+offer whenever any walk is taken. Both assertions state the walker's own side of the
+walk handshake: no walker is offered while the checker's model holds its walk open,
+and an offered walker stays offered until a walk takes it. The requesters' side, a
+request held until taken, is checked by the h2d and d2h checkers.
+
 ## Known issues
 
 Work on the block may land with known issues. These are the ones open now:
@@ -393,8 +403,6 @@ Work on the block may land with known issues. These are the ones open now:
   (`dv/formal/known_issues.list`).
 - The protocol model of the two-cycle commit leaves out metadata reads, pages that end
   inside an entry, and credit.
-- Two walker assertions of the dptr checker, `a_walk_closed` and `a_walk_hold`, have
-  not been shown to fire on a planted fault.
 - A stopped Read may present one host write address that was queued at the host port
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
