@@ -231,12 +231,193 @@ class test_msix_enable_mask extends tb_traffic_test;
   endtask
 endclass
 
+// A vector masked over BAR0 while its messages wait behind long Read data writes
+class test_msix_vector_mask extends tb_traffic_test;
+  localparam int VECTOR = 5;
+  localparam int ROUNDS = 4;
+  localparam int SMALL_BEFORE = 6;
+  localparam int SMALL_AFTER = 4;
+  localparam int SETTLE = 500;
+  localparam int UNMASK_WAIT = 400;
+
+  bit [63:0] message_line;
+  bit [15:0] control_addr;
+
+  // Host port as the block shows it
+  bit masked;
+  bit mask_aw_seen;
+  longint mask_b = -1;
+  longint unmask_start = -1;
+  int unannounced;
+  int messages;
+  int messages_after_unmask;
+  int data_bursts;
+  int waiting_at_mask;
+  int held_rounds;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 2_000_000;
+  endfunction
+
+  // Note every write address the first cycle it is shown, and the masking write's response
+  task watch_ports();
+    bit aw_waiting = 0;
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.rst_n !== 1'b1) begin
+        aw_waiting = 0;
+        continue;
+      end
+      if (env.host.vif.awvalid === 1'b1 && !aw_waiting) shown(env.host.vif.awaddr, env.host.vif.awid);
+      aw_waiting = env.host.vif.awvalid === 1'b1 && env.host.vif.awready !== 1'b1;
+
+      if (mask_aw_seen && mask_b < 0 && env.drv.bar.bvalid === 1'b1) begin
+        mask_b = env.ctl.cycle;
+        if (unannounced > 0) waiting_at_mask++;
+      end
+      if (masked && env.drv.bar.awvalid === 1'b1 && env.drv.bar.awready === 1'b1 &&
+          env.drv.bar.awaddr == control_addr)
+        mask_aw_seen = 1;
+    end
+  endtask
+
+  function void shown(bit [63:0] addr, bit [4:0] id);
+    bit [63:0] pfn = addr >> 12;
+    if (id >= 16 && id < 20) data_bursts++;
+    if (id != `SMB_ID_CQ) return;
+    if (env.sb.cq_page.exists(pfn)) begin
+      if (env.sb.cq_page[pfn] == 1) unannounced++;
+      return;
+    end
+    if (addr[63:6] != message_line[63:6]) return;
+
+    messages++;
+    if (unannounced == 0)
+      tb_log::error($sformatf("vector %0d: message shown with no CQE of CQ 1 before it", VECTOR));
+    unannounced = 0;
+    if (masked && mask_b >= 0 && env.ctl.cycle > mask_b)
+      tb_log::error($sformatf("vector %0d: message shown at cycle %0d, after the response of the masking write at cycle %0d",
+                              VECTOR, env.ctl.cycle, mask_b));
+    if (!masked && unmask_start >= 0) messages_after_unmask++;
+  endfunction
+
+  task read_pba_bit(output bit pending);
+    bit [31:0] word;
+    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (VECTOR / 32)), word);
+    pending = word[VECTOR%32];
+  endtask
+
+  // Compare the whole PBA with the reference model
+  task check_pba(string when);
+    bit [31:0] words[4];
+    int unsure;
+    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
+    void'(env.sb.check_pba(words, when, unsure));
+  endtask
+
+  task submit_small(int count);
+    for (int i = 0; i < count; i++) begin
+      env.drv.submit(env.make_io(tb_chance(50) ? `SMB_OPC_WRITE : `SMB_OPC_FLUSH, 1, 1, 0));
+      env.drv.wait_cycles(tb_urand_range(5, 60));
+    end
+  endtask
+
+  // Wait for a CQE of CQ 1 to be shown with its message still to come
+  task wait_unannounced(int timeout);
+    for (int waited = 0; waited < timeout && unannounced == 0; waited++) @(posedge env.ctl.clk);
+  endtask
+
+  task run_round(int round);
+    bit pending;
+    int bursts_before = data_bursts;
+    int held;
+    string name = $sformatf("round %0d", round);
+
+    // Slow the host's write channel so the Read data writes queue ahead of the messages
+    env.host.awready_pct = 30;
+    env.host.wready_pct = 30;
+    for (int q = 2; q <= 3; q++) env.drv.submit(env.make_io(`SMB_OPC_READ, q, 2, 31));
+    for (int waited = 0; waited < 20000 && data_bursts < bursts_before + 4; waited++) @(posedge env.ctl.clk);
+    submit_small(SMALL_BEFORE);
+    wait_unannounced(5000);
+
+    // Mask the vector with a message due
+    tb_log::info($sformatf("%s: masking vector %0d with %0d CQEs of CQ 1 unannounced", name, VECTOR, unannounced));
+    masked = 1;
+    mask_aw_seen = 0;
+    mask_b = -1;
+    unmask_start = -1;
+    env.drv.msix_mask(VECTOR, 1);
+    submit_small(SMALL_AFTER);
+    env.drain();
+    env.host.awready_pct = 100;
+    env.host.wready_pct = 100;
+    env.drv.wait_cycles(SETTLE);
+
+    // Every CQE since the last message is held in the PBA
+    held = unannounced;
+    read_pba_bit(pending);
+    tb_log::info($sformatf("%s: response of the masking write at cycle %0d, %0d CQEs held, PBA bit %0d", name, mask_b,
+                           held, pending));
+    if (mask_b < 0) tb_log::error($sformatf("%s: no response seen for the masking write", name));
+    if (pending != (held > 0))
+      tb_log::error($sformatf("%s: PBA bit of vector %0d is %0d with %0d CQEs held", name, VECTOR, pending, held));
+    if (held > 0) held_rounds++;
+    check_pba({name, ", vector masked"});
+
+    // Unmasking sends one message for all of them and clears the bit
+    messages_after_unmask = 0;
+    unmask_start = env.ctl.cycle;
+    masked = 0;
+    env.drv.msix_mask(VECTOR, 0);
+    env.drv.wait_cycles(UNMASK_WAIT);
+    read_pba_bit(pending);
+    if (messages_after_unmask != (held > 0 ? 1 : 0))
+      tb_log::error($sformatf("%s: %0d messages after unmasking with %0d CQEs held, expected %0d", name,
+                              messages_after_unmask, held, held > 0 ? 1 : 0));
+    if (pending) tb_log::error($sformatf("%s: PBA bit of vector %0d still set after unmasking", name, VECTOR));
+    if (unannounced != 0)
+      tb_log::error($sformatf("%s: %0d CQEs of CQ 1 unannounced after unmasking", name, unannounced));
+    check_pba({name, ", vector unmasked"});
+  endtask
+
+  virtual task body();
+    env.hw_reset();
+    env.bringup(0, 8);
+    message_line = env.drv.msix_base + 64'(16 * VECTOR);
+    control_addr = 16'(SMB_BAR_MSIX_TABLE + 16 * VECTOR + 12);
+    env.drv.create_cq(1, 64, VECTOR);
+    env.drv.create_sq(1, 64, 1);
+    for (int q = 2; q <= 3; q++) begin
+      env.drv.create_cq(q, 64, 1);
+      env.drv.create_sq(q, 64, q);
+    end
+    tb_log::info($sformatf("CQ 1 on vector %0d, CQs 2 and 3 on vector 1 for 128 KiB Reads", VECTOR));
+    fork
+      watch_ports();
+    join_none
+
+    for (int round = 1; round <= ROUNDS; round++) run_round(round);
+
+    tb_log::info($sformatf("%0d messages of vector %0d, %0d masks with a CQE unannounced at the response, %0d rounds with messages held",
+                           messages, VECTOR, waiting_at_mask, held_rounds));
+    if (waiting_at_mask == 0) tb_log::error("no mask arrived while a message of its vector was due");
+    if (held_rounds == 0) tb_log::error("no round held a message in the PBA");
+  endtask
+endclass
+
 function automatic tb_test tb_create_msix_test(string name, tb_env env);
   test_msix_enable_mask t_msix_enable_mask;
+  test_msix_vector_mask t_msix_vector_mask;
   case (name)
     "msix_enable_mask": begin
       t_msix_enable_mask = new(env);
       return t_msix_enable_mask;
+    end
+    "msix_vector_mask": begin
+      t_msix_vector_mask = new(env);
+      return t_msix_vector_mask;
     end
     default: return null;
   endcase
