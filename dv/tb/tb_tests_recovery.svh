@@ -1392,6 +1392,146 @@ class test_move_offsets extends tb_recovery_test;
 endclass
 
 // Test selection for the recovery tests
+// A CQE write error that returns after the command's tag carries a new command
+class test_elog_cqe_reuse extends tb_traffic_test;
+  localparam int HOLD_B = 60000;
+  localparam int REUSE_QUEUES = 8;
+  localparam int REUSE_DEPTH = 150;
+
+  longint error_b = -1;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 2_000_000;
+  endfunction
+
+  // Note the cycle the failed CQE write's response is taken
+  task watch_b();
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.rst_n === 1'b1 && error_b < 0 && env.host.vif.bvalid === 1'b1 &&
+          env.host.vif.bready === 1'b1 && env.host.vif.bid === `SMB_ID_CQ && env.host.vif.bresp[1] === 1'b1)
+        error_b = env.ctl.cycle;
+    end
+  endtask
+
+  // A later command that was given the failed command's tag
+  function tb_cmd find_reuser(tb_cmd failed);
+    for (int i = env.sb.all_cmds.size() - 1; i >= 0; i--) begin
+      tb_cmd c = env.sb.all_cmds[i];
+      if (c.serial <= failed.serial) break;
+      if (c.desc_seen && c.tag == failed.tag) return c;
+    end
+    return null;
+  endfunction
+
+  task read_entry(output bit valid, output bit [63:0] entry);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    env.fw.read(16'(SMB_APB_ELOG_STATUS), status);
+    valid = status[0];
+    entry = '0;
+    if (!valid) return;
+    env.fw.read(16'(SMB_APB_ELOG_DATA0), low);
+    env.fw.read(16'(SMB_APB_ELOG_DATA1), high);
+    env.fw.write(16'(SMB_APB_ELOG_POP), 0);
+    entry = {high, low};
+  endtask
+
+  virtual task body();
+    tb_err_rule rule;
+    tb_cmd failed;
+    tb_cmd reuser;
+    bit [63:0] base;
+    bit [63:0] entry;
+    bit [63:0] expected;
+    bit [31:0] csts;
+    bit valid;
+    int found = 0;
+    int waited = 0;
+    int b_lat_min = env.host.b_lat_min;
+    int b_lat_max = env.host.b_lat_max;
+
+    env.hw_reset();
+    env.bringup(0, 4);
+    env.create_io_queues(1 + REUSE_QUEUES, REUSE_DEPTH + 10, REUSE_DEPTH + 10, 4);
+
+    // Keep the log for this test, read over the firmware port
+    env.fw.write(16'(SMB_APB_IRQ_ENABLE), SMB_IRQ_ALL_MASK & ~SMB_IRQ_ELOG_MASK);
+    queues = '{1};
+    run_traffic(tb_urand_range(3, 9), 0);
+    env.drain();
+    do read_entry(valid, entry); while (valid);
+    fork
+      watch_b();
+    join_none
+
+    // Fail the next CQE write of CQ 1 and hold its response back
+    base = env.drv.cqs[1].base;
+    rule = env.host.add_wr_rule(base, base + 64 * 16 - 1, tb_err_rule::SLVERR, 1);
+    env.host.b_lat_min = HOLD_B;
+    env.host.b_lat_max = HOLD_B;
+    failed = env.make_io(`SMB_OPC_WRITE, 1, 1, 0);
+    env.drv.submit(failed);
+    while (!failed.cqe_seen && waited < 50000) begin
+      env.drv.wait_cycles(4);
+      waited += 4;
+    end
+    env.host.b_lat_min = b_lat_min;
+    env.host.b_lat_max = b_lat_max;
+    tb_log::info($sformatf("%s on tag %0d, its CQE written with the response held for %0d cycles", failed.name(),
+                           failed.tag, HOLD_B));
+
+    // Fill every tag with commands held at the back end, so the pool hands out the failed one again
+    env.be.hold = 1;
+    for (int i = 0; i < REUSE_QUEUES * REUSE_DEPTH; i++) begin
+      int q = 2 + i % REUSE_QUEUES;
+      env.drv.submit(env.make_io(`SMB_OPC_READ, q, 1, 0), 0);
+      if (i % REUSE_QUEUES == REUSE_QUEUES - 1) for (int s = 2; s <= 1 + REUSE_QUEUES; s++) env.drv.ring_sq(s);
+    end
+    for (int s = 2; s <= 1 + REUSE_QUEUES; s++) env.drv.ring_sq(s);
+    waited = 0;
+    while (reuser == null && waited < HOLD_B) begin
+      env.drv.wait_cycles(20);
+      waited += 20;
+      reuser = find_reuser(failed);
+    end
+    if (reuser != null)
+      tb_log::info($sformatf("tag %0d carries %s from cycle %0d, %0d commands open at the back end", failed.tag,
+                             reuser.name(), reuser.t_desc, env.be.open_cmds));
+    env.be.hold = 0;
+    env.drain(2 * HOLD_B);
+    tb_log::info($sformatf("error response at cycle %0d", error_b));
+    if (rule.hits != 1) tb_log::error($sformatf("CQE write error injected %0d times, expected 1", rule.hits));
+    if (reuser == null)
+      tb_log::error($sformatf("tag %0d was not reused while the error response was held", failed.tag));
+    else if (error_b < 0 || error_b <= reuser.t_desc)
+      tb_log::error($sformatf("the error response at cycle %0d did not follow the reuse of tag %0d at cycle %0d", error_b,
+                              failed.tag, reuser.t_desc));
+
+    // One entry of code 30h, for the failed command and not the one now on its tag
+    expected = {14'd0, 2'b10, failed.cid, 6'd0, 10'd0, 8'(failed.sqid), `SMB_EVC_CQE_WRITE_ERR};
+    forever begin
+      read_entry(valid, entry);
+      if (!valid) break;
+      if (entry[7:0] != `SMB_EVC_CQE_WRITE_ERR) begin
+        tb_log::error($sformatf("unexpected error-log entry %h", entry));
+        continue;
+      end
+      found++;
+      tb_log::info($sformatf("error-log entry %h, expected %h", entry, expected));
+      if (entry != expected)
+        tb_log::error($sformatf("CQE write error entry %h, expected %h for %s (queue ID %0d, CID %h, tag 0)%s", entry,
+                                expected, failed.name(), failed.sqid, failed.cid,
+                                reuser == null ? "" : $sformatf(", the tag now carries %s", reuser.name())));
+    end
+    if (found != 1) tb_log::error($sformatf("%0d error-log entries of code 30h, expected 1", found));
+    env.drv.bar_read(16'(SMB_BAR_CSTS), csts);
+    if (!(csts & SMB_CSTS_CFS_MASK)) tb_log::error("CSTS.CFS clear after a CQE write error");
+  endtask
+endclass
+
 function automatic tb_test tb_create_recovery_test(string name, tb_env env);
   test_abort_states t_abort_states;
   test_abort_race t_abort_race;
@@ -1403,6 +1543,7 @@ function automatic tb_test tb_create_recovery_test(string name, tb_env env);
   test_aer_admin t_aer_admin;
   test_cmd_timeout t_cmd_timeout;
   test_move_offsets t_move_offsets;
+  test_elog_cqe_reuse t_elog_cqe_reuse;
   case (name)
     "abort_states": begin
       t_abort_states = new(env);
@@ -1443,6 +1584,10 @@ function automatic tb_test tb_create_recovery_test(string name, tb_env env);
     "move_offsets": begin
       t_move_offsets = new(env);
       return t_move_offsets;
+    end
+    "elog_cqe_reuse": begin
+      t_elog_cqe_reuse = new(env);
+      return t_elog_cqe_reuse;
     end
     default: return null;
   endcase

@@ -409,7 +409,12 @@ Work on the block may land with known issues. These are the ones open now:
   that cycle would not be flagged.
 - A CQE write error (event 30h) logs the tag of the command, which may already carry a
   new command, because a tag is freed once its CQE write is issued. The error also
-  sets CSTS.CFS.
+  sets CSTS.CFS. `elog_cqe_reuse` expects the entry to carry tag 0 and the failed
+  command's CID, and fails until the block does (`dv/known_issues.list`).
+- `msix_vector_mask` fails (`dv/known_issues.list`). It expects a vector mask written
+  over BAR0 to hold back every message of the vector whose address has not appeared on
+  `m_axi` by the cycle of the write's response, and sees such messages one to three
+  cycles after that response.
 - `msix_enable_mask` fails (`dv/known_issues.list`). It expects no MSI-X message on
   `m_axi` later than two cycles after MSI-X Enable, Function Mask or the vector's mask
   closed the vector, and sees messages 3 to 76 cycles after. These are messages that
