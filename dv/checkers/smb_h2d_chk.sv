@@ -69,10 +69,15 @@ module smb_h2d_chk (
     input logic [             2:0] commit_stream
 );
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   // Nothing accepted in the cycle after a reset edge
   // The form with |=> leaves out the first edge of a run, where $past has no sample and a
@@ -277,10 +282,15 @@ module smb_h2d_stream_chk (
     input logic                    check2_end_reg
 );
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   // A read stays within its 512-byte block, which the address step relies on
   a_read_in_block :
@@ -350,10 +360,15 @@ module smb_h2d_meta_chk (
     input logic [ `SMB_NSTREAM-1:0] check_fail
 );
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   // The checkpoint snapshot belongs to the committing stream
   a_snapshot_stream :

@@ -119,10 +119,15 @@ module smb_hif_chk (
     input wire idle
 );
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   // Valid held until ready, payload stable
   a_ar_hold :

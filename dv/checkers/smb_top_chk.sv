@@ -33,10 +33,15 @@ module smb_top_chk (
     input wire m_dram_rready
 );
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   localparam int GROUP_MAX = 5;
   localparam string SAxiNames[GROUP_MAX] = '{
@@ -123,14 +128,23 @@ module smb_top_chk (
       m_dram_awvalid || m_dram_wvalid || m_dram_arvalid;
   wire access = s_axi_awvalid || s_axi_arvalid || s_apb_psel;
 
-  // const'(rst_n) is the value after the edge, so this is the last edge that samples
-  // rst_n high, where every check of the checkers still runs
-  c_reset_entry_busy :
-  cover property (@(posedge clk) disable iff (!rst_n_sampled) traffic && !const'(rst_n));
+  // Keep the reset and the traffic of the edge before
+  logic rst_n_before;
+  logic traffic_before;
 
-  // rst_n_sampled, as the edge samples it, holds the reset of the edge before
+  always @(posedge clk) begin
+    rst_n_before   <= rst_n;
+    traffic_before <= traffic;
+  end
+
+  // Count the last rising edge before a reset from the falling edge after it, the first
+  // point where rst_n is seen low while rst_n_sampled still holds that edge's reset.
+  // The checks of every checker run at that rising edge.
+  c_reset_entry_busy :
+  cover property (@(negedge clk) rst_n_sampled && !rst_n && traffic_before);
+
   c_reset_exit_access :
-  cover property (@(posedge clk) disable iff (!rst_n_sampled) !rst_n_sampled && access);
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) !rst_n_before && access);
 
 endmodule
 

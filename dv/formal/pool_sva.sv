@@ -20,10 +20,15 @@ module pool_sva (
   default clocking cb @(posedge clk);
   endclocking
 
-  // Take reset as the edge sampled it
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
   logic rst_n_sampled;
 
-  always @(posedge clk) rst_n_sampled <= rst_n;
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   default disable iff (!rst_n_sampled);
 

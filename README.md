@@ -284,12 +284,13 @@ stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
 `dv/checkers/`, as does `smb_top` for the reset rule at its ports. Each checker is
-disabled by `rst_n` as the clock edge sampled it, held in a register of its own, so its
-checks run at the last edge before a reset, where the block still works normally, and
-no check or cover point counts an edge that samples reset low. Two cover points of the
-`smb_top` checker show both edges in the reset tests: traffic at the last edge before
-a reset, and a BAR0 or APB access at the first edge after one. `make test` runs
-108 simulations, three of them from a random initial state. Among them are random SGL
+disabled by `rst_n` as the clock edge sampled it, held in a register of its own that
+is loaded at the falling edge, so the simulator and Verilator read the same value at
+the rising edge. Its checks run at the last edge before a reset, where the block
+still works normally, and no check or cover point counts an edge that samples reset
+low. Two cover points of the `smb_top` checker show both edges in the reset tests:
+traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
+after one. `make test` runs 112 simulations, three of them from a random initial state. Among them are random SGL
 shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
