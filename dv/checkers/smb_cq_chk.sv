@@ -84,6 +84,16 @@ module smb_cq_chk (
     input wire                  aw_fire
 );
 
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
+  logic rst_n_sampled;
+
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
+
   logic        [ `SMB_NTAG-1:0] tag_open;
   logic        [           5:0] writes_out;
   logic        [   `SMB_NQ-1:0] ien_of;
@@ -173,17 +183,14 @@ module smb_cq_chk (
 
   // Exactly one retirement per completion
   a_tag_not_open_twice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       cpl_valid && cpl_ready |-> !tag_open[cpl_tag]);
 
   a_free_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> tag_open[tag_free_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) tag_free_valid |-> tag_open[tag_free_tag]);
 
   a_post_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_post_valid |-> tag_free_valid);
-
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) cq_post_valid |-> tag_free_valid);
 
   // A message may be withdrawn once its vector is closed as the unit sees it, with the
   // mask one cycle and the port bits two cycles behind
@@ -192,7 +199,7 @@ module smb_cq_chk (
 
   // AXI write rules
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && aw_held && !qsc_stop && !(sel_msg && msg_closed) |-> aw_valid && $stable(
       aw_addr
   ) && $stable(
@@ -202,7 +209,7 @@ module smb_cq_chk (
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) w_held |-> w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) w_held |-> w_valid && $stable(
       w_data
   ) && $stable(
       w_strb
@@ -211,50 +218,50 @@ module smb_cq_chk (
   ));
 
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       aw_valid |-> (aw_id == `SMB_ID_CQ) && (aw_len == '0) && (aw_addr[5:0] == 6'd0));
 
   a_w_single :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_last && (w_strb != '0));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) w_valid |-> w_last && (w_strb != '0));
 
   a_no_aw_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !qsc_stop);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aw_valid |-> !qsc_stop);
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> writes_out != '0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) b_valid |-> writes_out != '0);
 
   // Interrupt order and masking
   a_msix_after_cqe :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       msix_rd_en |-> (owed[msix_rd_vec] != 0) || (post_irq && (post_vec == msix_rd_vec))
       || msix_pba[msix_rd_vec]);
 
   a_msix_only_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       msix_rd_en |-> sendable_past && !mask_past[msix_rd_vec]);
 
   a_msix_not_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) msix_rd_en |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) msix_rd_en |-> !$past(qsc_stop));
 
   // The host port shows a confirmed address in the cycle of its confirmation. A message
   // confirmed with its mask bit set in the cycle before, or with the port bits closed
   // through the last four cycles, would reach m_axi later than the masking rule allows.
   a_msix_aw_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       aw_fire && sel_msg |-> !mask_past[msg_vec]
       && (port_open || sendable_last || sendable_past || sendable_old));
 
   // A taken address is confirmed or withdrawn in the next cycle, never taken twice
   a_aw_check :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_check_reg |-> !aw_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aw_check_reg |-> !aw_ready);
 
   a_pba_set_masked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       pba_set_valid |-> mask_past[pba_set_vec] || !sendable_past);
 
   // A failed CQE write is logged by SQ ID and CID, since its tag may be in use again
   a_write_err_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       err_due |-> ev_valid && (err_rec.msg ?
       (ev_data[`SMB_EV_CODE] == `SMB_EVC_MSIX_WRITE_ERR) && (ev_data[`SMB_EV_INFO] == {30'd0, err_resp}) :
       (ev_data[`SMB_EV_CODE] == `SMB_EVC_CQE_WRITE_ERR) && (ev_data[`SMB_EV_QID] == err_rec.sqid)
@@ -262,11 +269,11 @@ module smb_cq_chk (
       && (ev_data[`SMB_EV_INFO] == {14'd0, err_resp, err_rec.cid})));
 
   a_write_err_only :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> err_due);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) ev_valid |-> err_due);
 
   // Idle means nothing outstanding
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       idle |-> !aw_valid && !w_valid && (writes_out == '0));
 
   a_reset_quiet :

@@ -38,48 +38,55 @@ module smb_pi_chk #(
     input wire [      USER_W-1:0] out_user
 );
 
-  // The disable reads rst_n after the edge, so it does not cover the edge that ends a
-  // reset. A check that values sampled in reset could fail also takes the sampled rst_n.
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
+  logic rst_n_sampled;
+
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   // Latency of one cycle
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> out_valid);
   a_no_spurious_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !in_valid |=> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> !out_valid);
   a_last_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (in_valid && in_last) |=> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && (in_valid && in_last) |=> out_last);
   a_data_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> (out_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> (out_data == $past(
       in_data
   )));
   a_user_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> (out_user == $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> (out_user == $past(
       in_user
   )));
 
   // Flags only with a last beat
   a_last_has_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) out_last |-> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_last |-> out_valid);
   a_guard_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_guard_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_guard_err |-> out_last);
   a_app_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_app_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_app_err |-> out_last);
   a_ref_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ref_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_ref_err |-> out_last);
 
   a_st_err_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_st_err |-> out_last);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) out_st_err |-> out_last);
 
   // No checks without a request
   a_unchecked_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && (!in_check || in_pitype == 2'd0)) |=>
       !(out_guard_err || out_app_err || out_ref_err || out_st_err));
   a_type3_no_ref :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && in_pitype == 2'd3) |=> !out_ref_err);
   a_no_st_check :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && (!in_stc || in_sts == '0)) |=> !out_st_err);
 
   // Tuple size of the format
@@ -117,7 +124,7 @@ module smb_pi_chk #(
   wire [`SMB_TUPLE_W-1:0] kept_tuple = in_tuple & kept_mask;
 
   a_tuple_tags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && in_last && !keep) |=>
       ((out_tuple & $past(
       tag_select
@@ -125,14 +132,14 @@ module smb_pi_chk #(
       expected_tags
   )));
   a_tuple_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && in_last && !keep) |=> ((out_tuple & ~$past(
       tuple_mask
   )) == '0));
 
   // Host tuple passes unchanged on the write side, plain metadata whole
   a_tuple_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
       rst_n && (in_valid && in_last && keep) |=> (out_tuple == $past(
       kept_tuple
   )));
@@ -142,13 +149,13 @@ module smb_pi_chk #(
       (is_32 ? 64'h0000_0000_FFFF_FFFF : {64{1'b1}});
 
   a_guard_width :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |=> ((out_guard & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && in_valid |=> ((out_guard & ~$past(
       guard_mask
   )) == '0));
 
   // Guard holds between beats
   a_guard_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !in_valid |=> $stable(out_guard));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> $stable(out_guard));
 
   // Quiet while in reset
   a_reset_quiet :

@@ -4,18 +4,23 @@ module smb_top_chk (
     input wire clk,
     input wire rst_n,
 
+    input wire s_axi_awvalid,
+    input wire s_axi_arvalid,
     input wire s_axi_awready,
     input wire s_axi_wready,
     input wire s_axi_bvalid,
     input wire s_axi_arready,
     input wire s_axi_rvalid,
 
+    input wire m_axi_bvalid,
+    input wire m_axi_rvalid,
     input wire m_axi_awvalid,
     input wire m_axi_wvalid,
     input wire m_axi_bready,
     input wire m_axi_arvalid,
     input wire m_axi_rready,
 
+    input wire s_apb_psel,
     input wire s_apb_pready,
 
     input wire m_desc_valid,
@@ -27,6 +32,16 @@ module smb_top_chk (
     input wire m_dram_arvalid,
     input wire m_dram_rready
 );
+
+  // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
+  // rising edge alike before and after that edge, in either simulator. It starts low to
+  // disable the first rising edge too. The benches change rst_n only at a rising edge.
+  logic rst_n_sampled;
+
+  initial begin
+    rst_n_sampled = 1'b0;
+    forever @(negedge clk) rst_n_sampled <= rst_n;
+  end
 
   localparam int GROUP_MAX = 5;
   localparam string SAxiNames[GROUP_MAX] = '{
@@ -108,6 +123,29 @@ module smb_top_chk (
   assert property (@(posedge clk) !rst_n |-> quiet(dram_handshakes))
   else $error("reset: %s while rst_n is low", not_low($sampled(dram_handshakes), DramNames));
 
+  // Count both edges of a reset
+  wire traffic = m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rvalid || m_axi_bvalid ||
+      m_dram_awvalid || m_dram_wvalid || m_dram_arvalid;
+  wire access = s_axi_awvalid || s_axi_arvalid || s_apb_psel;
+
+  // Keep the reset and the traffic of the edge before
+  logic rst_n_before;
+  logic traffic_before;
+
+  always @(posedge clk) begin
+    rst_n_before   <= rst_n;
+    traffic_before <= traffic;
+  end
+
+  // Count the last rising edge before a reset from the falling edge after it, the first
+  // point where rst_n is seen low while rst_n_sampled still holds that edge's reset.
+  // The checks of every checker run at that rising edge.
+  c_reset_entry_busy :
+  cover property (@(negedge clk) rst_n_sampled && !rst_n && traffic_before);
+
+  c_reset_exit_access :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) !rst_n_before && access);
+
 endmodule
 
 bind smb_top smb_top_chk u_top_chk (.*);
@@ -140,17 +178,17 @@ module smb_top_dram_chk (
   endfunction
 
   a_dram_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_dram_awvalid |-> !crosses(m_dram_awaddr, m_dram_awlen, m_dram_awsize))
   else $error("m_dram write burst at %h, %0d beats, crosses 4 KiB", m_dram_awaddr, m_dram_awlen + 1);
 
   a_dram_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
     m_dram_arvalid |-> !crosses(m_dram_araddr, m_dram_arlen, m_dram_arsize))
   else $error("m_dram read burst at %h, %0d beats, crosses 4 KiB", m_dram_araddr, m_dram_arlen + 1);
 
   c_dram_ar_full_block :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n_sampled)
     m_dram_arvalid && (m_dram_araddr[11:0] == 12'h000) && (m_dram_arlen == 8'd63));
 
 endmodule

@@ -283,8 +283,14 @@ lays out SGLs and host metadata buffers and predicts where a failing command's d
 stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, the admin CQ entries of Asynchronous Event Requests and the RAM
 wrapper have benches of their own in `dv/unit/`, and every unit has a bound checker in
-`dv/checkers/`, as does `smb_top` for the reset rule at its ports. `make test` runs
-108 simulations, three of them from a random initial state. Among them are random SGL
+`dv/checkers/`, as does `smb_top` for the reset rule at its ports. Each checker is
+disabled by `rst_n` as the clock edge sampled it, held in a register of its own that
+is loaded at the falling edge, so the simulator and Verilator read the same value at
+the rising edge. Its checks run at the last edge before a reset, where the block
+still works normally, and no check or cover point counts an edge that samples reset
+low. Two cover points of the `smb_top` checker show both edges in the reset tests:
+traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
+after one. `make test` runs 112 simulations, three of them from a random initial state. Among them are random SGL
 shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -371,6 +377,16 @@ mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see b
 they are overwritten: the medium-class bit of an SQ is read only once the SQ is
 created, and the admin CQ size only once the admin queue is loaded.
 
+`make mutants` then applies the deliberate faults of `dv/mutants/checker_faults.tsv`,
+each a one-line change of a copy of the design, and requires each test to stop on the
+assertion named in its row rather than on another check. They show that the walker
+assertions `a_walk_closed` and `a_walk_hold` can fire: the first fault leaves pages in
+flight out of the walker's busy flags, and the second withdraws every idle walker's
+offer whenever any walk is taken. Both assertions state the walker's own side of the
+walk handshake: no walker is offered while the checker's model holds its walk open,
+and an offered walker stays offered until a walk takes it. The requesters' side, a
+request held until taken, is checked by the h2d and d2h checkers.
+
 ## Known issues
 
 Work on the block may land with known issues. These are the ones open now:
@@ -388,13 +404,7 @@ Work on the block may land with known issues. These are the ones open now:
   (`dv/formal/known_issues.list`).
 - The protocol model of the two-cycle commit leaves out metadata reads, pages that end
   inside an entry, and credit.
-- Two walker assertions of the dptr checker, `a_walk_closed` and `a_walk_hold`, have
-  not been shown to fire on a planted fault.
 - A stopped Read may present one host write address that was queued at the host port
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
   that cycle would not be flagged.
-- The unit checkers disable on `rst_n` as it stands after the edge. Their assertions
-  also take the sampled `rst_n` wherever values sampled in reset could fail them, but
-  their cover points still count the edge that ends a reset, and none of their checks
-  runs at the edge that starts one, where the block still works normally.
