@@ -14,3 +14,4 @@ dv/checkers/smb_qctx_chk.sv
 dv/checkers/smb_qctx_doorbell_chk.sv
 dv/checkers/smb_regs_chk.sv
 dv/checkers/smb_top_chk.sv
+dv/checkers/smb_top_dram_chk.sv
