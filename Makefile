@@ -13,9 +13,10 @@ SYNTH_DEFINES := SMB_ASAP7_MACROS
 SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d smb_d2h \
                  smb_pi smb_cq smb_be smb_err smb_hif
 
-LINT_VERILATOR := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
-LINT_SLANG     := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
-RTL_SOURCES    := $(wildcard rtl/*.v)
+LINT_VERILATOR  := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
+LINT_SLANG      := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
+RTL_SOURCES     := $(wildcard rtl/*.v)
+CHECKER_SOURCES := $(wildcard dv/checkers/*.sv)
 
 PNR_DIR   := build/pnr
 PNR_UNITS ?= smb_be smb_pi smb_arb smb_fetch smb_hif smb_regs smb_cq smb_d2h smb_err \
@@ -32,8 +33,8 @@ lint:
 	$(LINT_VERILATOR)
 	@echo "lint: slang"
 	$(LINT_SLANG)
-	@echo "lint: formatting of $(words $(RTL_SOURCES)) RTL files"
-	@status=0; for file in $(RTL_SOURCES); do \
+	@echo "lint: formatting of $(words $(RTL_SOURCES)) RTL files and $(words $(CHECKER_SOURCES)) checkers"
+	@status=0; for file in $(RTL_SOURCES) $(CHECKER_SOURCES); do \
 	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
 	done; exit $$status
 

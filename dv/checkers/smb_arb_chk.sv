@@ -20,10 +20,10 @@ module smb_arb_chk (
     input logic                   slot_release_urgent,
 
     // Internal signals, connected by name through the bind
-    input logic                   last_admin_reg,
-    input logic [            7:0] last_group_hot_reg,
-    input logic [            3:0] last_member_reg,
-    input logic [           15:0] last_member_hot_reg
+    input logic        last_admin_reg,
+    input logic [ 7:0] last_group_hot_reg,
+    input logic [ 3:0] last_member_reg,
+    input logic [15:0] last_member_hot_reg
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming

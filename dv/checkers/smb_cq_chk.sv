@@ -165,7 +165,7 @@ module smb_cq_chk (
     end else begin
       if (w_valid && w_ready) begin
         wr_q.push_back('{msg: $countones(w_strb) == 4, sqid: `SMB_QID_W'(w_data[`SMB_CQE_SQID]),
-                         cid: w_data[`SMB_CQE_CID]});
+                       cid: w_data[`SMB_CQE_CID]});
       end
       err_due <= 1'b0;
       if (b_valid && wr_q.size() != 0) begin

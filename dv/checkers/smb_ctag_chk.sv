@@ -138,24 +138,32 @@ module smb_ctag_chk (
   // Outputs hold until taken, a quiesce withdraws them
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(cmd_desc)));
+      cmd_valid && !cmd_ready |=> qsc_stop || (cmd_valid && $stable(
+      cmd_desc
+  )));
   a_h2dq_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(h2dq_xfer)));
+      h2dq_valid && !h2dq_ready |=> qsc_stop || (h2dq_valid && $stable(
+      h2dq_xfer
+  )));
   a_d2hq_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(d2hq_xfer)));
+      d2hq_valid && !d2hq_ready |=> qsc_stop || (d2hq_valid && $stable(
+      d2hq_xfer
+  )));
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       cpl_valid && !cpl_ready |=> qsc_stop ||
-      (cpl_valid && $stable({cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0})));
+      (cpl_valid && $stable(
+      {cpl_tag, cpl_sqid, cpl_cqid, cpl_cid, cpl_status, cpl_dw0}
+  )));
 
   // Nothing leaves during a quiesce after its first cycle, in which the outputs are
   // still offered from registers
   a_quiet_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      qsc_stop && $past(qsc_stop) |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid &&
-      !mbx_valid && !abr_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !cmd_valid && !h2dq_valid && !d2hq_valid && !cpl_valid && !mbx_valid && !abr_ready);
 
   // Internal FIFOs never overflow
   a_h2d_mvd_room :

@@ -156,13 +156,17 @@ module smb_d2h_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !(aw_valid && aw_ready));
 
   a_stop_no_new_aw :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    aw_valid && !$past(aw_valid) |-> !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aw_valid && !$past(
+      aw_valid
+  ) |-> !$past(
+      qsc_stop
+  ));
 
   // The walk request is registered, so it drops from the second cycle of a quiesce
   a_stop_no_intake :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    qsc_stop && $past(qsc_stop) |-> !walk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !walk_valid);
 
   a_stop_no_new_dram_read :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) m_dram_arvalid && !$past(
@@ -174,7 +178,9 @@ module smb_d2h_chk (
   // The requester holds the intake from the second cycle of a stop, which the ready leaves
   // out. A record taken in the first cycle never reaches the walker and the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(qsc_stop) |-> !d2hq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !d2hq_valid);
 
   // A record is placed in a free context only, and the reserved context stays free for
   // urgent records
@@ -182,9 +188,9 @@ module smb_d2h_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled) accept |-> !busy_reg[pick_ctx]);
 
   a_intake_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    accept && $past(urgent_active) && (pick_ctx == `SMB_CTX_URGENT) |->
-      d2hq_xfer[`SMB_XF_URGENT]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) accept && $past(
+      urgent_active
+  ) && (pick_ctx == `SMB_CTX_URGENT) |-> d2hq_xfer[`SMB_XF_URGENT]);
 
   a_urgent_ctx :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
@@ -257,9 +263,9 @@ module smb_d2h_chk (
   assert property (@(posedge clk) edge_seen && !$past(rst_n) |-> !d2hq_ready && (pg_ready == '0));
 
   a_reset_valid :
-  assert property (@(posedge clk)
-    edge_seen && !$past(rst_n) |-> !walk_valid && !m_dram_arvalid && !aw_valid && !w_valid &&
-      !done_valid && !ev_valid);
+  assert property (@(posedge clk) edge_seen && !$past(
+      rst_n
+  ) |-> !walk_valid && !m_dram_arvalid && !aw_valid && !w_valid && !done_valid && !ev_valid);
 
   // W beats per burst follow AWLEN, and strobes cover exactly the bytes of the page piece
   typedef struct {

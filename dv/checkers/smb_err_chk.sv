@@ -115,16 +115,28 @@ module smb_err_chk (
 
   // Ready and quiesce order
   a_rdy_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) $rose(csts_rdy) && $past(rst_n) |-> loaded);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $rose(
+      csts_rdy
+  ) && $past(
+      rst_n
+  ) |-> loaded);
 
   a_rdy_falls_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) $fell(csts_rdy) && $past(rst_n) |-> cleared);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $fell(
+      csts_rdy
+  ) && $past(
+      rst_n
+  ) |-> cleared);
 
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> qsc_stop && (&unit_idle));
 
   a_clear_registered :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> $past(&unit_idle) && !$past(qsc_clear));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_clear |-> $past(
+      &unit_idle
+  ) && !$past(
+      qsc_clear
+  ));
 
   a_desc_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_desc_valid |-> qsc_stop);
@@ -144,7 +156,9 @@ module smb_err_chk (
 
   // Aborts
   a_abt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) abt_held |-> abt_valid && $stable(abt_tag));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) abt_held |-> abt_valid && $stable(
+      abt_tag
+  ));
 
   a_abt_live_once :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
@@ -153,7 +167,9 @@ module smb_err_chk (
   // A timeout names a live command whose back-end completion has not arrived, outside a quiesce
   a_tmo_live :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      tmo_valid |-> live[tmo_tag] && !answered[tmo_tag] && $past(!qsc_stop));
+      tmo_valid |-> live[tmo_tag] && !answered[tmo_tag] && $past(
+      !qsc_stop
+  ));
   a_tmo_logged :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) tmo_valid |-> tev_valid_reg);
 

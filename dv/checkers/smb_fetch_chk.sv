@@ -101,7 +101,9 @@ module smb_fetch_chk (
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid && !ar_ready |=>
-      qsc_stop || (ar_valid && $stable({ar_id, ar_addr, ar_len})));
+      qsc_stop || (ar_valid && $stable(
+      {ar_id, ar_addr, ar_len}
+  )));
   a_ar_fields :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       ar_valid |-> ar_id < `SMB_NFSLOT && ar_len < 8);
@@ -131,7 +133,9 @@ module smb_fetch_chk (
   a_sqe_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       sqe_valid && !sqe_ready |=> sqe_valid &&
-      $stable({sqe_data, sqe_qid, sqe_index, sqe_cqid, sqe_urgent}));
+      $stable(
+      {sqe_data, sqe_qid, sqe_index, sqe_cqid, sqe_urgent}
+  ));
   a_sqhd_follows :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       sqhd_valid == (sqe_valid && sqe_ready));
@@ -162,8 +166,9 @@ module smb_fetch_chk (
 
   for (genvar slot = 0; slot < `SMB_NFSLOT; slot++) begin : g_slot
     a_deleting_follows :
-    assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      !is_free[slot] && $past(rst_n) |-> (deleting_reg[slot] == deleting_d1[qid_reg[slot]]));
+    assert property (@(posedge clk) disable iff (!rst_n_sampled) !is_free[slot] && $past(
+        rst_n
+    ) |-> (deleting_reg[slot] == deleting_d1[qid_reg[slot]]));
   end
 
 endmodule

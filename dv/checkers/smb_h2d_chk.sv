@@ -145,7 +145,9 @@ module smb_h2d_chk (
   // The requester holds the intake from the second cycle of a stop, which the ready leaves
   // out. A record taken in the first cycle waits in the intake until the clear drops it.
   a_intake_stop :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(qsc_stop) |-> !h2dq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !h2dq_valid);
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       walk_valid && !walk_ready[walk_stream] |=> walk_valid && $stable(
@@ -218,8 +220,7 @@ module smb_h2d_chk (
   // The page commit waits exactly that long, so a later check would let a bad sector reach
   // DRAM.
   a_check_latency :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (check_fail != '0) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) (check_fail != '0) |-> $past(
       write_valid, 2
   ) && check_fail[$past(
       beat_stream_reg, 2
@@ -370,9 +371,9 @@ module smb_h2d_meta_chk (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     block_valid,
-    input logic [`SMB_DADDR_W-1:0] block_addr,
-    input logic [`SMB_DADDR_W-1:0] meta_base,
-    input logic [`SMB_STRB_W-1:0] block_strb,
+    input logic [ `SMB_DADDR_W-1:0] block_addr,
+    input logic [ `SMB_DADDR_W-1:0] meta_base,
+    input logic [  `SMB_STRB_W-1:0] block_strb,
     input logic                     block_tuple16_reg,
     input logic [ `SMB_NSTREAM-1:0] commit_reg,
     input logic [`SMB_STREAM_W-1:0] snap2_stream_reg,

@@ -158,13 +158,17 @@ module smb_hif_chk (
   // No address starts after the cycle in which bus mastering falls
   a_bme_ar :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    m_axi_arvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
+    m_axi_arvalid && !cfg_bus_master_en && !$past(
+      cfg_bus_master_en
+  ) |-> $past(
       m_axi_arvalid && !m_axi_arready
   ));
 
   a_bme_aw :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    m_axi_awvalid && !cfg_bus_master_en && !$past(cfg_bus_master_en) |-> $past(
+    m_axi_awvalid && !cfg_bus_master_en && !$past(
+      cfg_bus_master_en
+  ) |-> $past(
       m_axi_awvalid && !m_axi_awready
   ));
 

@@ -155,7 +155,9 @@ module smb_pi_chk #(
 
   // Guard holds between beats
   a_guard_holds :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> $stable(out_guard));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && !in_valid |=> $stable(
+      out_guard
+  ));
 
   // Quiet while in reset
   a_reset_quiet :

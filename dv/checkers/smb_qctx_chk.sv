@@ -3,59 +3,59 @@
 `include "smb_defs.vh"
 
 module smb_qctx_chk (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    qsc_stop,
-    input logic                    qsc_clear,
-    input logic                    admin_load,
-    input logic                    aer_return_valid,
-    input logic                    aer_rsv_valid,
-    input logic                    aer_rsv_grant,
-    input logic [            11:0] aqa_asqs,
-    input logic [            11:0] aqa_acqs,
-    input logic [            63:0] asq_base,
-    input logic [            63:0] qop_base,
-    input logic                    db_valid,
-    input logic                    db_cq,
-    input logic [  `SMB_QID_W-1:0] db_qid,
-    input logic                    qop_valid,
-    input logic                    qop_ready,
-    input logic [  `SMB_QOP_W-1:0] qop_code,
-    input logic [  `SMB_QID_W-1:0] qop_qid,
-    input logic [`SMB_QSIZE_W-1:0] qop_size,
-    input logic                    qop_done_valid,
-    input logic [  `SMB_QOP_W-1:0] qop_done_status,
-    input logic                    sqdel_valid,
-    input logic                    sqdel_ready,
-    input logic [  `SMB_QID_W-1:0] sqdel_qid,
-    input logic [     `SMB_NQ-1:0] sq_deleting,
-    input logic [     `SMB_NQ-1:0] sq_eligible,
-    input logic                    pick_valid,
-    input logic [  `SMB_QID_W-1:0] pick_qid,
-    input logic                    pick_cancel_valid,
-    input logic                    tag_rsv_valid,
-    input logic [  `SMB_QID_W-1:0] tag_rsv_qid,
-    input logic [ `SMB_FCNT_W-1:0] tag_rsv_count,
-    input logic                    fr_valid,
-    input logic [  `SMB_QID_W-1:0] fr_qid,
-    input logic [`SMB_HADDR_W-1:0] fr_addr,
-    input logic [ `SMB_FCNT_W-1:0] fr_count,
-    input logic [ `SMB_QPTR_W-1:0] fr_index,
-    input logic [  `SMB_QID_W-1:0] fr_cqid,
-    input logic                    fetch_drop_valid,
-    input logic [  `SMB_QID_W-1:0] fetch_drop_cqid,
-    input logic                    cq_post_valid,
-    input logic [  `SMB_QID_W-1:0] cq_post_qid,
-    input logic                    ev_valid,
-    input logic [   `SMB_EV_W-1:0] ev_data,
-    input logic [     `SMB_NQ-1:0] sq_masked,
-    input logic                    db_cq_apply,
-    input logic [  `SMB_QID_W-1:0] db2_qid,
-    input logic [`SMB_QSIZE_W-1:0] db2_step,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            qsc_stop,
+    input logic                            qsc_clear,
+    input logic                            admin_load,
+    input logic                            aer_return_valid,
+    input logic                            aer_rsv_valid,
+    input logic                            aer_rsv_grant,
+    input logic [                    11:0] aqa_asqs,
+    input logic [                    11:0] aqa_acqs,
+    input logic [                    63:0] asq_base,
+    input logic [                    63:0] qop_base,
+    input logic                            db_valid,
+    input logic                            db_cq,
+    input logic [          `SMB_QID_W-1:0] db_qid,
+    input logic                            qop_valid,
+    input logic                            qop_ready,
+    input logic [          `SMB_QOP_W-1:0] qop_code,
+    input logic [          `SMB_QID_W-1:0] qop_qid,
+    input logic [        `SMB_QSIZE_W-1:0] qop_size,
+    input logic                            qop_done_valid,
+    input logic [          `SMB_QOP_W-1:0] qop_done_status,
+    input logic                            sqdel_valid,
+    input logic                            sqdel_ready,
+    input logic [          `SMB_QID_W-1:0] sqdel_qid,
+    input logic [             `SMB_NQ-1:0] sq_deleting,
+    input logic [             `SMB_NQ-1:0] sq_eligible,
+    input logic                            pick_valid,
+    input logic [          `SMB_QID_W-1:0] pick_qid,
+    input logic                            pick_cancel_valid,
+    input logic                            tag_rsv_valid,
+    input logic [          `SMB_QID_W-1:0] tag_rsv_qid,
+    input logic [         `SMB_FCNT_W-1:0] tag_rsv_count,
+    input logic                            fr_valid,
+    input logic [          `SMB_QID_W-1:0] fr_qid,
+    input logic [        `SMB_HADDR_W-1:0] fr_addr,
+    input logic [         `SMB_FCNT_W-1:0] fr_count,
+    input logic [         `SMB_QPTR_W-1:0] fr_index,
+    input logic [          `SMB_QID_W-1:0] fr_cqid,
+    input logic                            fetch_drop_valid,
+    input logic [          `SMB_QID_W-1:0] fetch_drop_cqid,
+    input logic                            cq_post_valid,
+    input logic [          `SMB_QID_W-1:0] cq_post_qid,
+    input logic                            ev_valid,
+    input logic [           `SMB_EV_W-1:0] ev_data,
+    input logic [             `SMB_NQ-1:0] sq_masked,
+    input logic                            db_cq_apply,
+    input logic [          `SMB_QID_W-1:0] db2_qid,
+    input logic [        `SMB_QSIZE_W-1:0] db2_step,
     input logic [`SMB_NQ*`SMB_QSIZE_W-1:0] cq_free,
-    input logic                    wb_valid,
-    input logic [  `SMB_QID_W-1:0] check_cqid,
-    input logic [`SMB_QSIZE_W-1:0] check_cq_free
+    input logic                            wb_valid,
+    input logic [          `SMB_QID_W-1:0] check_cqid,
+    input logic [        `SMB_QSIZE_W-1:0] check_cq_free
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -233,8 +233,11 @@ module smb_qctx_chk (
   // The grant is registered, so smb_ctag must still hold the request in its
   // cycle. It drops the request only after a grant or a stop.
   a_aer_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    aer_rsv_grant |-> $past(aer_rsv_valid) && !$past(qsc_stop));
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) aer_rsv_grant |-> $past(
+      aer_rsv_valid
+  ) && !$past(
+      qsc_stop
+  ));
 
   a_aer_grant_once :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && aer_rsv_grant |=> !aer_rsv_grant);
@@ -242,12 +245,14 @@ module smb_qctx_chk (
   // Hold the admin SQ back from the cycle after an event request, because the
   // hold is registered and the settle must cover the pick of the first cycle
   a_aer_hold_admin :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) $past(aer_rsv_valid) |-> !sq_eligible[0]);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $past(
+      aer_rsv_valid
+  ) |-> !sq_eligible[0]);
 
   a_aer_grant_in_reset :
   assert property (@(posedge clk) !rst_n |=> !aer_rsv_grant);
 
-    // Queue operations
+  // Queue operations
   a_qop_one_open :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) (qop_open >= 0) && (qop_open <= 1));
 

@@ -8,8 +8,8 @@ module smb_qctx_doorbell_chk (
     input logic                            db2_valid_reg,
     input logic                            db2_cq_reg,
     input logic                            db2_qid_ok_reg,
-    input logic [        `SMB_QID_W-1:0]   db2_qid_reg,
-    input logic [      `SMB_QSIZE_W-1:0]   db2_posted,
+    input logic [          `SMB_QID_W-1:0] db2_qid_reg,
+    input logic [        `SMB_QSIZE_W-1:0] db2_posted,
     input logic [`SMB_NQ*`SMB_QSIZE_W-1:0] cq_posted
 );
 

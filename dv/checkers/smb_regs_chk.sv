@@ -53,17 +53,17 @@ module smb_regs_chk (
     input wire [  `SMB_QID_W-1:0] qop_cqid,
     input wire                    qop_done_valid,
 
-    input wire                  mbx_valid,
-    input wire [               4:0] mbx_fill,
+    input wire       mbx_valid,
+    input wire [4:0] mbx_fill,
 
-    input wire                     fwm_valid,
-    input wire [              1:0] fwm_ready,
-    input wire [   `SMB_TAG_W-1:0] fwm_tag,
-    input wire                     fwm_dir,
-    input wire [ `SMB_BYTES_W-1:0] fwm_offset,
-    input wire [ `SMB_BYTES_W-1:0] fwm_len,
-    input wire                     mvd_valid,
-    input wire                     mvd_room,
+    input wire                    fwm_valid,
+    input wire [             1:0] fwm_ready,
+    input wire [  `SMB_TAG_W-1:0] fwm_tag,
+    input wire                    fwm_dir,
+    input wire [`SMB_BYTES_W-1:0] fwm_offset,
+    input wire [`SMB_BYTES_W-1:0] fwm_len,
+    input wire                    mvd_valid,
+    input wire                    mvd_room,
 
     input wire                     fwc_valid,
     input wire                     fwc_ready,
@@ -111,38 +111,67 @@ module smb_regs_chk (
   // Master side holds its requests
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr) &&
-    $stable(s_axi_awlen) && $stable(s_axi_awburst) && $stable(s_axi_awid));
+    s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      s_axi_awaddr
+  ) && $stable(
+      s_axi_awlen
+  ) && $stable(
+      s_axi_awburst
+  ) && $stable(
+      s_axi_awid
+  ));
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) &&
-    $stable(s_axi_wstrb) && $stable(s_axi_wlast));
+    s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+      s_axi_wdata
+  ) && $stable(
+      s_axi_wstrb
+  ) && $stable(
+      s_axi_wlast
+  ));
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr) &&
-    $stable(s_axi_arlen) && $stable(s_axi_arburst) && $stable(s_axi_arid));
+    s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      s_axi_araddr
+  ) && $stable(
+      s_axi_arlen
+  ) && $stable(
+      s_axi_arburst
+  ) && $stable(
+      s_axi_arid
+  ));
 
   // Slave responses stay until taken
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) &&
-    $stable(s_axi_bresp));
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ));
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) &&
-    $stable(s_axi_rresp) && $stable(s_axi_rlast) && $stable(s_axi_rid));
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rdata
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ) && $stable(
+      s_axi_rid
+  ));
 
   // Count beats and responses per burst
-  logic [`SMB_LEN_W:0] w_beats;
-  logic [`SMB_LEN_W:0] w_expect;
-  logic                w_open;
-  logic [1:0]          b_owed;
-  logic [  `SMB_SID_W-1:0] w_id;
-  logic [  `SMB_SID_W-1:0] b_ids[$];
-  logic [`SMB_LEN_W:0] r_beats;
-  logic [`SMB_LEN_W:0] r_expect;
-  logic                r_open;
-  logic [  `SMB_SID_W-1:0] r_id;
+  logic [  `SMB_LEN_W:0] w_beats;
+  logic [  `SMB_LEN_W:0] w_expect;
+  logic                  w_open;
+  logic [           1:0] b_owed;
+  logic [`SMB_SID_W-1:0] w_id;
+  logic [`SMB_SID_W-1:0] b_ids    [$];
+  logic [  `SMB_LEN_W:0] r_beats;
+  logic [  `SMB_LEN_W:0] r_expect;
+  logic                  r_open;
+  logic [`SMB_SID_W-1:0] r_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,8 +255,11 @@ module smb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled) !s_apb_pslverr);
   a_apb_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(s_apb_paddr) &&
-    $stable(s_apb_pwrite));
+    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable && $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ));
 
   // Doorbells stay within the queue range
   a_db_qid :
@@ -236,19 +268,44 @@ module smb_regs_chk (
   // Requests to other units hold until accepted
   a_qop_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    qop_valid && !qop_ready |=> qop_valid && $stable(qop_code) && $stable(qop_qid) &&
-    $stable(qop_base) && $stable(qop_size) && $stable(qop_cqid));
+    qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop_code
+  ) && $stable(
+      qop_qid
+  ) && $stable(
+      qop_base
+  ) && $stable(
+      qop_size
+  ) && $stable(
+      qop_cqid
+  ));
   a_fwm_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    fwm_valid && !fwm_ready[fwm_dir] |=> fwm_valid && $stable(fwm_tag) && $stable(fwm_dir) &&
-    $stable(fwm_offset) && $stable(fwm_len));
+    fwm_valid && !fwm_ready[fwm_dir] |=> fwm_valid && $stable(
+      fwm_tag
+  ) && $stable(
+      fwm_dir
+  ) && $stable(
+      fwm_offset
+  ) && $stable(
+      fwm_len
+  ));
   a_fwc_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    fwc_valid && !fwc_ready |=> fwc_valid && $stable(fwc_tag) && $stable(fwc_status) &&
-    $stable(fwc_dw0));
+    fwc_valid && !fwc_ready |=> fwc_valid && $stable(
+      fwc_tag
+  ) && $stable(
+      fwc_status
+  ) && $stable(
+      fwc_dw0
+  ));
   a_abr_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    abr_valid && !abr_ready |=> abr_valid && $stable(abr_sqid) && $stable(abr_cid));
+    abr_valid && !abr_ready |=> abr_valid && $stable(
+      abr_sqid
+  ) && $stable(
+      abr_cid
+  ));
 
   // One queue operation at a time, each answered once
   logic qop_owed;
@@ -275,7 +332,9 @@ module smb_regs_chk (
   a_mvd_room :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) rst_n && mvd_valid |-> mvd_room);
   a_pop_filled :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) mbx_pop_valid |-> $past(mbx_fill) != 0);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) mbx_pop_valid |-> $past(
+      mbx_fill
+  ) != 0);
 
   // No admin command enters the mailbox while a quiesce runs
   a_mbx_closed_in_quiesce :

@@ -35,13 +35,16 @@ module smb_top_dram_chk (
   endfunction
 
   a_dram_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    m_dram_awvalid |-> !crosses(m_dram_awaddr, m_dram_awlen, m_dram_awsize))
-  else $error("m_dram write burst at %h, %0d beats, crosses 4 KiB", m_dram_awaddr, m_dram_awlen + 1);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) m_dram_awvalid |-> !crosses(
+      m_dram_awaddr, m_dram_awlen, m_dram_awsize
+  ))
+  else
+    $error("m_dram write burst at %h, %0d beats, crosses 4 KiB", m_dram_awaddr, m_dram_awlen + 1);
 
   a_dram_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    m_dram_arvalid |-> !crosses(m_dram_araddr, m_dram_arlen, m_dram_arsize))
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) m_dram_arvalid |-> !crosses(
+      m_dram_araddr, m_dram_arlen, m_dram_arsize
+  ))
   else $error("m_dram read burst at %h, %0d beats, crosses 4 KiB", m_dram_araddr, m_dram_arlen + 1);
 
   c_dram_ar_full_block :
