@@ -917,7 +917,7 @@ tag, data done, command.
      - The namespace has metadata
      - command
    * - 113
-     - The metadata entry of a sector is 16 bytes (0: 8 bytes)
+     - The metadata entry of a sector is 16 bytes (0: 8 bytes, or no metadata)
      - command
    * - 115:114
      - PI format (0 16b Guard, 1 32b Guard, 2 64b Guard), 0 with PI type 0
@@ -1269,7 +1269,7 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - Status of the check
    * - Write PI check failure, second time
      - Command fails
-     - 2/82h, 2/83h or 2/84h
+     - 2/82h, 2/83h, 2/84h or 2/88h
      - 27h
      - Status of the check
    * - Host write error on Read data or metadata
@@ -1289,7 +1289,7 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - Status
    * - PI check failure on a Read
      - Command fails, data still sent
-     - 2/82h, 2/83h or 2/84h
+     - 2/82h, 2/83h, 2/84h or 2/88h
      - 25h
      - Status
    * - CQE write error
