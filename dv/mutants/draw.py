@@ -5,6 +5,10 @@ Lines are drawn with shuf until the table holds the given number of rows (30 by
 default), so that half of the table is control logic and half datapath logic, spread
 over the units. Each line gets the first operator of the fixed list that
 applies to it. Existing rows are kept; a new draw only adds rows.
+
+  draw.py [SIZE]               fill the table up to SIZE rows
+  draw.py --since REV COUNT    add COUNT rows drawn from the RTL lines changed since REV,
+                               half of them control logic
 """
 import re
 import subprocess
@@ -58,11 +62,28 @@ OPERATORS = [
 NONBLOCKING = re.compile(r"^\s*[\w\[\]\.:+\-` ]+<=")
 
 
-def candidates(unit):
+def changed_lines(since):
+    """Lines of rtl/ added or changed since a commit, as (path, number) pairs."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT, capture_output=True, text=True,
+                         check=True).stdout
+    lines, path = set(), None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and path:
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            lines.update((path, number) for number in range(first, first + count))
+    return lines
+
+
+def candidates(unit, only=None):
     files = sorted((ROOT / "rtl").glob(f"smb_{unit}.v")) + sorted((ROOT / "rtl").glob(f"smb_{unit}_*.v"))
     rows = []
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if only is not None and (path.relative_to(ROOT).as_posix(), number) not in only:
+                continue
             code = text.split("//")[0]
             if not code.strip() or re.match(r"\s*(input|output|wire|reg|localparam|parameter|`|module|end|begin|\)|\(|case|default)", code):
                 continue
@@ -93,16 +114,22 @@ def shuf(items, count):
 
 
 def main():
-    size = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    only = None
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     rows = [line for line in existing if line.startswith("M")]
-    total = max(size - len(rows), 0)
-    have_control = sum(1 for line in rows if line.split("\t")[3] == "control")
-    want_control = min(max(size // 2 - have_control, 0), total)
+    if len(sys.argv) > 1 and sys.argv[1] == "--since":
+        only = changed_lines(sys.argv[2])
+        total = int(sys.argv[3])
+        want_control = (total + 1) // 2
+    else:
+        size = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+        total = max(size - len(rows), 0)
+        have_control = sum(1 for line in rows if line.split("\t")[3] == "control")
+        want_control = min(max(size // 2 - have_control, 0), total)
     seen = {tuple(line.split("\t")[1:3]) for line in rows}
     control, data = [], []
     for unit in UNITS:
-        for row in candidates(unit):
+        for row in candidates(unit, only):
             if (row[0], str(row[1])) in seen:
                 continue
             target = control if CONTROL.search(row[2]) else data

@@ -1,14 +1,14 @@
 # Submodules are cut out on both sides, and block_pending_reg is left unmatched
-read_verilog -sv -lib -Igold/rtl gold/rtl/smb_ram_1r1w.v gold/rtl/smb_rr_pick.v gold/rtl/smb_pi.v
+read_verilog -sv -lib -Igold/rtl gold/rtl/smb_ram_1r1w.v gold/rtl/smb_rr_pick.v gold/rtl/smb_pi.v gold/rtl/smb_pi_field.v
 read_verilog -sv -Igold/rtl gold/rtl/smb_h2d_meta.v
 prep -top smb_h2d_meta
 memory_map
 opt -full
-select -set inputs t:smb_pi t:smb_ram_1r1w t:smb_rr_pick %ci1 w:* %i
-select -set outputs t:smb_pi t:smb_ram_1r1w t:smb_rr_pick %co1 w:* %i
+select -set inputs t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick %ci1 w:* %i
+select -set outputs t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick %co1 w:* %i
 expose @inputs
 expose -cut @outputs
-delete t:smb_pi t:smb_ram_1r1w t:smb_rr_pick
+delete t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick
 setundef -undriven -zero
 opt -full
 cd smb_h2d_meta
@@ -16,16 +16,16 @@ rename block_pending_reg block_pending_gold_reg
 cd ..
 rename smb_h2d_meta gold
 design -stash gold
-read_verilog -sv -lib -Igate/rtl gate/rtl/smb_ram_1r1w.v gate/rtl/smb_rr_pick.v gate/rtl/smb_pi.v
+read_verilog -sv -lib -Igate/rtl gate/rtl/smb_ram_1r1w.v gate/rtl/smb_rr_pick.v gate/rtl/smb_pi.v gate/rtl/smb_pi_field.v
 read_verilog -sv -Igate/rtl gate/rtl/smb_h2d_meta.v
 prep -top smb_h2d_meta
 memory_map
 opt -full
-select -set inputs t:smb_pi t:smb_ram_1r1w t:smb_rr_pick %ci1 w:* %i
-select -set outputs t:smb_pi t:smb_ram_1r1w t:smb_rr_pick %co1 w:* %i
+select -set inputs t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick %ci1 w:* %i
+select -set outputs t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick %co1 w:* %i
 expose @inputs
 expose -cut @outputs
-delete t:smb_pi t:smb_ram_1r1w t:smb_rr_pick
+delete t:smb_pi t:smb_pi_field t:smb_ram_1r1w t:smb_rr_pick
 setundef -undriven -zero
 opt -full
 cd smb_h2d_meta
