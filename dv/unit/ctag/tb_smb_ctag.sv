@@ -904,6 +904,7 @@ module tb_smb_ctag;
   bit   edge_idle = 1'b0;
   bit   edge_move_wait = 1'b0;
   bit   edge_move_pass = 1'b0;
+  bit   admit_prev = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
@@ -925,6 +926,7 @@ module tb_smb_ctag;
       if (!reset_prev && (cmd_valid || cpl_valid || h2dq_valid || d2hq_valid || mbx_valid))
         fail("a valid is high after the first reset cycle");
       reset_prev = 1'b0;
+      admit_prev = 1'b0;
     end else begin
       reset_prev = 1'b1;
       monitor_cycle();
@@ -941,6 +943,10 @@ module tb_smb_ctag;
     int k;
     ev_t e;
     bit [`SMB_XF_W-1:0] x;
+
+    // Hold idle low while a command taken at the last edge is in admission
+    if (admit_prev && idle) fail("idle while a command taken at the last edge is in admission");
+    admit_prev = sqe_valid && sqe_ready && !qsc_stop;
 
     // Counts as the design saw them up to the last edge
     if (tag_avail != model_avail)
