@@ -65,8 +65,8 @@ None of the known issues below is a data corruption or a hang.
 - Eight SQE fetch reads in flight with one slot kept for urgent queues, in-order
   release per queue, retry of a failed SQE read.
 - 1,024 tags, admission checks (opcode, namespace, LBA range, MDTS of 128 KiB,
-  PRP offsets, metadata pointer alignment), a command descriptor for every Read,
-  Write and Flush.
+  PRP offsets, metadata pointer alignment, protection information fields), a command
+  descriptor for every Read, Write and Flush.
 - PRP1, PRP2 and PRP lists with chaining, walked ahead of the data.
 - SGL data pointers: Data Block, Bit Bucket, Segment and Last Segment descriptors,
   blocks of any byte address and length, segments fetched ahead of the data, every
@@ -78,13 +78,18 @@ None of the known issues below is a data corruption or a hang.
   only by committed data.
 - Four device-to-host contexts, host bursts split at 4 KiB, CQEs only after every
   data write response.
-- End-to-end protection information of types 1 to 3 on 512-byte and 4 KiB sectors.
-  With PRACT set, tuples are generated on Writes and checked and stripped on Reads.
-  With PRACT clear, the host's tuples are fetched with each page and checked on
-  Writes, and checked and returned on Reads. Namespaces with 8-byte metadata and no
-  protection information move their metadata unchecked.
+- End-to-end protection information of types 1 to 3 on 512-byte and 4 KiB sectors,
+  in the 16b, 32b and 64b Guard formats of the NVM Command Set (CRC-16 of T10 DIF,
+  CRC-32C and the CRC-64 of NVMe, each over a whole 512-bit beat per cycle), with
+  storage tags of every size the format allows, the storage tag check and the
+  reference tag wrapping within its width. With PRACT set, tuples are generated on
+  Writes and checked and stripped on Reads. With PRACT clear, the host's tuples are
+  fetched with each page and checked on Writes, and checked and returned on Reads.
+  Namespaces with 8-byte or 16-byte metadata and no protection information move
+  their metadata unchecked.
 - CQ entry reservation per fetched SQE, MSI-X messages with masking, the PBA and
-  interrupt coalescing.
+  interrupt coalescing. A message whose vector closes before its write address is
+  shown on the host port is withdrawn and left pending in the PBA.
 - Admin commands through a firmware mailbox, firmware data moves of any dword offset
   and length through PRPs or SGLs, and firmware completions. Asynchronous Event
   Requests hold no admin CQ entry.
@@ -135,6 +140,7 @@ once):
 |---|---|---|---|
 | 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 | `perf_seq` |
 | 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 | `perf_seq` |
+| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | @@PERF64@@ | `perf_seq` |
 | The same with one SGL Data Block per command, reads and writes | at least 40 | 63.0, 64.0 | `perf_sgl` |
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
@@ -408,3 +414,18 @@ Work on the block may land with known issues. These are the ones open now:
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
   that cycle would not be flagged.
+- `msix_vector_mask` fails on seed 2 (`dv/known_issues.list`). On that seed every
+  message of the vector leaves before the response of the write that masks it, so the
+  test never reaches the case it is written for, and its own check that the case was
+  reached fails. Seed 1 reaches it and passes. No message was seen to break the rule.
+- The CQ and MSI-X writes of `smb_cq` leave at most one every two cycles, because a
+  write address is confirmed against the vector's mask in the cycle after the host
+  port takes it. The completion targets are still met (Measured results).
+- With protection information, data is committed at page ends. The part of a sector
+  that lies in an earlier host page may reach buffer DRAM before the page that holds
+  the sector's last byte is checked, and a failure of that sector fails only the later
+  page. The review case G3 and its test follow this reading of the interface
+  specification, which does not state it outright.
+- The write unit bench's case `stop_tag_while_draining` reaches its target (a stop
+  behind a draining command) only by chance and misses it on seed 4. The regression
+  runs seed 1, which reaches it.
