@@ -421,11 +421,10 @@ Work on the block may land with known issues. These are the ones open now:
 - The CQ and MSI-X writes of `smb_cq` leave at most one every two cycles, because a
   write address is confirmed against the vector's mask in the cycle after the host
   port takes it. The completion targets are still met (Measured results).
-- With protection information, data is committed at page ends. The part of a sector
+- The interface specification does not say whether the part of a protected sector
   that lies in an earlier host page may reach buffer DRAM before the page that holds
-  the sector's last byte is checked, and a failure of that sector fails only the later
-  page. The review case G3 and its test follow this reading of the interface
-  specification, which does not state it outright.
+  the sector's last byte has been checked. The test of review case G3 checks only that
+  nothing of the failed page reaches DRAM or credit.
 - The write unit bench's case `stop_tag_while_draining` reaches its target (a stop
   behind a draining command) only by chance and misses it on seed 4. The regression
   runs seed 1, which reaches it.
