@@ -140,7 +140,7 @@ once):
 |---|---|---|---|
 | 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 | `perf_seq` |
 | 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 | `perf_seq` |
-| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | @@PERF64@@ | `perf_seq` |
+| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | 60.9, 54.7 | `perf_seq` |
 | The same with one SGL Data Block per command, reads and writes | at least 40 | 63.0, 64.0 | `perf_sgl` |
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
@@ -277,8 +277,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of this release. Synthesis of `smb_top` took 501 s on two threads, `prp1_rw` 83 s
-and the reset bench 9 s.
+RTL of release 1.1. Synthesis of `smb_top` took 1,045 s on three threads of a busy
+machine, `prp1_rw` 200 s and the reset bench 5 s.
 
 ## Verification
 
