@@ -296,8 +296,8 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 112 simulations, three of them from a random initial state. Among them are random SGL
-shapes, every SGL error, PRACT clear with each check and its escape values, plain
+after one. `make test` runs 140 simulations, three of them from a random initial
+state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
 outstanding, each reset alone in mid-traffic with an access on every port in the first
@@ -310,11 +310,24 @@ stopped while they wait for a stream, a queue deletion running when CC.EN clears
 admin commands arriving in the first quiesce cycles, and a page commit meeting a
 poisoned beat of the next page.
 
+The protection information formats have tests of their own (`dv/tb/tb_tests_pif.svh`
+and `tb_tests_pif_review.svh`). The reference model computes each guard bit by bit,
+independently of the design, and `guard_check_values` holds the three against their
+check values over "123456789". `pif_checks` runs every format, PI type, sector size,
+PRACT value, PRCHK value and STC in both directions, with storage tag sizes at 0 and
+at each format's limits, every tuple fault and escape, and the rollback, refetch and
+second failure of Writes. `pif_wrap` wraps the reference tag at its width,
+`pif_meta16` moves 16-byte plain metadata, `pif_admission` and `pif_g4_admission`
+check the 1/81h rule in every format, and `pif_mix` mixes namespaces of all formats
+at random. The review cases G1 to G3 and the requirements' corner cases with 64b
+Guard (poison in the last beat of a protected 4 KiB page, a PRP list chaining on its
+last entry with a nonzero PRP1 offset) have the tests that `doc/design_review.rst`
+names. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
+long Read, and `elog_cqe_reuse` fails a CQE write whose tag is reused before the
+error returns.
+
 Coverage from `make coverage` (every run of `make test` in Verilator, one exclusion
-with its reason in `dv/verilator/exclusions.list`): 99.5% of lines and 98.0% of
-branches over the RTL of release 1.0, against a goal of 90%, and every unit meets the
-goal on its own. The lowest are `smb_regs` (94.4% of branches, FIXED bursts and rare
-register paths) and `smb_err` (94.3%, the parity paths). All 21 cover points of the checkers
+with its reason in `dv/verilator/exclusions.list`): @@COV@@ All @@CP@@ cover points of the checkers
 are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
 Read stop that withdraws a host write address the host port has not taken.
 
@@ -323,9 +336,9 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. On the RTL of release 1.0, 261 of 262
-bins are hit. The missed bin is unreachable (a DRAM write error after data-done, which
-waits for every DRAM write response).
+its reason and the tests added since for it. On the RTL of release 1.1, @@BINS@@
+bins are hit. The protection information adds bins of format by PI type by PRACT by
+direction by sector size, and of each check failure per format.
 
 `make soak`, outside CI, runs the random top-level tests (those that `dv/tests.list`
 runs under two or more seeds, 23 of them) on fresh seeds, 200 runs by default, and
@@ -335,7 +348,8 @@ a first run of 60 (seeds 1797823398 to 1797823457) gave 59 passed and 1 failed: 
 mastering fell and the host had held. The reference model then counted a request
 from its acceptance, and now counts it from the cycle its address was first shown,
 after which that seed passes. After that change, 200 runs (seeds 1797900000 to
-1797900199) gave 200 passed and 0 failed.
+1797900199) gave 200 passed and 0 failed. `make soak` was not run on the RTL of
+release 1.1.
 
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
 with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
