@@ -41,8 +41,9 @@ module tb_smb_ram_case #(
 
   initial begin
     logic [ADDR_W-1:0] next_addr;
-    logic [ WIDTH-1:0] next_data = '0;
+    logic [ WIDTH-1:0] next_data;
 
+    next_data = '0;
     errors = 0;
     checks = 0;
     done = 0;
