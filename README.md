@@ -214,26 +214,30 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`) on the RTL of this
-release. Cells exclude fillers, area includes the macros, and time is the wall time
-of synthesis, layout and the equivalence check, on one to four cores of a shared
-machine, so the times compare poorly between rows.
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). The nine units whose
+RTL changed for release 1.1 were laid out on the RTL of release 1.1, each passing on
+its first layout. The rows of `smb_be`, `smb_arb`, `smb_fetch` and `smb_err`, whose
+RTL and the definitions they use did not change, are those of release 1.0. Cells
+exclude fillers, area includes the macros, and time is the wall time of synthesis,
+layout and the equivalence check, on three or four cores of a shared machine, so the
+times compare poorly between rows. The layouts of release 1.1 ran three at a time
+beside the regression, which lengthened them.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `smb_be` | 3,151 | 352.7 | 0 | 167.9 | 18.4 | 0 | 0 | proved | 68 | pass |
-| `smb_pi` | 6,724 | 793.4 | 0 | 525.3 | 18.0 | 0 | 0 | proved | 207 | pass |
+| `smb_pi` | 24,746 | 2,987.4 | 0 | 169.3 | 18.6 | 0 | 0 | proved | 619 | pass |
 | `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 174 | pass |
 | `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
-| `smb_hif` | 21,923 | 2,250.2 | 0 | 95.3 | 20.0 | 0 | 0 | proved | 132 | pass |
-| `smb_regs` | 32,611 | 5,104.5 | 14 | 27.6 | 14.0 | 0 | 0 | proved | 446 | pass |
-| `smb_cq` | 42,573 | 5,230.3 | 0 | 115.8 | 13.8 | 0 | 0 | proved | 226 | pass |
-| `smb_d2h` | 108,908 | 22,346.2 | 40 | 197.5 | 10.1 | 0 | 0 | proved | 555 | pass |
+| `smb_hif` | 19,910 | 2,075.4 | 0 | 63.9 | 19.3 | 0 | 0 | proved | 529 | pass |
+| `smb_regs` | 39,307 | 5,666.9 | 14 | 25.8 | 2.2 | 0 | 0 | proved | 358 | pass |
+| `smb_cq` | 44,030 | 5,454.1 | 0 | 41.6 | 18.2 | 0 | 0 | proved | 736 | pass |
+| `smb_d2h` | 140,569 | 28,048.0 | 48 | 147.5 | 5.0 | 0 | 0 | proved | 2,128 | pass |
 | `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 727 | pass |
-| `smb_dptr` | 164,759 | 21,311.3 | 24 | 135.1 | 17.2 | 0 | 0 | proved | 686 | pass |
-| `smb_qctx` | 145,648 | 18,832.0 | 4 | 350.8 | 14.5 | 0 | 0 | proved | 442 | pass |
-| `smb_h2d` | 238,596 | 37,424.8 | 34 | 112.8 | 15.7 | 0 | 0 | proved | 1,680 | pass |
-| `smb_ctag` | 320,972 | 63,108.2 | 107 | 44.3 | 14.2 | 0 | 0 | proved | 2,047 | pass |
+| `smb_dptr` | 159,164 | 20,884.7 | 24 | 126.3 | 15.9 | 0 | 0 | proved | 626 | pass |
+| `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
+| `smb_h2d` | 294,943 | 45,457.9 | 36 | 135.6 | 14.7 | 0 | 0 | proved | 1,983 | pass |
+| `smb_ctag` | 331,690 | 61,947.7 | 99 | 14.9 | 0.9 | 0 | 0 | proved | 5,052 | pass |
 
 Every unit routes with no DRC violation, meets setup at WC and hold at BC, and is
 proved equal to its RTL, at full size.
@@ -254,9 +258,9 @@ port moved into `smb_hif`, and the block's own ports still show no valid or read
 any reset cycle, which a checker on `smb_top` asserts. `doc/design_review.rst` (P1 to
 P7) lists the cases that this change was reviewed against. With it, `smb_d2h` passed
 on its third layout and `smb_qctx` and `smb_h2d` on their second. The second layout
-of `smb_ctag` met setup and hold but left 52 router DRC violations. Its third, on the
-RTL of this release with the firmware move ready split by direction, passes, and the
-table shows it.
+of `smb_ctag` met setup and hold but left 52 router DRC violations, and its third
+passed on the RTL of release 1.0. In release 1.1 `smb_ctag` has the thinnest margins
+of the table, 14.9 ps of setup slack and 0.9 ps of hold slack.
 
 `smb_err` passes on its third layout. The first, with the 2 um halo, left 315
 violations on M4 at the pin face of one macro. The second, with the 5 um halo
