@@ -98,6 +98,8 @@ module stage_harness #(
       .start_bytes  (start_count),
       .start_host   (start_host),
       .start_lba4k  (start_lba4k),
+      // The harness models 8-byte host metadata entries only
+      .start_tuple16(1'b0),
       .open_failed  (open_failed),
       .fail_valid   (fail_valid),
       .fail_status  (),
