@@ -164,26 +164,31 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 686,925 | 134,778 | 235 | +40.6 |
-| `smb_regs` | 12,985 | 3,067 | 14 | +28.2 |
-| `smb_qctx` | 97,703 | 20,845 | 4 | +32.3 |
+| `smb_top` | 745,633 | 141,025 | 237 | +41.2 |
+| `smb_regs` | 14,170 | 3,418 | 14 | +11.4 |
+| `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 185,588 | 27,707 | 107 | +18.6 |
-| `smb_dptr` | 90,092 | 21,878 | 24 | +22.5 |
-| `smb_h2d` | 131,580 | 31,748 | 34 | +44.5 |
-| `smb_d2h` | 43,159 | 9,779 | 40 | +42.1 |
-| `smb_pi` | 3,775 | 605 | 0 | +47.2 |
-| `smb_cq` | 27,966 | 5,955 | 0 | +33.7 |
+| `smb_ctag` | 188,857 | 28,379 | 99 | +51.1 |
+| `smb_dptr` | 89,990 | 21,902 | 24 | +24.7 |
+| `smb_h2d` | 171,354 | 38,154 | 36 | +49.3 |
+| `smb_d2h` | 62,393 | 10,335 | 48 | +4.6 |
+| `smb_pi` | 17,120 | 718 | 0 | +16.7 |
+| `smb_cq` | 29,336 | 6,188 | 0 | +12.3 |
 | `smb_be` | 1,546 | 431 | 0 | +55.3 |
 | `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
-| `smb_hif` | 8,116 | 2,084 | 0 | +5.6 |
+| `smb_hif` | 8,145 | 2,084 | 0 | +27.4 |
 
-Every design keeps the margin. The worst path of the whole design runs between two
-registers of `smb_ctag_join`, from the registered quiesce stop to the AER offer. The
-thinnest unit alone, `smb_err` (+1.8 ps), has its worst path from its `stop_tag`
-input, which in the whole design starts from a register. `build/synth/report.txt`
-lists the worst paths of every design.
+Every design keeps the margin. The whole design and `smb_qctx`, `smb_cq` and
+`smb_hif` come from a run on the RTL of release 1.1. The other units come from a run
+on the RTL before the MSI-X withdrawal and the queue context index change, which
+touched only those three units, so their RTL is the same. The worst path of the whole
+design runs from `m_dram_awready` into the slot table of `smb_h2d_slot`. The thinnest
+unit alone, `smb_err` (+1.8 ps), has its worst path from its `stop_tag` input, which
+in the whole design starts from a register, and `smb_d2h` (+4.6 ps) from the record
+offset of `d2hq_xfer` into the DRAM address adder. The three guards of `smb_pi` run
+side by side on every beat. `build/synth/report.txt` lists the worst paths of every
+design.
 
 ## Layout
 
