@@ -336,8 +336,10 @@ long Read, and `elog_cqe_reuse` fails a CQE write whose tag is reused before the
 error returns.
 
 Coverage from `make coverage` (every run of `make test` in Verilator, one exclusion
-with its reason in `dv/verilator/exclusions.list`): @@COV@@ All @@CP@@ cover points of the checkers
-are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
+with its reason in `dv/verilator/exclusions.list`): 99.6% of lines and 98.2% of
+branches over the RTL of release 1.1, against a goal of 90%, and every unit meets the
+goal on its own. The lowest are `smb_err` (94.3% of branches, the parity paths) and
+`smb_qctx` (95.5%). All 25 cover points of the checkers are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
 Read stop that withdraws a host write address the host port has not taken.
 
 The testbench also carries covergroups, sampled by its agents and scoreboard, over
@@ -345,8 +347,9 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. On the RTL of release 1.1, @@BINS@@
-bins are hit. The protection information adds bins of format by PI type by PRACT by
+its reason and the tests added since for it. On the RTL of release 1.1, 413 of 415
+bins are hit. One missed bin is unreachable (a DRAM write error after data-done, which
+waits for every DRAM write response), and the other is listed in the known issues. The protection information adds bins of format by PI type by PRACT by
 direction by sector size, and of each check failure per format.
 
 `make soak`, outside CI, runs the random top-level tests (those that `dv/tests.list`
@@ -437,10 +440,15 @@ Work on the block may land with known issues. These are the ones open now:
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
   that cycle would not be flagged.
-- `msix_vector_mask` fails on seed 2 (`dv/known_issues.list`). On that seed every
-  message of the vector leaves before the response of the write that masks it, so the
-  test never reaches the case it is written for, and its own check that the case was
-  reached fails. Seed 1 reaches it and passes. No message was seen to break the rule.
+- `msix_vector_mask` fails on seed 2 in the simulator and on seed 1 in Verilator's
+  coverage run (`dv/known_issues.list`). In those runs every message of the vector
+  leaves before the response of the write that masks it, so the test never reaches
+  the case it is written for, and its own check that the case was reached fails. The
+  other two runs reach it and pass. No message was seen to break the rule. The test
+  needs a way to hold the vector's message behind data at the moment of the mask.
+- The covergroup bin of a host read error on the first beat of a page's second
+  attempt (`cg_host_read_error`) was missed in the coverage run of release 1.1. It was
+  hit in release 1.0.
 - The CQ and MSI-X writes of `smb_cq` leave at most one every two cycles, because a
   write address is confirmed against the vector's mask in the cycle after the host
   port takes it. The completion targets are still met (Measured results).
