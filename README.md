@@ -37,22 +37,23 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.0
+## Release 1.1
 
-This README describes release 1.0 of the block. On the RTL of this release:
+This README describes release 1.1 of the block, which adds the 32b and 64b Guard
+protection information formats with storage tags. On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on a commit just before the last three: lint, elab and `make test` passed, and `make coverage` stopped on the three random-start tests, where two assertions of the queue context checker read `$past` with no earlier sample at the first edge in Verilator. With those assertions rewritten, `make coverage`, `make formal` and `make mutants` were run again on the final commit (below). |
-| `make formal` | Every proof passes except the listed 8-entry staging proof. |
-| `make mutants` | 21 killed, 6 proved equivalent and 1 waived, with M15 and M28 not built because their lines had moved. With their rows moved, a run of those two killed M15 and left M28 waived: 22, 6 and 2 in all, none survived. |
-| `make coverage` | 99.5% of lines and 98.0% of branches, every unit over its goal, 21 of 21 cover points, 261 of 262 covergroup bins (the one missed is unreachable). |
-| `make test` | All 108 simulations pass. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 40.6 ps. |
-| `make pnr` | All 13 designs route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. |
+| `.ci/run` in a clean clone with an empty HOME | Run whole on the commit that proves the last mutants equivalent, which holds the RTL of this release: lint, elab and `make test` passed (139 of 140, the failure listed). `make coverage` then stopped, because the RAM bench did not build in Verilator (a variable with an initializer and an implicit static lifetime), so `make formal` and `make mutants` did not run within it. The bench was fixed in the next commit. No whole run of `.ci/run` has passed on the final commit yet. |
+| `make coverage` | From the Verilator runs of that `.ci/run`, with the two RAM bench runs added after the fix: 99.6% of lines and 98.2% of branches, every unit over its goal, 25 of 25 cover points, 413 of 415 covergroup bins. |
+| `make formal` | Run on its own on the final commit. Every proof passes except the listed 8-entry staging proof. |
+| `make mutants` | Run on its own on the final commit. 26 killed, 8 proved equivalent and 2 waived of 36, none survived. The two checker faults make their assertions fire. |
+| `make test` | 139 of 140 simulations pass. `msix_vector_mask` on seed 2 is listed below. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 41.2 ps. |
+| `make pnr` | All 13 designs route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. The nine units changed in this release were laid out again. |
 | Equivalence | Every routed netlist is proved equal to its RTL. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | 200 runs after the last testbench fix, 200 passed (see Verification). |
+| `make soak` | Not run on this release. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -397,12 +398,18 @@ and the staging pointers with the page commit two cycles after the last clean be
 where a poisoned beat or a failed check cancels a commit in its cycle. All three
 finish with no error, each in under a minute.
 
-`make mutants` applies the 30 deliberate faults of `dv/mutants/mutants.tsv`, drawn
-across the twelve units, each to a copy of the design, runs the test named for it, and
+`make mutants` applies the 36 deliberate faults of `dv/mutants/mutants.tsv`, each to
+a copy of the design. The first 30 were drawn across the twelve units, and six more
+were drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
+three of them in control logic. The runner runs the test named for each fault, and
 repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
 (proofs in `dv/mutants/equiv/`). When the large modules were split, each row followed
 its line, with the same text, into the module that now holds it, and no row left the
-table. The table's runs give 22 killed, 6 proved equivalent and 2 waived. M23 is proved
+table, and for release 1.1 each row again followed its text to its new line. The
+table's runs give 26 killed, 8 proved equivalent and 2 waived. Of the six new
+rows, M34 (the admission busy flag) first survived its test, and the tag unit bench
+now checks that the unit is not idle while a command is in admission. M35 and M39 are
+proved equivalent. M23 is proved
 by induction on the mutated copy: the live flag of the Abort lookup, which the mutant
 sets early, agrees with the design's value whenever the lookup reads it. The waived
 mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see before
@@ -459,3 +466,6 @@ Work on the block may land with known issues. These are the ones open now:
 - The write unit bench's case `stop_tag_while_draining` reaches its target (a stop
   behind a draining command) only by chance and misses it on seed 4. The regression
   runs seed 1, which reaches it.
+- The staging proofs of `make formal` and their simulation bench take 8-byte host
+  metadata entries only. The stream's 16-byte entry input is tied low in the harness,
+  so 16-byte entries are checked by the write unit bench and the top-level tests alone.
