@@ -1481,11 +1481,8 @@ module tb_smb_ctag;
     return -1;
   endfunction
 
-  // Drop every valid while reset is held
-  task automatic clear_inputs();
-    sqe_valid        <= 1'b0;
-    fwm_valid        <= 1'b0;
-    abr_valid        <= 1'b0;
+  // Drop the one-cycle requests
+  task automatic drop_pulses();
     tag_rsv_valid    <= 1'b0;
     fetch_drop_valid <= 1'b0;
     bec_valid        <= 1'b0;
@@ -1496,6 +1493,14 @@ module tb_smb_ctag;
     mbx_pop_valid    <= 1'b0;
     aer_rsv_grant    <= 1'b0;
     tmo_valid        <= 1'b0;
+  endtask
+
+  // Drop every valid while reset is held
+  task automatic clear_inputs();
+    sqe_valid        <= 1'b0;
+    fwm_valid        <= 1'b0;
+    abr_valid        <= 1'b0;
+    drop_pulses();
     abort_req = 1'b0;
   endtask
 
@@ -1523,16 +1528,7 @@ module tb_smb_ctag;
     sqe_taken = 1'b0;
     fwm_taken = 1'b0;
     abr_taken = 1'b0;
-    tag_rsv_valid    <= 1'b0;
-    fetch_drop_valid <= 1'b0;
-    bec_valid        <= 1'b0;
-    h2d_done_valid   <= 1'b0;
-    d2h_done_valid   <= 1'b0;
-    fwc_valid        <= 1'b0;
-    tag_free_valid   <= 1'b0;
-    mbx_pop_valid    <= 1'b0;
-    aer_rsv_grant    <= 1'b0;
-    tmo_valid        <= 1'b0;
+    drop_pulses();
 
     // Withdraw requests from the second cycle of a quiesce, as the other units do
     if (qsc_stop) begin
