@@ -131,9 +131,6 @@ module smb_ctag (
   localparam ST_W = `SMB_STATUS_W;
   localparam MOVE_W = `SMB_TAG_W + 3 * `SMB_BYTES_W;
 
-  // Command kind of a Read, Write or Zone Append, shared with the admission and the join
-  localparam [1:0] KIND_WRITE = 2'd1;
-
   wire stop = qsc_stop;
 
   // Levels not needed here
@@ -309,7 +306,7 @@ module smb_ctag (
       .clear    (qsc_clear),
       .in_valid (send_cmd),
       .in_ready (cmd_in_ready),
-      .in_data  ({adm_kind == KIND_WRITE, desc}),
+      .in_data  ({adm_kind == `SMB_KIND_WRITE, desc}),
       .out_valid(cmd_out_valid),
       .out_ready(cmd_ready && !stop_seen_reg),
       .out_data ({cmd_out_write, cmd_desc}),

@@ -63,12 +63,6 @@ module smb_ctag_admit (
   localparam [STS_W-1:0] FIELD_W_32 = 7'd80;
   localparam [STS_W-1:0] FIELD_W_64 = 7'd48;
 
-  // Command kinds, shared with the join
-  localparam [1:0] KIND_FLUSH = 2'd0;
-  localparam [1:0] KIND_WRITE = 2'd1;
-  localparam [1:0] KIND_READ = 2'd2;
-  localparam [1:0] KIND_ADMIN = 2'd3;
-
   // Decode fields in stage 1
   reg s1_valid_reg;
   reg [`SMB_SQE_W-1:0] s1_sqe_reg;
@@ -175,13 +169,13 @@ module smb_ctag_admit (
 
   always @(*) begin
     if (s1_admin) begin
-      s1_kind = KIND_ADMIN;
+      s1_kind = `SMB_KIND_ADMIN;
     end else if (s1_write) begin
-      s1_kind = KIND_WRITE;
+      s1_kind = `SMB_KIND_WRITE;
     end else if (s1_opc == `SMB_OPC_READ) begin
-      s1_kind = KIND_READ;
+      s1_kind = `SMB_KIND_READ;
     end else begin
-      s1_kind = KIND_FLUSH;
+      s1_kind = `SMB_KIND_FLUSH;
     end
   end
 
@@ -252,7 +246,7 @@ module smb_ctag_admit (
   end
 
   wire s2_error = (s2_status != `SMB_ST_SUCCESS);
-  wire s2_admin = (s2_kind_reg == KIND_ADMIN);
+  wire s2_admin = (s2_kind_reg == `SMB_KIND_ADMIN);
 
   // Advance the stages, a quiesce discards entries without a tag
   wire s2_go = stop_seen || (tag_ready && cmd_room);

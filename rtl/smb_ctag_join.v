@@ -90,12 +90,6 @@ module smb_ctag_join (
   localparam CPL_W = TAG_W + INFO_W + 33;
   localparam [4:0] AER_DEPTH = 5'd8;
 
-  // Command kinds
-  localparam [1:0] KIND_FLUSH = 2'd0;
-  localparam [1:0] KIND_WRITE = 2'd1;
-  localparam [1:0] KIND_READ = 2'd2;
-  localparam [1:0] KIND_ADMIN = 2'd3;
-
   // Where the final status is kept
   localparam [2:0] SRC_NONE = 3'd0;
   localparam [2:0] SRC_BEC = 3'd1;
@@ -229,7 +223,7 @@ module smb_ctag_join (
             tmo_reg[i] <= 1'b1;
           end
           case (kind_reg[2*i+:2])
-            KIND_WRITE: begin
+            `SMB_KIND_WRITE: begin
               if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
                 bec_seen_reg[i] <= 1'b1;
               end
@@ -253,7 +247,7 @@ module smb_ctag_join (
                 pending_reg[i] <= 1'b1;
               end
             end
-            KIND_READ: begin
+            `SMB_KIND_READ: begin
               // A stopped Read completes at its back-end completion and moves no data
               if (bec_valid && bec_tag == i[TAG_W-1:0] && bec_error) begin
                 src_reg[3*i+:3] <= SRC_BEC;
@@ -270,7 +264,7 @@ module smb_ctag_join (
                 pending_reg[i]  <= 1'b1;
               end
             end
-            KIND_FLUSH: begin
+            `SMB_KIND_FLUSH: begin
               if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
                 src_reg[3*i+:3] <= bec_error ? SRC_BEC : SRC_NONE;
                 pending_reg[i]  <= 1'b1;
@@ -303,7 +297,7 @@ module smb_ctag_join (
   assign aer = aer_reg;
 
   // Pass successful Reads that are not stopped on to the device-to-host queue
-  assign rdq_valid = bec_valid && !bec_error && (kind_reg[2*bec_tag+:2] == KIND_READ) &&
+  assign rdq_valid = bec_valid && !bec_error && (kind_reg[2*bec_tag+:2] == `SMB_KIND_READ) &&
       !stopped_reg[bec_tag] && !tmo_reg[bec_tag];
   assign rdq_tag = bec_tag;
   assign rdq_urgent = urgent_reg[bec_tag];
@@ -443,32 +437,32 @@ module smb_ctag_join (
     endcase
     if (out_stopped_reg) begin
       final_status = `SMB_ST_ABORT_REQUESTED;
-    end else if (out_deleted && (out_kind_reg != KIND_ADMIN) && !out_placed_reg) begin
+    end else if (out_deleted && (out_kind_reg != `SMB_KIND_ADMIN) && !out_placed_reg) begin
       final_status = `SMB_ST_ABORT_SQ_DELETE;
     end
   end
 
   // Dword 0 from firmware for an admin command, else 0
-  wire [     31:0] final_dw0 = (out_kind_reg == KIND_ADMIN) ? fwc_rd[31:0] : 32'd0;
-  wire [CPL_W-1:0] out_word;
+  wire [31:0] final_dw0 = (out_kind_reg == `SMB_KIND_ADMIN) ? fwc_rd[31:0] : 32'd0;
+  wire [CPL_W-1:0] out_word = {
+    out_lba_reg, final_dw0, final_status, info_rd[INFO_W-ST_W-1:0], out_tag_reg
+  };
   wire [CPL_W-1:0] norm_word;
   wire [CPL_W-1:0] aer_word;
   wire [CPL_W-1:0] cpl_word;
-  wire             out_in_ready;
-  wire             out_valid;
-  wire             aer_in_ready;
-  wire             aer_valid;
-  reg              aer_granted_reg;
-  reg              cpl_held_reg;
-  reg              cpl_held_aer_reg;
+  wire out_in_ready;
+  wire out_valid;
+  wire aer_in_ready;
+  wire aer_valid;
+  reg aer_granted_reg;
+  reg cpl_held_reg;
+  reg cpl_held_aer_reg;
 
   // Send a granted Asynchronous Event Request ahead of the normal path, but never switch
   // away from a completion already on offer
-  wire             aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
+  wire aer_go = aer_valid && aer_granted_reg && !(cpl_held_reg && !cpl_held_aer_reg);
   // Hold completions back from the cycle after the stop, so no port waits for it
-  wire             cpl_take = cpl_ready && !stop_seen;
-
-  assign out_word = {out_lba_reg, final_dw0, final_status, info_rd[INFO_W-ST_W-1:0], out_tag_reg};
+  wire cpl_take = cpl_ready && !stop_seen;
 
   smb_fifo #(
       .WIDTH(CPL_W),

@@ -41,6 +41,12 @@
 `define SMB_NTAG            1024
 `define SMB_TAG_W           10
 `define SMB_TAGCNT_W        11
+
+// Command kind held per tag
+`define SMB_KIND_FLUSH      2'd0
+`define SMB_KIND_WRITE      2'd1
+`define SMB_KIND_READ       2'd2
+`define SMB_KIND_ADMIN      2'd3
 `define SMB_SQE_W           512
 `define SMB_CQE_W           128
 `define SMB_CID_W           16
