@@ -20,6 +20,9 @@ module tb_smb_h2d;
   localparam int MODE_META_DOUBLE = 8;
   localparam int MODE_CHECK = 9;
 
+  // A deletion must stop a Write within 32 cycles, seen here two cycles late
+  localparam int DELETE_BOUND = 34;
+
   // Tuple faults
   localparam int FAULT_NONE = 0;
   localparam int FAULT_GUARD = 1;
@@ -63,6 +66,7 @@ module tb_smb_h2d;
     bit taken;
     longint stop_cycle;
     int stop_code;
+    longint delete_cycle;
     longint walk_cycle;
     longint dd_first;
     int rsv_blocks;
@@ -268,7 +272,6 @@ module tb_smb_h2d;
   int case_errors = 0;
   longint unsigned cycle = 0;
   longint unsigned frame_next = 64'h0000_0012_3450_0;
-  int overlap_seen = 0;
   int ev_rollback = 0;
   int ev_fail = 0;
   int ev_dram = 0;
@@ -609,6 +612,12 @@ module tb_smb_h2d;
     by_frame[a>>12] = c;
   endfunction
 
+  // Whether a deletion command of the phase already has this SQ
+  function automatic bit deleted_sq_used(int qid);
+    foreach (cmds[i]) if ((cmds[i].mode == MODE_DELETE) && (cmds[i].qid == qid)) return 1;
+    return 0;
+  endfunction
+
   // Build a command and its host pages
   function automatic Cmd make_cmd(int bytes, bit aligned, int mode, bit move, bit urgent);
     Cmd c = new;
@@ -621,6 +630,11 @@ module tb_smb_h2d;
     c.urgent = urgent;
     c.offset = !move ? 0 : move_dword ? 4 * $urandom_range(0, 16383) : 64 * $urandom_range(0, 1023);
     c.qid = (mode == MODE_DELETE) ? 100 + $urandom_range(0, 20) : $urandom_range(1, 64);
+
+    // Give each deleted SQ to one command of the phase, because the end of that command
+    // clears the deletion
+    if (mode == MODE_DELETE)
+      while (deleted_sq_used(c.qid)) c.qid = (c.qid == 120) ? 100 : c.qid + 1;
     c.mode = mode;
     a = new_frame() + (aligned ? 0 : 4 * $urandom_range(0, 1023));
     left = bytes;
@@ -667,6 +681,7 @@ module tb_smb_h2d;
     c.dram_err_left = (mode == MODE_DRAM_ERR) ? 1 : 0;
     c.del_delay = $urandom_range(50, 3000);
     c.stop_cycle = -1;
+    c.delete_cycle = -1;
     c.stop_code = `SMB_ST_ABORT_REQUESTED;
     c.walk_cycle = -1;
     c.dd_first = -1;
@@ -734,12 +749,6 @@ module tb_smb_h2d;
         fail("normal command on the urgent stream");
       if (walk_xfer != xfer_of(c)) fail("walk record differs from the queued record");
       c.stream = walk_stream;
-      if (((c.mode == MODE_DELETE) || (c.mode == MODE_STOP)) && (c.id > 0) && (cmds.size() > 0)) begin
-        foreach (cmds[i])
-        if ((cmds[i].id == c.id - 1) && (cmds[i].stream == walk_stream) && cmds[i].walked &&
-            (cmds[i].done_cnt == 0))
-          overlap_seen++;
-      end
       c.walked = 1;
       c.walk_cycle = cycle;
       walk_cmd[walk_stream] = c;
@@ -1020,11 +1029,12 @@ module tb_smb_h2d;
           c.written[off/64] = 1;
           c.wbeats++;
 
-          // Hold the drain of a command after its first beat while the stop of the command
-          // behind it is still due, so that stop always meets a command that is draining
+          // Hold the drain of a command after its first beat while the stop or deletion of
+          // the command behind it is still due, so it always meets a command that is draining
           if (hold_drain && (drain_held == null) && (c.wbeats < blocks_of(c)))
             foreach (cmds[i])
-            if ((cmds[i].after == c) && (cmds[i].mode == MODE_STOP) && !cmds[i].stop_sent)
+            if ((cmds[i].after == c) && (((cmds[i].mode == MODE_STOP) && !cmds[i].stop_sent) ||
+                                         ((cmds[i].mode == MODE_DELETE) && (cmds[i].delete_cycle < 0))))
               drain_held = c;
 
           if (!c.move) dram_beats_counted++;
@@ -1180,9 +1190,20 @@ module tb_smb_h2d;
   task automatic delete_step();
     foreach (cmds[i]) begin
       Cmd c = cmds[i];
-      if ((c.mode == MODE_DELETE) && c.walked && (c.done_cnt == 0)) begin
-        if (c.del_delay == 0) sq_deleting[c.qid] <= 1'b1;
-        else c.del_delay--;
+      // Hold back the deletion behind a drain until that drain is held
+      bit wait_hold = hold_drain && (c.after != null) && (c.delete_cycle < 0) &&
+          (drain_held != c.after);
+      if ((c.mode == MODE_DELETE) && c.walked && (c.done_cnt == 0) && !wait_hold) begin
+        if (c.del_delay == 0) begin
+          sq_deleting[c.qid] <= 1'b1;
+          if (c.delete_cycle < 0) begin
+            c.delete_cycle = cycle;
+            if ((c.after != null) && (c.stream == c.after.stream) && (c.after.done_cnt == 0) &&
+                (c.after.wbeats < blocks_of(c.after)) && (c.dd_first < 0))
+              stops_behind++;
+            if ((c.after != null) && (drain_held == c.after)) drain_held = null;
+          end
+        end else c.del_delay--;
       end
     end
   endtask
@@ -1472,7 +1493,11 @@ module tb_smb_h2d;
           full = !stop_applied(c);
         end
         MODE_DELETE: begin
-          want = (c.done_status == `SMB_ST_ABORT_SQ_DELETE) ? `SMB_ST_ABORT_SQ_DELETE : `SMB_ST_SUCCESS;
+          bit early = (c.delete_cycle < 0) || ((c.dd_first >= 0) && (c.dd_first < c.delete_cycle));
+          bit late = !early && ((c.dd_first < 0) || (c.dd_first > c.delete_cycle + DELETE_BOUND));
+          // Either status while the stop may still be on its way
+          want = late ? `SMB_ST_ABORT_SQ_DELETE : early ? `SMB_ST_SUCCESS :
+              (c.done_status == `SMB_ST_ABORT_SQ_DELETE) ? `SMB_ST_ABORT_SQ_DELETE : `SMB_ST_SUCCESS;
           full = (want == `SMB_ST_SUCCESS);
         end
         default: ;
@@ -2203,21 +2228,34 @@ module tb_smb_h2d;
     feed_q.shuffle();
     finish_phase("timeout_stop", 400000, pass, failed);
 
-    // Stop the second command of a stream while the first drains and a page is refetched
+    // Delete the SQ of the second command of a stream while the first drains and a page is
+    // refetched. Each pair enters an empty unit, so both commands take the lowest stream, and
+    // the drain is held from the first command's first beat until the deletion is raised.
     start_phase("stop_while_draining");
+    stops_behind = 0;
     aw_ready_pct = 10;
     w_ready_pct = 60;
     feed_pct = 100;
+    hold_drain = 1;
     add_stops_behind_drain(MODE_DELETE, 10, 400);
-    overlap_seen = 0;
+    foreach (feed_q[i]) feed_q[i].wait_done = (feed_q[i].after == null);
     finish_phase("stop_while_draining", 400000, pass, failed);
     begin
       int aborted;
+      int pairs;
       aborted = 0;
-      foreach (cmds[i]) if (cmds[i].done_status == `SMB_ST_ABORT_SQ_DELETE) aborted++;
-      $display("[%0t] stop_while_draining: %0d stops behind a draining command, %0d aborted",
-               $time, overlap_seen, aborted);
-      if ((overlap_seen == 0) || (aborted == 0)) begin
+      pairs = 0;
+      foreach (cmds[i]) begin
+        if (cmds[i].after == null) continue;
+        pairs++;
+        if (cmds[i].done_status == `SMB_ST_ABORT_SQ_DELETE) aborted++;
+        else
+          $display("[%0t] stop_while_draining: tag %0d status %h, expected %h", $time,
+                   cmds[i].tag, cmds[i].done_status, `SMB_ST_ABORT_SQ_DELETE);
+      end
+      $display("[%0t] stop_while_draining: %0d of %0d deletions behind a draining command, %0d aborted",
+               $time, stops_behind, pairs, aborted);
+      if ((stops_behind != pairs) || (aborted != pairs)) begin
         not_reached("stop_while_draining");
       end
     end
@@ -2263,7 +2301,6 @@ module tb_smb_h2d;
     hold_drain = 1;
     add_stops_behind_drain(MODE_STOP, 0, 200);
     foreach (feed_q[i]) feed_q[i].wait_done = (feed_q[i].after == null);
-    overlap_seen = 0;
     finish_phase("stop_tag_while_draining", 400000, pass, failed);
     begin
       int stopped;
