@@ -60,7 +60,9 @@ module tb_smb_h2d;
     int dram_err_left;
     int del_delay;
     bit stop_early;
+    int stop_beat;
     bit stop_sent;
+    bit stopped_mid;
     bit stop_walked;
     bit stop_in_unit;
     bit taken;
@@ -1156,7 +1158,7 @@ module tb_smb_h2d;
       // Hold back the stop of a command behind a drain until that drain is held
       bit wait_hold = hold_drain && (c.after != null) && (drain_held != c.after);
       if (!sent && (c.mode == MODE_STOP) && !c.stop_sent && (c.tag >= 0) &&
-          (c.walked || c.stop_early) && !wait_hold) begin
+          (c.walked || c.stop_early) && !wait_hold && (c.wbeats >= c.stop_beat)) begin
         if (c.del_delay == 0) begin
           stop_valid <= 1'b1;
           stop_tag <= c.tag;
@@ -1165,7 +1167,10 @@ module tb_smb_h2d;
           c.stop_walked = c.walked;
           c.stop_cycle = cycle;
           sent = 1;
-          if (c.walked && (c.wbeats > 0) && (c.wbeats < (c.bytes + 63) / 64)) stops_mid++;
+          if (c.walked && (c.wbeats > 0) && (c.wbeats < (c.bytes + 63) / 64)) begin
+            c.stopped_mid = 1;
+            stops_mid++;
+          end
           if ((c.after != null) && c.walked && (c.stream == c.after.stream) &&
               (c.after.done_cnt == 0) && (c.after.wbeats < (c.after.bytes + 63) / 64))
             stops_behind++;
@@ -2275,16 +2280,36 @@ module tb_smb_h2d;
             $urandom_range(20, 1500);
       end
     end
+
+    // Stop a few long commands at a set beat in their first half, so their stops always land
+    // with part of the data in DRAM even when other stops delay them by a cycle each
+    for (int i = 0; i < 4; i++) begin
+      Cmd c;
+      c = make_cmd(512 * $urandom_range(8, 128), 0, MODE_STOP, 0, 0);
+      c.tag = -1;
+      c.del_delay = 0;
+      c.stop_beat = $urandom_range(1, blocks_of(c) / 2);
+      feed_q.push_back(c);
+    end
     feed_q.shuffle();
     finish_phase("stop_mid_transfer", 400000, pass, failed);
     begin
       int stopped;
+      int planted;
+      int planted_mid;
       stopped = 0;
-      foreach (cmds[i]) if (stop_applied(cmds[i])) stopped++;
+      planted = 0;
+      planted_mid = 0;
+      foreach (cmds[i]) begin
+        if (stop_applied(cmds[i])) stopped++;
+        if (cmds[i].stop_beat == 0) continue;
+        planted++;
+        if (cmds[i].stopped_mid && stop_applied(cmds[i])) planted_mid++;
+      end
       $display(
-          "[%0t] stop_mid_transfer: %0d stopped, %0d with part of their data in DRAM, %0d stray stops",
-          $time, stopped, stops_mid, stops_stray);
-      if ((stopped == 0) || (stops_mid == 0) || (stops_stray == 0)) begin
+          "[%0t] stop_mid_transfer: %0d stopped, %0d with part of their data in DRAM (%0d of %0d at a set beat), %0d stray stops",
+          $time, stopped, stops_mid, planted_mid, planted, stops_stray);
+      if ((planted_mid != planted) || (stops_stray == 0)) begin
         not_reached("stop_mid_transfer");
       end
     end
