@@ -5,7 +5,7 @@ OUT     := ../../build/model
 CFLAGS  := -O2 -mcx16
 LIMIT_S := 300
 
-.PHONY: all $(MODELS)
+.PHONY: all faults $(MODELS)
 
 all: $(MODELS)
 
@@ -18,3 +18,7 @@ $(MODELS):
 	timeout $(LIMIT_S) $(OUT)/$@ > $(OUT)/$@.log 2>&1; status=$$?; \
 	  grep -E "No error found|states,|cover" $(OUT)/$@.log | grep -v explored; \
 	  [ $$status -eq 0 ] && grep -q "No error found" $(OUT)/$@.log
+
+# Run the deliberate faults of faults.tsv on copies of the commit model; each must be caught
+faults:
+	./faults.sh
