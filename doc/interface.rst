@@ -883,8 +883,11 @@ reaches the metadata slot.
 On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
 data and on the same ID, the host metadata entries of the sectors whose last byte
 lies in that page. A sector that spans several pages is checked when its last page
-arrives. An attempt of a page that has both a read error and a failed check counts as
-a read error.
+arrives. With protection information, the part of each earlier page that belongs
+to that sector stays uncommitted until then and is committed with the page that
+completes the sector. The last commit boundary is then a sector end, which can lie
+inside a page, and a refetch starts there. An attempt of a page that has both a
+read error and a failed check counts as a read error.
 
 A Write that has failed or been stopped writes no more of its data to buffer DRAM.
 
@@ -1559,11 +1562,15 @@ outside CI.
        issue and stop
      - No error in 475 states
    * - ``staging_commit``
-     - The pipeline model's command and segment, with every page committed two
-       cycles after its last clean beat, up to two failures shared between poisoned
-       beats and failed checks, and every same-cycle combination of arrival, check
-       result, drain, read issue and stop
-     - No error in 619 states, each of the four orders reached
+     - The pipeline model's command and segment on a protected namespace with
+       PRACT clear. The command has two sectors of three beats, so its first two
+       pages end inside a sector, and the tuple of the first sector crosses a host
+       boundary and arrives in two metadata beats. Every page is committed two
+       cycles after its last clean beat, with up to two failures shared between
+       poisoned data or metadata beats and failed checks, and every same-cycle
+       combination of arrival, check result, drain, read issue, metadata block
+       write and stop.
+     - No error in 755 states, each of the eleven cover points reached
 
 The models check that no failed beat is drained or counted as credit, that every
 committed beat is drained exactly once and in order, that each command gets exactly
@@ -1572,7 +1579,15 @@ has authorized, and that no state other than the finished one is stuck. The comm
 model also checks that every staging entry is owned by exactly one side (free,
 written and not yet committed, or committed and not yet drained), that a write lands
 only on a free entry, and that a commit takes only written entries whose beats
-passed their checks.
+passed their checks. It checks that nothing of a discarded page is committed, kept
+in staging or counted as credit, and that a data block is credited when it drains
+and the metadata block when it is written, each exactly once and data blocks in
+order. It also checks that the beats of a sector are committed only after the check
+of that sector, even when the check completes in a later page, and that the tuple
+of a sector reaches the metadata slot in the commit of its sector or not at all. The
+deliberate faults in ``dv/model/faults.tsv`` break each of these checks in a copy
+of the model, and ``make -C dv/model faults`` requires every copy to fail with the
+expected error.
 
 In the commit model a page's last clean beat waits in two check stages, and the
 result of the check of the beat in the second stage arrives with the next cycle's
@@ -1580,6 +1595,17 @@ events. A failure in the cycle of a commit, a poisoned beat of the next page or 
 failed check, cancels the commit, and the write pointer reloads the boundary before
 it. A failure one cycle later finds the commit landed and reloads the new boundary.
 Both orders are reached, and no failed or dropped beat is committed or drained.
+
+Each read in the commit model carries, ahead of its data and on the same ID, the
+metadata beats of the sectors that end in it, and they fill the stream's host
+metadata block. A sector is checked two cycles after its last beat is written, and
+a page commit moves the boundary to the last sector end in the page. The part of a
+page that ends inside a sector is therefore committed with the page that completes
+the sector, and a later rollback refetches from that sector end, which can lie
+inside a page. A tuple is stored in the metadata slot in the commit of its sector,
+and the metadata block is written, and counted as credit, once every tuple in it is
+stored. A stop before then leaves the block unwritten, and data-done counts only the
+blocks written.
 
 The first run of the pipeline model found that the drop count could exceed the
 segment depth. A rollback turns every beat in flight into a drop, and a refetch
@@ -1596,10 +1622,13 @@ The same rules fixed these decisions:
 * When CC.EN is cleared, committed but undrained data is discarded, reads in flight
   are dropped, and the reservations are cleared only after the quiesce completion.
 
-The models leave out several streams sharing the drain, protection information
-checkpoints (a guard failure is modeled as a failed beat at the end of its page),
-wrap of the 32-bit credit counters, and Abort's CID lookup. The commit model also
-leaves out metadata reads, pages that end inside an entry and the carry that such a
-page leaves, and credit and data-done. It counts failures since the last commit
-rather than marking the failing page as retried, so a second failure on another page
-of the same attempt stops the command earlier than the design does.
+The models leave out several streams sharing the drain, the checkpointed protection
+state (the checks of a sector are one result at its last beat), wrap of the 32-bit
+credit counters, and Abort's CID lookup. The commit model also leaves out the byte
+level of the data, and with it the carry of a page that ends inside a beat. It
+leaves out namespaces with PRACT set or with metadata and no protection information,
+commands of more than one metadata block, and the credit limit and reservations that
+admit a command, which the page protocol model checks. It counts failures since the
+boundary last moved rather than marking the failing page as retried, so a second
+failure on another page of the same attempt stops the command earlier than the
+design does.
