@@ -886,6 +886,19 @@ lies in that page. A sector that spans several pages is checked when its last pa
 arrives. An attempt of a page that has both a read error and a failed check counts as
 a read error.
 
+With PRACT clear on a namespace with protection information, a commit covers whole
+sectors. The bytes of a sector that lie in earlier pages are held in staging until the
+page that holds the sector's last byte has passed, so no byte of a sector reaches
+buffer DRAM or counts against credit before the sector has passed its checks. When
+that page fails, the stream reads again from the page that holds the first byte of
+the sector, and the sector is checked over the data of the new reads only. You can
+therefore rely on the following:
+
+* A sector whose check fails on both attempts has no byte of its data or its entry in
+  buffer DRAM, and the blocks of the Write's data-done descriptor count none of it.
+* After a refetch that passes, buffer DRAM holds the sector as the host holds it on
+  the second read, whichever page held the bad byte on the first.
+
 A Write that has failed or been stopped writes no more of its data to buffer DRAM.
 
 Device-to-host data
