@@ -330,8 +330,9 @@ the tests found it, and says where a test fails.
        write, so the check result arrives two cycles after the write in every format.
        The stream checker asserts that latency.
      - ``pif_g3_bad_guard_boundary`` (a bad guard in the last sector of a page and in
-       a sector cut by a page, for each format, once and twice), ``h2d_unit`` (the
-       commit cases per format)
+       a sector cut by a page, for each format, once and twice), ``pif_split_sector``
+       (the part of a cut sector in the earlier page, which fails in this release),
+       ``h2d_unit`` (the commit cases per format)
    * - G4
      - The new admission check of a type 1 reference tag would apply to 32b and 64b
        Guard while 16b Guard kept its data-path 2/84h, so the same command completes

@@ -21,6 +21,7 @@ package tb_pkg;
 `include "tb_tests_data.svh"
 `include "tb_tests_pif.svh"
 `include "tb_tests_pif_review.svh"
+`include "tb_tests_pif_split.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
 `include "tb_tests_reset.svh"

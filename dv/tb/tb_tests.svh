@@ -1715,6 +1715,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_msix_test(name, env);
       if (t == null) t = tb_create_pif_test(name, env);
       if (t == null) t = tb_create_pif_review_test(name, env);
+      if (t == null) t = tb_create_pif_split_test(name, env);
       if (t == null) t = tb_create_zone_test(name, env);
       if (t == null) t = tb_create_zone_review_test(name, env);
       return t;
