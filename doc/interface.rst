@@ -883,11 +883,8 @@ reaches the metadata slot.
 On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
 data and on the same ID, the host metadata entries of the sectors whose last byte
 lies in that page. A sector that spans several pages is checked when its last page
-arrives. With protection information, the part of each earlier page that belongs
-to that sector stays uncommitted until then and is committed with the page that
-completes the sector. The last commit boundary is then a sector end, which can lie
-inside a page, and a refetch starts there. An attempt of a page that has both a
-read error and a failed check counts as a read error.
+arrives. An attempt of a page that has both a read error and a failed check counts
+as a read error.
 
 With PRACT clear on a namespace with protection information, a commit covers whole
 sectors. The bytes of a sector that lie in earlier pages are held in staging until the
@@ -1549,6 +1546,15 @@ as the table under I/O commands shows, and you must not use the others.
   log itself (code 7Fh).
 * Zone Management Send and Zone Management Receive, so zone reports, zone resets and
   other zone state changes are not available to the host through the block.
+
+The block also departs from this specification in one place. A protected sector that
+a host page boundary cuts is not held in staging as a whole. The whole lines of it in
+the earlier page reach buffer DRAM and count against credit when that page commits,
+and a failure of the later page refetches only the later page. A sector that fails
+its check therefore leaves its earlier lines in DRAM and in the data-done's block
+count, and a bad byte in the earlier page fails the Write with its check status even
+when the second read of the host data would be good. The Write's status always
+reports the failure.
 
 Protocol models
 ---------------
