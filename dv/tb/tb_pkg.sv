@@ -27,4 +27,5 @@ package tb_pkg;
 `include "tb_tests_msix.svh"
 `include "tb_tests_zone.svh"
 `include "tb_tests_zone_review.svh"
+`include "tb_tests_zone_race.svh"
 endpackage
