@@ -28,20 +28,8 @@ for index in "${!rows[@]}"; do
     "$work/dv/formal/"
   "$root/dv/formal/small_defs.sh" "$work/rtl/smb_defs.vh" "$work/build/formal/small/smb_defs.vh" >/dev/null
 
-  # Replace exactly one line, ignoring spacing
-  if ! python3 - "$work/rtl/$file" "$old" "$new" <<'PY'; then
-import re, sys
-path, old, new = sys.argv[1:4]
-text = open(path).read().split('\n')
-pattern = re.compile(r'\s*'.join(re.escape(part) for part in old.split()))
-hits = [i for i, line in enumerate(text) if pattern.search(line)]
-if len(hits) != 1:
-    sys.exit(1)
-line = text[hits[0]]
-indent = line[:len(line) - len(line.lstrip())]
-text[hits[0]] = pattern.sub(lambda m: new.strip(), line, count=1)
-open(path, 'w').write('\n'.join(text))
-PY
+  # Replace the matched text of exactly one line, ignoring spacing
+  if ! "$root/dv/mutants/apply_fault.py" --replace text -- "$work/rtl/$file" "$old" "$new"; then
     echo "fault $number ($harness, $property): FAILED, line not found once in $file"
     fail=$((fail + 1))
     continue

@@ -22,18 +22,7 @@ while IFS=$'\t' read -r id file test assertion old new; do
   cp -r rtl dv tools "$work/"
 
   # Replace the one line that matches, ignoring spacing
-  if ! python3 - "$work/$file" "$old" "$new" <<'PY'; then
-import re, sys
-path, old, new = sys.argv[1:4]
-text = open(path).read().split('\n')
-pattern = re.compile(r'\s*'.join(re.escape(part) for part in old.split()))
-hits = [i for i, line in enumerate(text) if pattern.search(line)]
-if len(hits) != 1:
-    sys.exit(1)
-line = text[hits[0]]
-text[hits[0]] = line[:len(line) - len(line.lstrip())] + new.strip()
-open(path, 'w').write('\n'.join(text))
-PY
+  if ! dv/mutants/apply_fault.py --replace line -- "$work/$file" "$old" "$new"; then
     echo "$id: FAILED, the line is not found exactly once in $file"
     missed=$((missed + 1))
     continue
