@@ -14,7 +14,7 @@ KNOWN         := $(CURDIR)/dv/formal/known_issues.list
 known          = grep -q '^$(1) ' $(KNOWN) && echo "formal: $(1) did not pass, listed as a known issue"
 
 # Longest first, so that make -j2 finishes soonest
-PROOFS := bmc-stage-seg prove-drain bmc-stage prove-stage prove-pool induct-pool
+PROOFS := bmc-stage-seg prove-drain bmc-stage bmc-stage-16 prove-stage prove-pool induct-pool
 
 .PHONY: all $(PROOFS) bmc-drain bmc-pool prove-stage-seg sim cover faults
 
@@ -43,8 +43,12 @@ induct-pool: $(SMALL_DEFS)
 
 # Bounded proofs of the staging properties; the drain and pool tasks serve the planted faults
 bmc-stage:
-	@echo "formal: bounded stage"
+	@echo "formal: bounded stage, 8-byte metadata entries"
 	$(SBY) stage.sby bmc -d ../../$(OUT)/stage_bmc || { $(call known,$@); }
+
+bmc-stage-16:
+	@echo "formal: bounded stage, 8-byte and 16-byte metadata entries"
+	$(SBY) stage.sby bmc16 -d ../../$(OUT)/stage_bmc16 || { $(call known,$@); }
 
 bmc-stage-seg:
 	@echo "formal: bounded stage, 8-entry segment"

@@ -35,8 +35,13 @@ for index in "${!rows[@]}"; do
     continue
   fi
 
-  # Pool properties proved without a bound are left out of its bounded proof
+  # Check the metadata bound with both entry sizes
   task=bmc
+  if [ "$property" = p_meta_room ]; then
+    task=bmc16
+  fi
+
+  # Pool properties proved without a bound are left out of its bounded proof
   if [ "$harness" = pool ]; then
     case "$property" in
       p_exclusive | p_ready_bound) task=bmc_small ;;

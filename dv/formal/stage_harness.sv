@@ -3,7 +3,9 @@
 `include "smb_defs.vh"
 
 module stage_harness #(
-    parameter SEG_W = 6
+    parameter SEG_W = 6,
+    // Offer 16-byte metadata entries, or 8-byte entries only when 0
+    parameter TUPLE16 = 1
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -14,6 +16,7 @@ module stage_harness #(
     input logic [17:0] start_bytes,
     input logic        start_host,
     input logic        start_lba4k,
+    input logic        start_tuple16,
     input logic        open_failed,
     input logic        pg_req,
     input logic [11:0] pg_addr_low,
@@ -38,6 +41,7 @@ module stage_harness #(
   logic [`SMB_LEN_W-1:0] cand_len;
   logic                  beat_accept;
   logic                  meta_accept;
+  logic                  meta_high;
   logic                  beat_write;
   logic [     SEG_W-1:0] beat_entry;
   logic [           5:0] beat_fill;
@@ -76,6 +80,11 @@ module stage_harness #(
   };
   wire  [          17:0] start_count = (start_bytes == 18'd0) ? 18'd1 : start_bytes;
 
+  // Metadata entries of 8 or 16 bytes, chosen at each start and held for the command
+  wire                   tuple16_in = (TUPLE16 != 0) && start_tuple16;
+  logic                  tuple16_cmd;
+  logic                  lba4k_cmd;
+
   // Host returns the beats of each read in order on the stream ID
   wire                   rq_empty = (rq_count == 4'd0);
   wire                   beat_valid = beat_req && !rq_empty;
@@ -98,8 +107,7 @@ module stage_harness #(
       .start_bytes  (start_count),
       .start_host   (start_host),
       .start_lba4k  (start_lba4k),
-      // The harness models 8-byte host metadata entries only
-      .start_tuple16(1'b0),
+      .start_tuple16(tuple16_in),
       .open_failed  (open_failed),
       .fail_valid   (fail_valid),
       .fail_status  (),
@@ -122,6 +130,7 @@ module stage_harness #(
       .beat_fill    (beat_fill),
       .beat_complete(),
       .beat_meta    (),
+      .beat_meta_high(meta_high),
       .meta_accept  (meta_accept),
       .meta_load    (),
       .beat_commit  (beat_commit),
@@ -175,13 +184,17 @@ module stage_harness #(
   // One walk per command, ending at its last or failed page
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      walk_done  <= 1'b1;
-      bytes_left <= 18'd0;
-      host_cmd   <= 1'b0;
+      walk_done   <= 1'b1;
+      bytes_left  <= 18'd0;
+      host_cmd    <= 1'b0;
+      tuple16_cmd <= 1'b0;
+      lba4k_cmd   <= 1'b0;
     end else if (start_valid && start_ready) begin
-      walk_done  <= 1'b0;
-      bytes_left <= start_count;
-      host_cmd   <= start_host;
+      walk_done   <= 1'b0;
+      bytes_left  <= start_count;
+      host_cmd    <= start_host;
+      tuple16_cmd <= tuple16_in;
+      lba4k_cmd   <= start_lba4k;
     end else if (pg_valid) begin
       if (pg_last_now || pg_err) begin
         walk_done <= 1'b1;
@@ -259,6 +272,13 @@ module stage_harness #(
     end
   end
 
+  // Bound the host metadata of one page
+  // A page of at most 4 KiB holds the last bytes of at most eight 512-byte sectors or
+  // one 4 KiB sector, and brings one entry for each of them.
+  wire [3:0] page_entries_max = lba4k_cmd ? 4'd1 : 4'd8;
+  wire [7:0] meta_room = tuple16_cmd ? {page_entries_max, 4'd0} : {1'b0, page_entries_max, 3'd0};
+  wire [7:0] meta_end = u_stream.meta_sum;
+
   // Check every entry that a commit now would add
   always_comb begin
     commit_fresh = 1'b1;
@@ -277,6 +297,13 @@ module stage_harness #(
       .rst_n    (rst_n),
       .init_done(init_done)
   );
+
+  // Hold the entry size while a command runs
+  always_comb begin
+    if (init_done && rst_n && !start_ready) begin
+      assume (tuple16_in == tuple16_cmd);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (init_done && rst_n) begin
@@ -318,6 +345,9 @@ module stage_harness #(
 
       // A commit adds only entries written since the last failure by live beats
       p_commit_fresh : assert (!beat_commit || commit_fresh);
+
+      // Metadata block holds no more than the entries of one page
+      p_meta_room : assert (!meta_accept || (meta_end <= meta_room));
     end
   end
 
@@ -339,6 +369,8 @@ module stage_harness #(
       c_drop : cover (beat_valid && head_stale);
       c_full : cover (fill_dist == SEG_SIZE);
       c_refetch_commit : cover (rolled_reg && beat_commit);
+      c_meta_high : cover (meta_accept && meta_high);
+      c_meta_full : cover (meta_accept && (meta_end == 8'd128));
       c_wrap_rollback : cover (wrapped_reg && beat_rollback && (u_stream.out_beats_next != 7'd0));
       c_poison_at_commit : cover (u_stream.check2_valid_reg && u_stream.check2_end_reg &&
                                   u_stream.active && beat_valid && beat_error && !head_stale);

@@ -24,7 +24,12 @@ module stage_sva (
     input logic [12:0] pos_past,
     input logic [12:0] mark_now,
     input logic        taken_2,
-    input logic        commit_fresh
+    input logic        commit_fresh,
+    input logic        start_ready,
+    input logic        start_tuple16,
+    input logic        tuple16_cmd,
+    input logic [ 7:0] meta_end,
+    input logic [ 7:0] meta_room
 );
 
   default clocking cb @(posedge clk);
@@ -80,6 +85,12 @@ module stage_sva (
                    discard);
   p_reads_max :
   assert property (issuing |-> rq_count < 4'd8);
+
+  // Host metadata entries
+  a_tuple16_held :
+  assume property (!start_ready |-> start_tuple16 == tuple16_cmd);
+  p_meta_room :
+  assert property (meta_accept |-> meta_end <= meta_room);
 
 endmodule
 

@@ -11,6 +11,8 @@ module tb_stage;
   logic [17:0] start_bytes;
   logic        start_host;
   logic        start_lba4k;
+  logic        start_tuple16;
+  logic        tuple16_pick;
   logic        open_failed;
   logic        pg_req;
   logic [11:0] pg_addr_low;
@@ -24,6 +26,7 @@ module tb_stage;
   logic        check_fail;
   logic        tuple_room;
   logic [ 6:0] drain_step;
+  bit          drain_hold = 1'b0;
 
   int cycles = 20000;
   int commits = 0;
@@ -32,11 +35,15 @@ module tb_stage;
   int writes = 0;
   int full = 0;
   int metas = 0;
+  int metas_high = 0;
   int checks = 0;
   int poison_at_commit = 0;
   int poison_after_commit = 0;
 
   stage_harness u_harness (.*);
+
+  // Offer a new entry size only while the stream is idle, so it holds for the command
+  assign start_tuple16 = u_harness.start_ready ? tuple16_pick : u_harness.tuple16_cmd;
 
   always #5 clk = !clk;
 
@@ -49,6 +56,7 @@ module tb_stage;
     start_bytes <= 18'($urandom_range(65536, 1));
     start_host  <= ($urandom_range(3) == 0);
     start_lba4k <= ($urandom_range(1) == 0);
+    tuple16_pick <= ($urandom_range(1) == 0);
     open_failed <= ($urandom_range(999) < 2);
     pg_req      <= ($urandom_range(9) < 4);
     pg_addr_low <= ($urandom_range(3) == 0) ? 12'($urandom) : 12'd0;
@@ -69,7 +77,11 @@ module tb_stage;
     end
     check_fail  <= ($urandom_range(99) == 0);
     tuple_room  <= ($urandom_range(9) != 0);
-    drain_step  <= 7'($urandom_range(3));
+    // Hold the drain for a while now and then, so that the segment fills
+    if ($urandom_range(999) == 0) begin
+      drain_hold = !drain_hold;
+    end
+    drain_step <= drain_hold ? 7'd0 : 7'($urandom_range(3));
   endtask
 
   // Report progress
@@ -82,11 +94,13 @@ module tb_stage;
 
   initial begin
     run_cycles(500);
-    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0 || metas == 0 || checks == 0 ||
-        poison_at_commit == 0 || poison_after_commit == 0) begin
-      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d, metadata %0d, check failures %0d, poison at and after a commit %0d and %0d)",
-             commits, rollbacks, drops, full, metas, checks, poison_at_commit, poison_after_commit);
+    if (commits == 0 || rollbacks == 0 || drops == 0 || full == 0 || metas == 0 ||
+        metas_high == 0 || checks == 0 || poison_at_commit == 0 || poison_after_commit == 0) begin
+      $error("stage: stimulus missed a case (commits %0d, rollbacks %0d, drops %0d, full %0d, metadata %0d, metadata past 64 bytes %0d, check failures %0d, poison at and after a commit %0d and %0d)",
+             commits, rollbacks, drops, full, metas, metas_high, checks, poison_at_commit,
+             poison_after_commit);
     end
+    $display("stage: %0d metadata beats, %0d of them into the high half", metas, metas_high);
     $display("stage: %0d cycles with the segment full", full);
     $display("stage: %0d poisoned beats at a page commit, %0d one cycle after it", poison_at_commit,
              poison_after_commit);
@@ -103,6 +117,7 @@ module tb_stage;
       writes    += int'(u_harness.beat_write);
       full      += int'(u_harness.fill_dist == 7'd64);
       metas     += int'(u_harness.meta_accept);
+      metas_high += int'(u_harness.meta_accept && u_harness.meta_high);
       checks    += int'(u_harness.u_stream.check_hit);
       poison_at_commit += int'(u_harness.u_stream.active && u_harness.u_stream.check2_valid_reg &&
                                u_harness.u_stream.check2_end_reg && u_harness.beat_valid &&
