@@ -29,6 +29,7 @@ module smb_ctag_join (
     input  wire                  mark_valid,
     input  wire [`SMB_TAG_W-1:0] mark_tag,
     output wire                  mark_ok,
+    output wire                  mark_undo,
 
     // Timeout mark
     input  wire                  tmo_valid,
@@ -117,6 +118,16 @@ module smb_ctag_join (
   // A Zone Append is placed once its back-end completion with success is here. From this
   // cycle on no Abort or timeout marks it, and deletion leaves its status.
   wire bec_ok = bec_valid && !bec_error;
+
+  // The completion arrives a cycle after the back end's port took it, so a stop mark of a
+  // Zone Append is held for one cycle and withdrawn if that completion places it. Only a
+  // mark that stopped the command itself is held, because an earlier stop stays.
+  reg mark_hold_reg;
+  reg [TAG_W-1:0] mark_hold_tag_reg;
+  wire mark_new;
+
+  assign mark_undo = mark_hold_reg && bec_ok && (bec_tag == mark_hold_tag_reg);
+
   wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
   wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
 
@@ -219,6 +230,9 @@ module smb_ctag_join (
           if (mark_valid && mark_ok && mark_tag == i[TAG_W-1:0]) begin
             stopped_reg[i] <= 1'b1;
           end
+          if (mark_undo && mark_hold_tag_reg == i[TAG_W-1:0]) begin
+            stopped_reg[i] <= 1'b0;
+          end
           if (tmo_valid && tmo_ok && tmo_tag == i[TAG_W-1:0]) begin
             tmo_reg[i] <= 1'b1;
           end
@@ -290,6 +304,22 @@ module smb_ctag_join (
 
   assign mark_ok = !done_reg[mark_tag] && !(pick && pick_tag == mark_tag) &&
       !(adm_valid && adm_tag == mark_tag) && !mark_placed;
+  assign mark_new = mark_valid && mark_ok && append_reg[mark_tag] && !stopped_reg[mark_tag];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      mark_hold_reg <= 1'b0;
+    end else begin
+      mark_hold_reg <= mark_new;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mark_new) begin
+      mark_hold_tag_reg <= mark_tag;
+    end
+  end
+
   assign tmo_ok = !done_reg[tmo_tag] && !(pick && pick_tag == tmo_tag) &&
       !(adm_valid && adm_tag == tmo_tag) && !tmo_placed;
   assign halted = stopped_reg | tmo_reg;
