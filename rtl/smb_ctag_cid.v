@@ -43,7 +43,8 @@ module smb_ctag_cid (
     // Stop mark, refused once the command has left the join
     output wire                  mark_valid,
     output wire [`SMB_TAG_W-1:0] mark_tag,
-    input  wire                  mark_ok
+    input  wire                  mark_ok,
+    input  wire                  mark_undo
 );
 
   localparam TAG_W = `SMB_TAG_W;
@@ -65,6 +66,7 @@ module smb_ctag_cid (
   localparam [2:0] AB_WAIT = 3'd2;
   localparam [2:0] AB_READ = 3'd3;
   localparam [2:0] AB_COMPARE = 3'd4;
+  localparam [2:0] AB_CONFIRM = 3'd5;
 
   integer i;
 
@@ -230,6 +232,8 @@ module smb_ctag_cid (
   reg ab_live_reg;
   reg stop_valid_reg;
   reg [TAG_W-1:0] stop_tag_reg;
+  reg ab_hold_found_reg;
+  reg ab_hold_stop_reg;
 
   wire [KEY_W-1:0] ab_key = {ab_sqid_reg, ab_cid_reg};
   wire ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
@@ -296,6 +300,8 @@ module smb_ctag_cid (
       abs_found_reg  <= 1'b0;
       ab_live_reg    <= 1'b0;
       stop_valid_reg <= 1'b0;
+      ab_hold_found_reg <= 1'b0;
+      ab_hold_stop_reg <= 1'b0;
     end else begin
       abs_valid_reg  <= 1'b0;
       stop_valid_reg <= 1'b0;
@@ -342,12 +348,25 @@ module smb_ctag_cid (
           ab_state_reg <= AB_COMPARE;
         end
 
-        // Answer, and stop the command only while its completion has not been picked
-        default: begin
+        // Mark the command only while its completion has not been picked
+        AB_COMPARE: begin
+          ab_hold_found_reg <= ab_found_reg || (hit && mark_ok);
+          ab_hold_stop_reg <= mark_valid && mark_ok;
+          ab_state_reg <= AB_CONFIRM;
+        end
+
+        // Answer a cycle after the mark. A Zone Append whose successful completion the back
+        // end took in the mark cycle reaches the join only now, and the join then withdraws
+        // the mark, so the answer is not found and no stop is sent.
+        AB_CONFIRM: begin
           abs_valid_reg  <= 1'b1;
-          abs_found_reg  <= ab_found_reg || (hit && mark_ok);
-          stop_valid_reg <= mark_valid && mark_ok;
+          abs_found_reg  <= ab_hold_found_reg && !mark_undo;
+          stop_valid_reg <= ab_hold_stop_reg && !mark_undo;
           ab_state_reg   <= AB_IDLE;
+        end
+
+        default: begin
+          ab_state_reg <= AB_IDLE;
         end
       endcase
     end
