@@ -505,6 +505,7 @@ module smb_ctag (
   wire mark_valid;
   wire [TAG_W-1:0] mark_tag;
   wire mark_ok;
+  wire mark_undo;
   wire tmo_ok;
   wire [`SMB_NTAG-1:0] stopped;
   wire abort_stop_valid;
@@ -570,6 +571,7 @@ module smb_ctag (
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
       .mark_ok      (mark_ok),
+      .mark_undo    (mark_undo),
       .tmo_valid    (tmo_valid && !stop),
       .tmo_tag      (tmo_tag),
       .tmo_ok       (tmo_ok),
@@ -640,7 +642,8 @@ module smb_ctag (
       .stop_tag     (abort_stop_tag),
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
-      .mark_ok      (mark_ok)
+      .mark_ok      (mark_ok),
+      .mark_undo    (mark_undo)
   );
 
   // Report events, a parity error takes the slot from an admission event
