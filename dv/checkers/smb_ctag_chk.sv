@@ -369,11 +369,15 @@ module smb_ctag_chk (
       (cmd_desc[`SMB_DESC_PITYPE] == 2'd1 || cmd_desc[`SMB_DESC_PITYPE] == 2'd2));
 
   // Zone Append: placed once its back-end completion with success arrives. The checker
-  // keeps the LBA, the Abort marks applied before and any data error of each tag.
+  // keeps the LBA, the Abort marks applied before and any data error of each tag. A mark
+  // does not count when the completion arrives in the next cycle, because the back end's
+  // port took that completion in the cycle of the mark.
   logic [`SMB_NTAG-1:0] append_reg;
   logic [`SMB_NTAG-1:0] placed_reg;
   logic [`SMB_NTAG-1:0] marked_reg;
   logic [`SMB_NTAG-1:0] data_err_reg;
+  logic mark_last_reg;
+  logic [`SMB_TAG_W-1:0] mark_last_tag_reg;
 
   wire bec_placing = bec_valid && (bec_status == `SMB_ST_SUCCESS) && append_reg[bec_tag];
   wire mark_placed = placed_reg[mark_tag] || (bec_placing && bec_tag == mark_tag);
@@ -381,11 +385,13 @@ module smb_ctag_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
-      append_reg   <= '0;
-      placed_reg   <= '0;
-      marked_reg   <= '0;
+      append_reg <= '0;
+      placed_reg <= '0;
+      marked_reg <= '0;
       data_err_reg <= '0;
+      mark_last_reg <= 1'b0;
     end else begin
+      mark_last_reg <= mark_valid && mark_ok && append_reg[mark_tag] && !marked_reg[mark_tag];
       if (admit) begin
         append_reg[new_tag]   <= 1'b0;
         placed_reg[new_tag]   <= 1'b0;
@@ -395,9 +401,15 @@ module smb_ctag_chk (
       if (cmd_take && cmd_opc == `SMB_OPC_ZONE_APPEND) append_reg[cmd_tag] <= 1'b1;
       if (bec_placing) placed_reg[bec_tag] <= 1'b1;
       if (mark_valid && mark_ok) marked_reg[mark_tag] <= 1'b1;
+      if (mark_last_reg && bec_placing && bec_tag == mark_last_tag_reg)
+        marked_reg[mark_last_tag_reg] <= 1'b0;
       if (h2d_done_valid && !h2d_done_move && h2d_done_status != `SMB_ST_SUCCESS)
         data_err_reg[h2d_done_tag] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_valid && mark_ok) mark_last_tag_reg <= mark_tag;
   end
 
   // A placed Zone Append is never marked stopped or timed out afterwards
