@@ -413,6 +413,7 @@ module tb_smb_ctag;
   bit     early_abort[int];
   int     stops_required = 0;
   int     stops_seen = 0;
+  int     abort_stops = 0;
   bit     unindexed[int];
   int     unindexed_events = 0;
   bit     hold_send = 1'b0;
@@ -1313,6 +1314,7 @@ module tb_smb_ctag;
     if (cpl_valid && cpl_ready) check_cpl();
 
     // Abort answers and stops
+    if (stop_valid && stop_status == `SMB_ST_ABORT_REQUESTED) abort_stops++;
     if (stop_valid && stop_status == `SMB_ST_ABORT_REQUESTED && !(abs_valid && abs_found))
       check_restop();
     if (stop_valid && stop_status == `SMB_ST_INTERNAL_ERROR) begin
@@ -3020,16 +3022,20 @@ module tb_smb_ctag;
     expect_seen("data error", g_data, `SMB_ST_GUARD_ERROR, 64'd0);
     expect_seen("placed", h_plain, `SMB_ST_SUCCESS, lba[1]);
 
-    // An Abort whose lookup marks in the cycle the completion arrives is not found, and
-    // one that marks a cycle earlier is found and gives 0/07h
+    // The back end's port takes a completion one cycle before the tag unit sees it. An
+    // Abort marked in the cycle after the port took the completion, or in that very cycle,
+    // is not found and the command completes with success and its LBA. One marked a cycle
+    // earlier is found and gives 0/07h.
     be_hold = 1'b1;
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 3; k++) begin
       int c;
       int waited2 = 0;
+      int stops_before;
       c = new_cid();
       io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * k, 0, 0, c));
       wait_data_done(c);
       @(tick);
+      stops_before = abort_stops;
       send_abort(28, c);
       // The lookup reads its set after the cycle in which it waits with nothing on the way,
       // and compares a cycle later. The values seen here are those before this edge.
@@ -3038,16 +3044,23 @@ module tb_smb_ctag;
         waited2++;
       end
       release_bec(c, lba[k+2]);
-      // The completion comes in the compare cycle, or in the cycle after it
+      // The completion reaches the unit in the compare cycle, or one or two cycles later
       foreach (evq[EV_BEC][j]) if (evq[EV_BEC][j].tag == cmds[c].tag) evq[EV_BEC][j].due = cycle + 1 + k;
       wait_answer();
       wait_cpl(c);
-      if (k == 0) begin
-        if (abort_last_found) fail("an Abort marking in the cycle of the placement was found");
-        expect_seen("Abort in the placement cycle", c, `SMB_ST_SUCCESS, lba[k+2]);
+      $display("[%0d]   Abort marked %0d cycles after the port took the completion: %s",
+               cycle, 1 - k, abort_last_found ? "found" : "not found");
+      if (k < 2) begin
+        if (abort_last_found)
+          fail($sformatf("an Abort marked %0d cycles after the port took the completion was found",
+                         1 - k));
+        if (abort_stops != stops_before) fail("an Abort that was not found sent a stop");
+        expect_seen("Abort on or after the completion", c, `SMB_ST_SUCCESS, lba[k+2]);
       end else begin
-        if (!abort_last_found) fail("an Abort marking a cycle before the placement was not found");
-        expect_seen("Abort a cycle before the placement", c, `SMB_ST_ABORT_REQUESTED, 64'd0);
+        if (!abort_last_found)
+          fail("an Abort marked a cycle before the port took the completion was not found");
+        if (abort_stops != stops_before + 1) fail("a found Abort sent no stop");
+        expect_seen("Abort a cycle before the completion", c, `SMB_ST_ABORT_REQUESTED, 64'd0);
       end
     end
     be_hold = 1'b0;
