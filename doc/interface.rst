@@ -648,8 +648,8 @@ ABORT_ANS. An SQ ID above 128 is looked up at once and is not found.
 Found means that the command was marked stopped before its completion was picked for
 posting, and it then completes with Command Abort Requested (0/07h) in place of any
 other status. The answer and the CQE therefore always agree. A command whose
-completion was already picked is answered not found, and so is a command that was
-admitted unindexed.
+completion was already picked is answered not found, and so are a command that was
+admitted unindexed and a placed Zone Append (see Completions and interrupts).
 
 In addition, a found command whose completion events have not all arrived is
 stopped. A Write in a host-to-device stream stops its data as under SQ deletion, and
@@ -1248,13 +1248,13 @@ Two statuses override the table. A command marked stopped by Abort completes wit
 Command Abort Requested. Otherwise an I/O command whose completion is picked while its
 SQ is marked deleting completes with Command Aborted due to SQ Deletion.
 
-A Zone Append is placed once its back-end completion with success has reached the
-tag unit, one cycle after ``s_cpl`` takes it. From then on nothing overrides its
-success: an Abort that finds it answers not found, a timeout does not mark it, and SQ
-deletion leaves its status. A Zone Append that timed out earlier and is still placed
-by the back end also completes with success and its LBA. Only a found Abort applied
-before that cycle makes it complete with 0/07h, and the back end then must not place
-it (see Completions under Back end).
+A Zone Append is placed in the cycle in which ``s_cpl`` takes its back-end completion
+with success. From that cycle on nothing overrides its success. An Abort answers not
+found and sends no abort-tag descriptor, a timeout does not mark it, and SQ deletion
+leaves its status. A Zone Append that timed out earlier and is still placed by the back
+end also completes with success and its LBA. It completes with 0/07h only when an Abort
+stopped it before that cycle, and the back end then must not place it (see Completions
+under Back end).
 
 One CQ entry is reserved for each SQE when it is fetched, so a CQE is never held for
 room and a full CQ stops only the SQs bound to it. The CQ is full when its tail plus
@@ -1509,9 +1509,9 @@ Requests that meet on one resource
    * - Two Zone Appends to one zone
      - The back end decides their order, and their CQEs may come in either order
    * - Abort of a Zone Append and its back-end completion with success
-     - The Abort is found only if it is applied before the completion reaches the tag
-       unit. In the cycle in which ``s_cpl`` takes the completion it can still be
-       found, and the CQE then carries 0/07h although the back end placed the data.
+     - The command is placed in the cycle in which ``s_cpl`` takes the completion. An
+       Abort that has not stopped it before that cycle answers not found, and the CQE
+       carries success and the LBA.
    * - ZASL write and the admission of a Zone Append
      - The command is checked against the old or the new limit
 

@@ -447,6 +447,19 @@ in the LBA. The LBA is kept there rather than here, because this unit already ho
 dword 0. The holding FIFO of Asynchronous Event Requests stores the word without the
 flag.
 
+The completion reaches the join one cycle after ``s_cpl`` takes it, because ``smb_be``
+registers it. An Abort mark applied in the cycle of the handshake would therefore still
+be accepted. To avoid this, the join holds the tag of a mark that has just stopped an
+append tag for one cycle. When a back-end completion with success for that tag arrives
+in the next cycle, the join clears the tag's stop bit and raises ``mark_undo``. The CID
+lookup answers in that next cycle (state ``AB_CONFIRM``), and ``mark_undo`` clears both
+the found answer and the Abort stop, so ABORT_ANS, the CQE and the abort-tag descriptor
+all see the placement. A mark on a tag that was already stopped is not held, because
+the earlier stop stands. While the stop bit is briefly set, nothing reads it for such a
+tag: the tag cannot be picked before its completion is joined, and its data-done has
+already been sent. The withdrawal compares the incoming completion with one held tag,
+which is no deeper than the placed-bit update beside it.
+
 Transfer records are built from the context RAM and leave through a 4-entry output
 FIFO per direction, with the urgent lane ahead of firmware moves and both ahead of
 the normal lane. Up to four records already built can therefore leave ahead of a
@@ -455,7 +468,7 @@ descriptor has been taken.
 
 The in-flight count of an SQ drops one cycle after ``tag_free_valid``, once the owner
 RAM has been read, and ``tag_avail`` rises one cycle after that. An Abort lookup reads
-the CID table in three cycles. The join samples ``sq_deleting`` when it picks a
+the CID table in three cycles and answers one cycle after its compare. The join samples ``sq_deleting`` when it picks a
 completion, and the pick decides the final status. When a parity event and another
 event arise in the same cycle, the parity event is kept.
 
@@ -486,7 +499,7 @@ of priority.
 
 A timeout sets a per-tag mark in the join, unless the completion has already been
 picked or the command is a placed Zone Append. A command with the mark and no error completes with 0/06h. Abort stops come at
-least five cycles apart and timeouts at least three, so one held entry per source is
+least six cycles apart and timeouts at least three, so one held entry per source is
 enough, and the checker asserts it.
 
 A Read that is stopped before its back-end completion arrives is completed at that
