@@ -1250,11 +1250,12 @@ SQ is marked deleting completes with Command Aborted due to SQ Deletion.
 
 A Zone Append is placed in the cycle in which ``s_cpl`` takes its back-end completion
 with success. From that cycle on nothing overrides its success. An Abort answers not
-found and sends no abort-tag descriptor, a timeout does not mark it, and SQ deletion
-leaves its status. A Zone Append that timed out earlier and is still placed by the back
-end also completes with success and its LBA. It completes with 0/07h only when an Abort
-stopped it before that cycle, and the back end then must not place it (see Completions
-under Back end).
+found and sends no abort-tag descriptor, and SQ deletion leaves its status. A timeout
+does not change its status either, even one that came before that cycle. A timeout
+found in that very cycle can still send an abort-tag descriptor, which the back end
+ignores because it has completed the command. A Zone Append completes with 0/07h only
+when an Abort stopped it before that cycle, and the back end then must not place it
+(see Completions under Back end).
 
 One CQ entry is reserved for each SQE when it is fetched, so a CQE is never held for
 room and a full CQ stops only the SQs bound to it. The CQ is full when its tail plus
