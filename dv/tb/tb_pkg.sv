@@ -21,10 +21,12 @@ package tb_pkg;
 `include "tb_tests_data.svh"
 `include "tb_tests_pif.svh"
 `include "tb_tests_pif_review.svh"
+`include "tb_tests_pif_split.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_cov.svh"
 `include "tb_tests_reset.svh"
 `include "tb_tests_msix.svh"
 `include "tb_tests_zone.svh"
 `include "tb_tests_zone_review.svh"
+`include "tb_tests_zone_race.svh"
 endpackage
