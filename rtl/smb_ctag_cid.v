@@ -44,7 +44,12 @@ module smb_ctag_cid (
     output wire                  mark_valid,
     output wire [`SMB_TAG_W-1:0] mark_tag,
     input  wire                  mark_ok,
-    input  wire                  mark_undo
+    input  wire                  mark_append,
+
+    // Back-end completion of a marked Zone Append
+    output wire [`SMB_TAG_W-1:0] hold_tag,
+    input  wire                  hold_done,
+    input  wire                  hold_placed
 );
 
   localparam TAG_W = `SMB_TAG_W;
@@ -66,7 +71,7 @@ module smb_ctag_cid (
   localparam [2:0] AB_WAIT = 3'd2;
   localparam [2:0] AB_READ = 3'd3;
   localparam [2:0] AB_COMPARE = 3'd4;
-  localparam [2:0] AB_CONFIRM = 3'd5;
+  localparam [2:0] AB_HOLD = 3'd5;
 
   integer i;
 
@@ -232,8 +237,6 @@ module smb_ctag_cid (
   reg ab_live_reg;
   reg stop_valid_reg;
   reg [TAG_W-1:0] stop_tag_reg;
-  reg ab_hold_found_reg;
-  reg ab_hold_stop_reg;
 
   wire [KEY_W-1:0] ab_key = {ab_sqid_reg, ab_cid_reg};
   wire ab_waiting = (ab_state_reg == AB_WAIT) && (ab_wait_reg != {CNT_W{1'b0}});
@@ -300,8 +303,6 @@ module smb_ctag_cid (
       abs_found_reg  <= 1'b0;
       ab_live_reg    <= 1'b0;
       stop_valid_reg <= 1'b0;
-      ab_hold_found_reg <= 1'b0;
-      ab_hold_stop_reg <= 1'b0;
     end else begin
       abs_valid_reg  <= 1'b0;
       stop_valid_reg <= 1'b0;
@@ -350,19 +351,24 @@ module smb_ctag_cid (
 
         // Mark the command only while its completion has not been picked
         AB_COMPARE: begin
-          ab_hold_found_reg <= ab_found_reg || (hit && mark_ok);
-          ab_hold_stop_reg <= mark_valid && mark_ok;
-          ab_state_reg <= AB_CONFIRM;
+          stop_valid_reg <= mark_valid && mark_ok;
+          if (mark_valid && mark_ok && mark_append) begin
+            ab_state_reg <= AB_HOLD;
+          end else begin
+            abs_valid_reg <= 1'b1;
+            abs_found_reg <= ab_found_reg || (hit && mark_ok);
+            ab_state_reg  <= AB_IDLE;
+          end
         end
 
-        // Answer a cycle after the mark. A Zone Append whose successful completion the back
-        // end took in the mark cycle reaches the join only now, and the join then withdraws
-        // the mark, so the answer is not found and no stop is sent.
-        AB_CONFIRM: begin
-          abs_valid_reg  <= 1'b1;
-          abs_found_reg  <= ab_hold_found_reg && !mark_undo;
-          stop_valid_reg <= ab_hold_stop_reg && !mark_undo;
-          ab_state_reg   <= AB_IDLE;
+        // Answer for a marked Zone Append once its back-end completion is in. The back end
+        // may have placed it before the abort-tag reached it, and the answer must agree.
+        AB_HOLD: begin
+          if (hold_done) begin
+            abs_valid_reg <= 1'b1;
+            abs_found_reg <= !hold_placed;
+            ab_state_reg  <= AB_IDLE;
+          end
         end
 
         default: begin
@@ -392,5 +398,6 @@ module smb_ctag_cid (
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;
   assign stop_tag   = stop_tag_reg;
+  assign hold_tag   = stop_tag_reg;
 
 endmodule

@@ -29,7 +29,12 @@ module smb_ctag_join (
     input  wire                  mark_valid,
     input  wire [`SMB_TAG_W-1:0] mark_tag,
     output wire                  mark_ok,
-    output wire                  mark_undo,
+    output wire                  mark_append,
+
+    // Back-end completion of a marked Zone Append
+    input  wire [`SMB_TAG_W-1:0] hold_tag,
+    output wire                  hold_done,
+    output wire                  hold_placed,
 
     // Timeout mark
     input  wire                  tmo_valid,
@@ -116,17 +121,8 @@ module smb_ctag_join (
   wire bec_error = (bec_status != `SMB_ST_SUCCESS);
 
   // A Zone Append is placed once its back-end completion with success is here. From this
-  // cycle on no Abort or timeout marks it, and deletion leaves its status.
+  // cycle on no Abort or timeout marks it, and its success overrides any earlier stop.
   wire bec_ok = bec_valid && !bec_error;
-
-  // The completion arrives a cycle after the back end's port took it, so a stop mark of a
-  // Zone Append is held for one cycle and withdrawn if that completion places it. Only a
-  // mark that stopped the command itself is held, because an earlier stop stays.
-  reg mark_hold_reg;
-  reg [TAG_W-1:0] mark_hold_tag_reg;
-  wire mark_new;
-
-  assign mark_undo = mark_hold_reg && bec_ok && (bec_tag == mark_hold_tag_reg);
 
   wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
   wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
@@ -230,9 +226,6 @@ module smb_ctag_join (
           if (mark_valid && mark_ok && mark_tag == i[TAG_W-1:0]) begin
             stopped_reg[i] <= 1'b1;
           end
-          if (mark_undo && mark_hold_tag_reg == i[TAG_W-1:0]) begin
-            stopped_reg[i] <= 1'b0;
-          end
           if (tmo_valid && tmo_ok && tmo_tag == i[TAG_W-1:0]) begin
             tmo_reg[i] <= 1'b1;
           end
@@ -304,21 +297,11 @@ module smb_ctag_join (
 
   assign mark_ok = !done_reg[mark_tag] && !(pick && pick_tag == mark_tag) &&
       !(adm_valid && adm_tag == mark_tag) && !mark_placed;
-  assign mark_new = mark_valid && mark_ok && append_reg[mark_tag] && !stopped_reg[mark_tag];
+  assign mark_append = append_reg[mark_tag];
 
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      mark_hold_reg <= 1'b0;
-    end else begin
-      mark_hold_reg <= mark_new;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mark_new) begin
-      mark_hold_tag_reg <= mark_tag;
-    end
-  end
+  // Report the held Zone Append from registers only
+  assign hold_done = bec_seen_reg[hold_tag];
+  assign hold_placed = placed_reg[hold_tag];
 
   assign tmo_ok = !done_reg[tmo_tag] && !(pick && pick_tag == tmo_tag) &&
       !(adm_valid && adm_tag == tmo_tag) && !tmo_placed;
@@ -443,10 +426,8 @@ module smb_ctag_join (
       // A timeout mark set before the placement does not count
       out_tmo_reg <= tmo_reg[pick_tag] && !placed_reg[pick_tag];
       out_placed_reg <= placed_reg[pick_tag];
-      // The CQ unit fills in the LBA for a placed Zone Append that no Abort stopped and that
-      // met no error, which is its success
-      out_lba_reg <= placed_reg[pick_tag] && !stopped_reg[pick_tag] &&
-          (src_reg[3*pick_tag+:3] == SRC_NONE);
+      // The CQ unit fills in the LBA for a placed Zone Append that met no error
+      out_lba_reg <= placed_reg[pick_tag] && (src_reg[3*pick_tag+:3] == SRC_NONE);
       out_aer_reg <= aer_reg[pick_tag];
       out_deleting_reg <= sq_deleting;
     end
@@ -455,7 +436,7 @@ module smb_ctag_join (
   // An aborted command reports the abort whatever else happened to it, a
   // command of a deleting SQ reports the deletion unless it was aborted first,
   // and a timed-out command without an error reports Internal Error. A placed Zone
-  // Append keeps its success through a deletion and an earlier timeout.
+  // Append keeps its status through an Abort stop, a deletion and an earlier timeout.
   always @(*) begin
     case (out_src_reg)
       SRC_BEC:   final_status = bec_rd;
@@ -465,7 +446,7 @@ module smb_ctag_join (
       SRC_ADMIT: final_status = info_rd[INFO_W-1-:ST_W];
       default:   final_status = out_tmo_reg ? `SMB_ST_INTERNAL_ERROR : `SMB_ST_SUCCESS;
     endcase
-    if (out_stopped_reg) begin
+    if (out_stopped_reg && !out_placed_reg) begin
       final_status = `SMB_ST_ABORT_REQUESTED;
     end else if (out_deleted && (out_kind_reg != `SMB_KIND_ADMIN) && !out_placed_reg) begin
       final_status = `SMB_ST_ABORT_SQ_DELETE;
