@@ -505,7 +505,10 @@ module smb_ctag (
   wire mark_valid;
   wire [TAG_W-1:0] mark_tag;
   wire mark_ok;
-  wire mark_undo;
+  wire mark_append;
+  wire [TAG_W-1:0] hold_tag;
+  wire hold_done;
+  wire hold_placed;
   wire tmo_ok;
   wire [`SMB_NTAG-1:0] stopped;
   wire abort_stop_valid;
@@ -571,7 +574,10 @@ module smb_ctag (
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
       .mark_ok      (mark_ok),
-      .mark_undo    (mark_undo),
+      .mark_append  (mark_append),
+      .hold_tag     (hold_tag),
+      .hold_done    (hold_done),
+      .hold_placed  (hold_placed),
       .tmo_valid    (tmo_valid && !stop),
       .tmo_tag      (tmo_tag),
       .tmo_ok       (tmo_ok),
@@ -643,7 +649,10 @@ module smb_ctag (
       .mark_valid   (mark_valid),
       .mark_tag     (mark_tag),
       .mark_ok      (mark_ok),
-      .mark_undo    (mark_undo)
+      .mark_append  (mark_append),
+      .hold_tag     (hold_tag),
+      .hold_done    (hold_done),
+      .hold_placed  (hold_placed)
   );
 
   // Report events, a parity error takes the slot from an admission event
