@@ -258,8 +258,15 @@ module smb_ctag_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       fwc_valid && fwc_ready |-> admin_reg[fwc_tag]);
 
-  // An Abort stop comes only with a found answer, a timeout stop one or two cycles after the
-  // timeout, and either before the completion has left
+  logic mark_taken_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) mark_taken_reg <= 1'b0;
+    else mark_taken_reg <= mark_valid && mark_ok;
+  end
+
+  // An Abort stop comes in the cycle after its mark, a timeout stop one or two cycles after
+  // the timeout, and either before the completion has left
   a_stop_status :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid |-> (stop_status == `SMB_ST_ABORT_REQUESTED) ||
@@ -267,7 +274,7 @@ module smb_ctag_chk (
   a_stop_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid && (stop_status == `SMB_ST_ABORT_REQUESTED) |->
-      (abs_valid && abs_found) || restop_pend_reg || h2d_restop_pend_reg);
+      mark_taken_reg || restop_pend_reg || h2d_restop_pend_reg);
   a_timeout_stop_due :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       stop_valid && (stop_status == `SMB_ST_INTERNAL_ERROR) |->
@@ -368,15 +375,14 @@ module smb_ctag_chk (
       cmd_opc == `SMB_OPC_ZONE_APPEND &&
       (cmd_desc[`SMB_DESC_PITYPE] == 2'd1 || cmd_desc[`SMB_DESC_PITYPE] == 2'd2));
 
-  // Zone Append: placed once its back-end completion with success arrives. The checker
-  // keeps the LBA, the Abort marks applied before and any data error of each tag. A mark
-  // does not count when the completion arrives in the next cycle, because the back end's
-  // port took that completion in the cycle of the mark.
+  // Zone Append: placed once its back-end completion with success arrives, whatever Abort
+  // marked it before. The checker keeps the Zone Appends, their placement and data errors,
+  // and the tag that the open Abort request marked.
   logic [`SMB_NTAG-1:0] append_reg;
   logic [`SMB_NTAG-1:0] placed_reg;
-  logic [`SMB_NTAG-1:0] marked_reg;
   logic [`SMB_NTAG-1:0] data_err_reg;
-  logic mark_last_reg;
+  logic [`SMB_NTAG-1:0] bec_in_reg;
+  logic mark_open_reg;
   logic [`SMB_TAG_W-1:0] mark_last_tag_reg;
 
   wire bec_placing = bec_valid && (bec_status == `SMB_ST_SUCCESS) && append_reg[bec_tag];
@@ -387,22 +393,21 @@ module smb_ctag_chk (
     if (!rst_n || qsc_clear) begin
       append_reg <= '0;
       placed_reg <= '0;
-      marked_reg <= '0;
       data_err_reg <= '0;
-      mark_last_reg <= 1'b0;
+      bec_in_reg <= '0;
+      mark_open_reg <= 1'b0;
     end else begin
-      mark_last_reg <= mark_valid && mark_ok && append_reg[mark_tag] && !marked_reg[mark_tag];
       if (admit) begin
         append_reg[new_tag]   <= 1'b0;
         placed_reg[new_tag]   <= 1'b0;
-        marked_reg[new_tag]   <= adm_match;
         data_err_reg[new_tag] <= 1'b0;
+        bec_in_reg[new_tag]   <= 1'b0;
       end
+      if (bec_valid) bec_in_reg[bec_tag] <= 1'b1;
       if (cmd_take && cmd_opc == `SMB_OPC_ZONE_APPEND) append_reg[cmd_tag] <= 1'b1;
       if (bec_placing) placed_reg[bec_tag] <= 1'b1;
-      if (mark_valid && mark_ok) marked_reg[mark_tag] <= 1'b1;
-      if (mark_last_reg && bec_placing && bec_tag == mark_last_tag_reg)
-        marked_reg[mark_last_tag_reg] <= 1'b0;
+      if (qsc_stop || abs_valid) mark_open_reg <= 1'b0;
+      else if (mark_valid && mark_ok) mark_open_reg <= 1'b1;
       if (h2d_done_valid && !h2d_done_move && h2d_done_status != `SMB_ST_SUCCESS)
         data_err_reg[h2d_done_tag] <= 1'b1;
     end
@@ -427,17 +432,23 @@ module smb_ctag_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       cpl_valid && admin_reg[cpl_tag] |-> !cpl_lba);
 
-  // A placed Zone Append that no Abort marked before and that met no data error completes
-  // with success and its LBA, whatever timeout or deletion came; the LBA goes out only
-  // with success
+  // A placed Zone Append that met no data error completes with success and its LBA,
+  // whatever Abort, timeout or deletion came; the LBA goes out only with success
   a_placed_success :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      cpl_valid && placed_reg[cpl_tag] && !marked_reg[cpl_tag] && !data_err_reg[cpl_tag] |->
+      cpl_valid && placed_reg[cpl_tag] && !data_err_reg[cpl_tag] |->
       cpl_status == `SMB_ST_SUCCESS && cpl_lba);
-  a_placed_marked :
+
+  // An Abort that marked a Zone Append is answered after the back-end completion, found
+  // exactly when that completion did not place it
+  a_append_answer_waits :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      cpl_valid && placed_reg[cpl_tag] && marked_reg[cpl_tag] |->
-      cpl_status == `SMB_ST_ABORT_REQUESTED);
+      abs_valid && mark_open_reg && append_reg[mark_last_tag_reg] |->
+      bec_in_reg[mark_last_tag_reg]);
+  a_append_answer_placed :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      abs_valid && mark_open_reg && append_reg[mark_last_tag_reg] |->
+      abs_found == !placed_reg[mark_last_tag_reg]);
   a_lba_with_success :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       cpl_valid && placed_reg[cpl_tag] && cpl_status != `SMB_ST_SUCCESS |-> !cpl_lba);
