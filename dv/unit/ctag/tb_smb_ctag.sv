@@ -2886,8 +2886,8 @@ module tb_smb_ctag;
   endtask
 
   // The placed rule: after its successful back-end completion a Zone Append keeps success
-  // and its LBA through an Abort, a timeout and SQ deletion. Before it, a found Abort
-  // gives 0/07h and a timeout does not count once the command is placed.
+  // and its LBA through an Abort, a timeout and SQ deletion. An Abort that marks it before
+  // is answered at that completion, and a timeout does not count once it is placed.
   task automatic test_za_placed();
     int e0 = errors;
     int err0 = err_pct;
@@ -2996,15 +2996,18 @@ module tb_smb_ctag;
     repeat (6) @(tick);
     @(tick);
     send_abort(29, d_abort);
+    repeat (30) @(tick);
+    if (!abort_open) fail("the Abort of a held Zone Append was answered before its completion");
+    release_bec(d_abort, lba[5]);
     wait_answer();
-    if (!abort_last_found) fail("the Abort of a Zone Append not yet placed was not found");
+    if (abort_last_found) fail("the Abort of a Zone Append placed after its mark was found");
     @(tick);
     send_abort(29, e_abort);
-    wait_answer();
-    if (!abort_last_found) fail("the Abort of a Zone Append not yet placed was not found");
-    release_bec(c_tmo, lba[4]);
-    release_bec(d_abort, lba[5]);
+    repeat (30) @(tick);
     release_bec(e_abort, lba[6]);
+    wait_answer();
+    if (!abort_last_found) fail("the Abort of a Zone Append that failed was not found");
+    release_bec(c_tmo, lba[4]);
     release_bec(f_tmo, lba[7]);
     release_bec(g_data, lba[0]);
     release_bec(h_plain, lba[1]);
@@ -3016,54 +3019,11 @@ module tb_smb_ctag;
     wait_cpl(g_data);
     wait_cpl(h_plain);
     expect_seen("timeout, then placed", c_tmo, `SMB_ST_SUCCESS, lba[4]);
-    expect_seen("Abort found, then placed", d_abort, `SMB_ST_ABORT_REQUESTED, 64'd0);
-    expect_seen("Abort found, not placed", e_abort, `SMB_ST_ABORT_REQUESTED, 64'd0);
+    expect_seen("Abort marked, then placed", d_abort, `SMB_ST_SUCCESS, lba[5]);
+    expect_seen("Abort marked, not placed", e_abort, `SMB_ST_ABORT_REQUESTED, 64'd0);
     expect_seen("timeout, then zone full", f_tmo, ZONE_IS_FULL, 64'd0);
     expect_seen("data error", g_data, `SMB_ST_GUARD_ERROR, 64'd0);
     expect_seen("placed", h_plain, `SMB_ST_SUCCESS, lba[1]);
-
-    // The back end's port takes a completion one cycle before the tag unit sees it. An
-    // Abort marked in the cycle after the port took the completion, or in that very cycle,
-    // is not found and the command completes with success and its LBA. One marked a cycle
-    // earlier is found and gives 0/07h.
-    be_hold = 1'b1;
-    for (int k = 0; k < 3; k++) begin
-      int c;
-      int waited2 = 0;
-      int stops_before;
-      c = new_cid();
-      io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * k, 0, 0, c));
-      wait_data_done(c);
-      @(tick);
-      stops_before = abort_stops;
-      send_abort(28, c);
-      // The lookup reads its set after the cycle in which it waits with nothing on the way,
-      // and compares a cycle later. The values seen here are those before this edge.
-      while (!abort_compare_next && waited2 < 200) begin
-        @(tick);
-        waited2++;
-      end
-      release_bec(c, lba[k+2]);
-      // The completion reaches the unit in the compare cycle, or one or two cycles later
-      foreach (evq[EV_BEC][j]) if (evq[EV_BEC][j].tag == cmds[c].tag) evq[EV_BEC][j].due = cycle + 1 + k;
-      wait_answer();
-      wait_cpl(c);
-      $display("[%0d]   Abort marked %0d cycles after the port took the completion: %s",
-               cycle, 1 - k, abort_last_found ? "found" : "not found");
-      if (k < 2) begin
-        if (abort_last_found)
-          fail($sformatf("an Abort marked %0d cycles after the port took the completion was found",
-                         1 - k));
-        if (abort_stops != stops_before) fail("an Abort that was not found sent a stop");
-        expect_seen("Abort on or after the completion", c, `SMB_ST_SUCCESS, lba[k+2]);
-      end else begin
-        if (!abort_last_found)
-          fail("an Abort marked a cycle before the port took the completion was not found");
-        if (abort_stops != stops_before + 1) fail("a found Abort sent no stop");
-        expect_seen("Abort a cycle before the completion", c, `SMB_ST_ABORT_REQUESTED, 64'd0);
-      end
-    end
-    be_hold = 1'b0;
 
     drain(20000);
     za_bec_status.delete();
@@ -3072,6 +3032,118 @@ module tb_smb_ctag;
     err_pct = err0;
     normal_traffic();
     finish_case("za_placed", e0);
+  endtask
+
+  // Abort a Zone Append held in the back end, and let its completion reach the unit the given
+  // number of cycles after the lookup's compare
+  task automatic za_abort_before(input int cid, input int lead, input bit [63:0] lba);
+    int waited = 0;
+    int stops_before = abort_stops;
+    send_abort(28, cid);
+    while (!abort_compare_next && waited < 200) begin
+      @(tick);
+      waited++;
+    end
+    release_bec(cid, lba);
+    foreach (evq[EV_BEC][j]) if (evq[EV_BEC][j].tag == cmds[cid].tag) evq[EV_BEC][j].due = cycle + 1 + lead;
+    wait_answer();
+    $display("[%0d]   Abort marked %0d cycles before the completion: %s", cycle, lead,
+             abort_last_found ? "found" : "not found");
+    if (abort_stops != stops_before + 1) fail("the Abort sent no stop at its mark");
+  endtask
+
+  // An Abort that marks a Zone Append before its back-end completion stops it at once and
+  // answers at the completion: not found with success and the LBA when it places the
+  // command, found with 0/07h otherwise. A quiesce ends a waiting request without an answer.
+  task automatic test_za_abort_wait();
+    int e0 = errors;
+    int err0 = err_pct;
+    int lead[4] = '{1, 2, 5, 10};
+    int c[4];
+    int bad;
+    int late;
+    int answered;
+    int waited;
+    bit [63:0] lba[5];
+    $display("[%0d] test: Abort answers that wait for the Zone Append's completion", cycle);
+    quiet_traffic();
+    err_pct = 0;
+    zoned_set <= 1'b1;
+    zasl <= '0;
+    for (int k = 0; k < 5; k++) lba[k] = {$urandom | 32'h8000_0000, $urandom};
+    be_hold = 1'b1;
+
+    // Found 1, 2, 5 and 10 cycles before a successful completion
+    for (int k = 0; k < 4; k++) begin
+      c[k] = new_cid();
+      io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * k, 0, 0, c[k]));
+      wait_data_done(c[k]);
+      @(tick);
+      za_abort_before(c[k], lead[k], lba[k]);
+      if (abort_last_found) fail($sformatf("Abort %0d cycles before placement found", lead[k]));
+      wait_cpl(c[k]);
+      expect_seen($sformatf("Abort %0d cycles before placement", lead[k]), c[k], `SMB_ST_SUCCESS,
+                  lba[k]);
+    end
+
+    // Found before a completion with an error
+    bad = new_cid();
+    za_bec_status[bad] = ZONE_IS_FULL;
+    io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * 4, 0, 0, bad));
+    wait_data_done(bad);
+    @(tick);
+    za_abort_before(bad, 3, lba[4]);
+    if (!abort_last_found) fail("Abort before a failed completion not found");
+    wait_cpl(bad);
+    expect_seen("Abort before a failed completion", bad, `SMB_ST_ABORT_REQUESTED, 64'd0);
+
+    // A second Abort of a Zone Append that was stopped and then placed
+    late = new_cid();
+    io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * 5, 0, 0, late));
+    wait_data_done(late);
+    @(tick);
+    cpl_hold = 1'b1;
+    za_abort_before(late, 4, lba[0]);
+    repeat (4) @(tick);
+    send_abort(28, late);
+    wait_answer();
+    if (abort_last_found) fail("second Abort of a placed Zone Append found");
+    cpl_hold = 1'b0;
+    wait_cpl(late);
+    expect_seen("second Abort after placement", late, `SMB_ST_SUCCESS, lba[0]);
+
+    // A quiesce while the answer waits ends the request without an answer
+    c[0] = new_cid();
+    io_send(28, io_sqe(8'h7D, 1, 8192 + 256 * 6, 0, 0, c[0]));
+    wait_data_done(c[0]);
+    @(tick);
+    send_abort(28, c[0]);
+    waited = 0;
+    while (dut.u_cid.ab_state_reg != 3'd5 && waited < 200) begin
+      @(tick);
+      waited++;
+    end
+    repeat (5) @(tick);
+    if (!abort_open) fail("the Abort of a held Zone Append was answered");
+    answered = abort_answered;
+    qsc_stop <= 1'b1;
+    abort_open = 1'b0;
+    wait_quiesce_idle(waited);
+    repeat (5) @(tick);
+    clear_quiesce();
+    be_hold = 1'b0;
+    repeat (2) @(tick);
+    qsc_stop <= 1'b0;
+    repeat (20) @(tick);
+    if (abort_answered != answered) fail("an Abort ended by a quiesce was answered");
+
+    be_hold = 1'b0;
+    drain(20000);
+    za_bec_status.delete();
+    zoned_set <= 1'b0;
+    err_pct = err0;
+    normal_traffic();
+    finish_case("za_abort_wait", e0);
   endtask
 
   // Zone Appends in random traffic with aborts and timeouts, under a random ZASL
@@ -3136,6 +3208,7 @@ module tb_smb_ctag;
     test_timeout();
     test_za_admission();
     test_za_placed();
+    test_za_abort_wait();
     test_za_random();
     tmo_pct = 2;
     aer_pct = 30;
