@@ -222,9 +222,11 @@ class test_zone_abort_race extends tb_zone_review_test;
       else if (cqe_lba(c) != lba || t.be_lba != lba)
         tb_log::error($sformatf("%s: placed %s carries LBA %0hh, the back end assigned %0hh, expected %0hh", what,
                                 c.name(), cqe_lba(c), t.be_lba, lba));
-      if (t.t_tag_last > t.t_cpl)
-        tb_log::error($sformatf("%s: abort-tag descriptor of placed %s shown at cycle %0d, after its completion at %0d",
-                                what, c.name(), t.t_tag_last, t.t_cpl));
+      // An abort-tag shown or queued before the tag is freed may still reach the back end
+      // after the completion, but one first shown after the CQE write was dropped too late
+      if (t.t_tag_last > t.t_cpl && t.t_tag_first >= c.t_cqe)
+        tb_log::error($sformatf("%s: abort-tag descriptor of placed %s first shown at cycle %0d, after its CQE write at %0d",
+                                what, c.name(), t.t_tag_first, c.t_cqe));
       if (moved != 64'(c.nlb + 1))
         tb_log::error($sformatf("%s: write pointer moved by %0d for %0d placed sectors", what, moved, c.nlb + 1));
       placed(1, c.slba, c.nlb);
