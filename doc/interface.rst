@@ -651,6 +651,16 @@ other status. The answer and the CQE therefore always agree. A command whose
 completion was already picked is answered not found, and so are a command that was
 admitted unindexed and a placed Zone Append (see Completions and interrupts).
 
+A Zone Append is the exception, because the back end can place it until the abort-tag
+descriptor reaches it. When the lookup marks a Zone Append whose back-end completion
+has not arrived, the append is stopped as below, but ABORT_ANS is written only once
+that completion has reached the block. If the completion is a success, the append is
+placed, the Abort answers not found, and the append completes with success and its
+LBA. Otherwise the Abort answers found and the CQE carries 0/07h. A Zone Append whose
+completion has already arrived is answered at once, not found when it is placed and
+found otherwise. A quiesce ends a request that waits for a completion without an
+answer, as it ends any open request.
+
 In addition, a found command whose completion events have not all arrived is
 stopped. A Write in a host-to-device stream stops its data as under SQ deletion, and
 its data-done descriptor carries 0/07h, unless it has already failed or its data-done
@@ -1258,17 +1268,16 @@ free before its SQE has been read.
      - The status of the check
 
 Two statuses override the table. A command marked stopped by Abort completes with
-Command Abort Requested. Otherwise an I/O command whose completion is picked while its
+Command Abort Requested, unless it is a placed Zone Append. Otherwise an I/O command whose completion is picked while its
 SQ is marked deleting completes with Command Aborted due to SQ Deletion.
 
 A Zone Append is placed in the cycle in which ``s_cpl`` takes its back-end completion
-with success. From that cycle on nothing overrides its success. An Abort answers not
-found and sends no abort-tag descriptor, and SQ deletion leaves its status. A timeout
-does not change its status either, even one that came before that cycle. A timeout
-found in that very cycle can still send an abort-tag descriptor, which the back end
-ignores because it has completed the command. A Zone Append completes with 0/07h only
-when an Abort stopped it before that cycle, and the back end then must not place it
-(see Completions under Back end).
+with success. Nothing overrides its success, neither an Abort or timeout that stopped it
+earlier nor SQ deletion, and a later Abort answers not found and sends no abort-tag
+descriptor. An Abort or timeout that stopped it before that cycle can still send an
+abort-tag descriptor after it, which the back end ignores because it has completed the
+command. A Zone Append completes with 0/07h only when an Abort stopped it and its
+back-end completion is not a success (see Abort).
 
 One CQ entry is reserved for each SQE when it is fetched, so a CQE is never held for
 room and a full CQ stops only the SQs bound to it. The CQ is full when its tail plus
@@ -1523,9 +1532,10 @@ Requests that meet on one resource
    * - Two Zone Appends to one zone
      - The back end decides their order, and their CQEs may come in either order
    * - Abort of a Zone Append and its back-end completion with success
-     - The command is placed in the cycle in which ``s_cpl`` takes the completion. An
-       Abort that has not stopped it before that cycle answers not found, and the CQE
-       carries success and the LBA.
+     - The command is placed in the cycle in which ``s_cpl`` takes the completion. The
+       Abort answers not found, even one that stopped it earlier, and the CQE carries
+       success and the LBA. An abort-tag descriptor already queued or shown can still
+       reach the back end after the completion, and the back end ignores it.
    * - ZASL write and the admission of a Zone Append
      - The command is checked against the old or the new limit
 
