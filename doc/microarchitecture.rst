@@ -439,26 +439,28 @@ placed bit, set by a back-end completion with success of an append tag. From the
 of that completion ``mark_ok`` and ``tmo_ok`` are 0 for the tag (a bypass covers the
 cycle itself), so an Abort answers not found and a timeout marks nothing. At the pick
 the join registers the placed bit, the timeout mark masked by it, and an LBA flag
-(placed, not stopped, no error recorded). The final status skips the deletion
-override for a placed tag. The flag leaves as ``cpl_lba`` in the top bit of the
+(placed, no error recorded). The final status skips the Abort and deletion overrides
+for a placed tag, so a placed append keeps its success even when an Abort stopped it
+first. The flag leaves as ``cpl_lba`` in the top bit of the
 completion word, so no compare on the final status feeds it, and ``smb_cq`` then fills
 in the LBA. The LBA is kept there rather than here, because this unit already holds
 99 macros and has the least slack after layout. An admin command keeps firmware's
 dword 0. The holding FIFO of Asynchronous Event Requests stores the word without the
 flag.
 
-The completion reaches the join one cycle after ``s_cpl`` takes it, because ``smb_be``
-registers it. An Abort mark applied in the cycle of the handshake would therefore still
-be accepted. To avoid this, the join holds the tag of a mark that has just stopped an
-append tag for one cycle. When a back-end completion with success for that tag arrives
-in the next cycle, the join clears the tag's stop bit and raises ``mark_undo``. The CID
-lookup answers in that next cycle (state ``AB_CONFIRM``), and ``mark_undo`` clears both
-the found answer and the Abort stop, so ABORT_ANS, the CQE and the abort-tag descriptor
-all see the placement. A mark on a tag that was already stopped is not held, because
-the earlier stop stands. While the stop bit is briefly set, nothing reads it for such a
-tag: the tag cannot be picked before its completion is joined, and its data-done has
-already been sent. The withdrawal compares the incoming completion with one held tag,
-which is no deeper than the placed-bit update beside it.
+The CID lookup cannot tell at its compare whether an append it marks will still be
+placed. The back end may already have completed it with success, and the completion
+reaches the join one cycle after ``s_cpl`` takes it, because ``smb_be`` registers it.
+The back end may also complete it with success before the abort-tag descriptor reaches
+``m_desc``, which takes several more cycles. The lookup therefore marks the append and
+sends its stop as for any command, but holds the answer in state ``AB_HOLD``. The join
+reports the held tag's back-end completion bit and placed bit (``hold_done`` and
+``hold_placed``), indexed by the lookup's stop tag register, so the hold adds no path
+from an input port. The lookup answers in the cycle after ``hold_done`` rises, found
+exactly when the append was not placed. An append whose completion has already arrived
+is answered one cycle after the compare in the same way. A mark that the join refuses,
+for example because the append is placed or its completion is picked, is answered at
+once. A quiesce returns the lookup to ``AB_IDLE`` and the held request gets no answer.
 
 Transfer records are built from the context RAM and leave through a 4-entry output
 FIFO per direction, with the urgent lane ahead of firmware moves and both ahead of
@@ -468,7 +470,8 @@ descriptor has been taken.
 
 The in-flight count of an SQ drops one cycle after ``tag_free_valid``, once the owner
 RAM has been read, and ``tag_avail`` rises one cycle after that. An Abort lookup reads
-the CID table in three cycles and answers one cycle after its compare. The join samples ``sq_deleting`` when it picks a
+the CID table in three cycles and answers one cycle after its compare, or after the
+back-end completion of a marked Zone Append. The join samples ``sq_deleting`` when it picks a
 completion, and the pick decides the final status. When a parity event and another
 event arise in the same cycle, the parity event is kept.
 
@@ -487,7 +490,8 @@ of priority.
      - When
      - ``stop_status``
    * - Abort
-     - With the found answer, for a command whose completion has not been picked
+     - One cycle after the mark, for a command whose completion has not been picked,
+       with the answer except for a Zone Append
      - 0/07h
    * - Timeout
      - One cycle after ``tmo_valid`` from ``smb_err``, two when an Abort stop takes
