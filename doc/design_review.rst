@@ -10,7 +10,7 @@ FIFO and the quiesce's drop of firmware work) added cases L1 to L5. A review of 
 change that drives every output of the large units from their registers, so that no
 path runs from an input straight to an output, added cases P1 to P7. A review of the
 32b and 64b Guard formats with storage tags added cases G1 to G4, and a review of Zone
-Append added cases Z1 to Z6 and Z20 to Z22. Each row gives the
+Append added cases Z1 to Z6 and Z20 to Z23. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers
 it. For L1 to L5 the Fix column gives what the specification requires in that case, as
 the tests found it, and says where a test fails.
@@ -408,3 +408,12 @@ the tests found it, and says where a test fails.
      - low
      - The placed rule of Z4, with a flop per tag that marks a Zone Append.
      - ``zone_placed_stop``, ``ctag_unit`` (``za_placed``)
+   * - Z23
+     - An Abort found before a Zone Append's back-end completion answers found and the
+       CQE carries 0/07h, although the back end, which had not yet received the
+       abort-tag descriptor, placed the data.
+     - medium
+     - The Abort still stops the append at once, but its answer waits for the back-end
+       completion. A success answers not found and the append completes with success
+       and its LBA, and any other status answers found with 0/07h.
+     - ``zone_abort_race``, ``ctag_unit`` (``za_placed``, ``za_abort_wait``)
