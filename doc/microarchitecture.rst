@@ -458,7 +458,7 @@ reports the held tag's back-end completion bit and placed bit (``hold_done`` and
 ``hold_placed``), indexed by the lookup's stop tag register, so the hold adds no path
 from an input port. The lookup answers in the cycle after ``hold_done`` rises, found
 exactly when the append was not placed. An append whose completion has already arrived
-is answered one cycle after the compare in the same way. A mark that the join refuses,
+is answered in the same way, one cycle later than other commands. A mark that the join refuses,
 for example because the append is placed or its completion is picked, is answered at
 once. A quiesce returns the lookup to ``AB_IDLE`` and the held request gets no answer.
 
