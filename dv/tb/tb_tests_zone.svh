@@ -560,6 +560,10 @@ class test_zone_status extends tb_zone_test;
       end
       if (!c.dd_seen) tb_log::error($sformatf("%s: no data-done descriptor", c.name()));
       env.fw.write(16'(`SMB_APB_ABORT_REQ), {c.cid, 16'(c.sqid)});
+      // Release the back end once it has the abort-tag, because the answer waits for the
+      // append's completion
+      env.drv.wait_cycles(tb_urand_range(20, 400));
+      env.be.hold = 0;
       waited = 0;
       forever begin
         env.fw.read(16'(`SMB_APB_ABORT_ANS), value);
@@ -573,8 +577,6 @@ class test_zone_status extends tb_zone_test;
         c.exp_status.delete();
         c.exp_status.push_back(`SMB_ST_ABORT_REQUESTED);
       end
-      env.drv.wait_cycles(tb_urand_range(20, 400));
-      env.be.hold = 0;
       env.drv.wait_done(c);
       if (c.cqe_seen && c.cqe[123:113] != `SMB_ST_ABORT_REQUESTED)
         tb_log::error($sformatf("%s: aborted append completed with %03h, expected 007", c.name(), c.cqe[123:113]));
