@@ -353,7 +353,8 @@ class test_zone_placed_stop extends tb_zone_review_test;
                               events + 1));
   endtask
 
-  // Abort found before the back end completes: 0/07h and the zone unchanged
+  // Abort found before the back end completes, which then has the abort-tag: 0/07h and the
+  // zone unchanged
   task abort_before_placed(int zone, bit after_data);
     bit [63:0] zslba = 64'(zone) * zone_lbas(1);
     tb_cmd c;
@@ -367,11 +368,17 @@ class test_zone_placed_stop extends tb_zone_review_test;
     env.drv.submit(c);
     if (after_data) wait_for(c, 1, 40000, "data-done");
     else wait_bursts_read(c);
-    direct_abort(c, 1, what);
-    env.host.rd_lat_min = 20;
-    env.host.rd_lat_max = 200;
-    env.drv.wait_cycles(200);
-    env.be.hold = 0;
+    // Release the back end after the abort-tag has reached it, because the answer waits
+    // for the completion
+    fork
+      direct_abort(c, 1, what);
+      begin
+        env.host.rd_lat_min = 20;
+        env.host.rd_lat_max = 200;
+        env.drv.wait_cycles(200);
+        env.be.hold = 0;
+      end
+    join
     wait_done(c);
     expect_append(c, `SMB_ST_ABORT_REQUESTED, 0, what);
     if (stops.abort_tag_count(c) != 1)
