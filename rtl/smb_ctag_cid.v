@@ -43,7 +43,13 @@ module smb_ctag_cid (
     // Stop mark, refused once the command has left the join
     output wire                  mark_valid,
     output wire [`SMB_TAG_W-1:0] mark_tag,
-    input  wire                  mark_ok
+    input  wire                  mark_ok,
+    input  wire                  mark_append,
+
+    // Back-end completion of a marked Zone Append
+    output wire [`SMB_TAG_W-1:0] hold_tag,
+    input  wire                  hold_done,
+    input  wire                  hold_placed
 );
 
   localparam TAG_W = `SMB_TAG_W;
@@ -65,6 +71,7 @@ module smb_ctag_cid (
   localparam [2:0] AB_WAIT = 3'd2;
   localparam [2:0] AB_READ = 3'd3;
   localparam [2:0] AB_COMPARE = 3'd4;
+  localparam [2:0] AB_HOLD = 3'd5;
 
   integer i;
 
@@ -342,12 +349,30 @@ module smb_ctag_cid (
           ab_state_reg <= AB_COMPARE;
         end
 
-        // Answer, and stop the command only while its completion has not been picked
-        default: begin
-          abs_valid_reg  <= 1'b1;
-          abs_found_reg  <= ab_found_reg || (hit && mark_ok);
+        // Mark the command only while its completion has not been picked
+        AB_COMPARE: begin
           stop_valid_reg <= mark_valid && mark_ok;
-          ab_state_reg   <= AB_IDLE;
+          if (mark_valid && mark_ok && mark_append) begin
+            ab_state_reg <= AB_HOLD;
+          end else begin
+            abs_valid_reg <= 1'b1;
+            abs_found_reg <= ab_found_reg || (hit && mark_ok);
+            ab_state_reg  <= AB_IDLE;
+          end
+        end
+
+        // Answer for a marked Zone Append once its back-end completion is in. The back end
+        // may have placed it before the abort-tag reached it, and the answer must agree.
+        AB_HOLD: begin
+          if (hold_done) begin
+            abs_valid_reg <= 1'b1;
+            abs_found_reg <= !hold_placed;
+            ab_state_reg  <= AB_IDLE;
+          end
+        end
+
+        default: begin
+          ab_state_reg <= AB_IDLE;
         end
       endcase
     end
@@ -373,5 +398,6 @@ module smb_ctag_cid (
   assign abs_found  = abs_found_reg;
   assign stop_valid = stop_valid_reg;
   assign stop_tag   = stop_tag_reg;
+  assign hold_tag   = stop_tag_reg;
 
 endmodule
