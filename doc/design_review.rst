@@ -371,9 +371,10 @@ the tests found it, and says where a test fails.
        Abort, an SQ deletion or a timeout then turns its status into 0/07h, 0/08h or
        0/06h although the data is placed. The host's retry writes the data twice.
      - medium
-     - A Zone Append is placed once its successful back-end completion reaches the tag
-       unit. From then on an Abort answers not found, a timeout does not mark it, and
-       deletion leaves its status. Only an Abort found before that gives 0/07h.
+     - A Zone Append is placed once ``s_cpl`` takes its successful back-end
+       completion. From then on an Abort answers not found, a timeout does not mark it,
+       and deletion leaves its status. An Abort found before that is answered as Z23
+       gives.
      - ``zone_placed_stop``, ``ctag_unit`` (``za_placed``)
    * - Z5
      - With small zones the range check of SLBA + NLB gives 0/80h on the last zone only,
