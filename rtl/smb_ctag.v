@@ -285,20 +285,24 @@ module smb_ctag (
     end
   end
 
-  // Count room from the FIFO level, because its own ready also carries rst_n. The Write
+  // Count room from the FIFO level, because its own ready also carries rst_n. Three places
+  // and the output register hold four descriptors. The Write
   // kind travels beside the descriptor, so that the host-to-device push follows the kind
   // and not the opcode value.
   wire send_cmd = admit && !adm_admin && !adm_error;
-  wire cmd_out_valid;
+  wire cmd_fifo_valid;
+  wire cmd_fifo_ready;
+  wire [`SMB_DESC_W:0] cmd_fifo_data;
   wire cmd_in_ready;
   wire [2:0] cmd_count;
+  wire cmd_stage_valid;
   wire cmd_out_write;
 
-  assign cmd_room = (cmd_count != 3'd4);
+  assign cmd_room = (cmd_count != 3'd3);
 
   smb_fifo #(
       .WIDTH(`SMB_DESC_W + 1),
-      .DEPTH(4),
+      .DEPTH(3),
       .PTR_W(2)
   ) u_cmd (
       .clk      (clk),
@@ -307,13 +311,28 @@ module smb_ctag (
       .in_valid (send_cmd),
       .in_ready (cmd_in_ready),
       .in_data  ({adm_kind == `SMB_KIND_WRITE, desc}),
-      .out_valid(cmd_out_valid),
-      .out_ready(cmd_ready && !stop_seen_reg),
-      .out_data ({cmd_out_write, cmd_desc}),
+      .out_valid(cmd_fifo_valid),
+      .out_ready(cmd_fifo_ready),
+      .out_data (cmd_fifo_data),
       .count    (cmd_count)
   );
 
-  assign cmd_valid = cmd_out_valid && !stop_seen_reg;
+  // Offer descriptors from a register, so the port sees no FIFO read multiplexer
+  smb_ctag_stage #(
+      .WIDTH(`SMB_DESC_W + 1)
+  ) u_cmd_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (qsc_clear),
+      .in_valid (cmd_fifo_valid),
+      .in_ready (cmd_fifo_ready),
+      .in_data  (cmd_fifo_data),
+      .out_valid(cmd_stage_valid),
+      .out_ready(cmd_ready && !stop_seen_reg),
+      .out_data ({cmd_out_write, cmd_desc})
+  );
+
+  assign cmd_valid = cmd_stage_valid && !stop_seen_reg;
 
   // Send admin entries to the mailbox
   assign mbx_valid = admit && adm_admin;
@@ -435,14 +454,16 @@ module smb_ctag (
   );
 
   // Store the context and build transfer records
-  wire             xfer_h2dq_valid;
-  wire             xfer_h2dq_ready;
-  wire             xfer_d2hq_valid;
-  wire             xfer_d2hq_ready;
-  wire             parity_error;
-  wire [TAG_W-1:0] parity_tag;
-  wire [QID_W-1:0] parity_qid;
-  wire             xfer_busy;
+  wire                 xfer_h2dq_valid;
+  wire                 xfer_h2dq_ready;
+  wire [`SMB_XF_W-1:0] xfer_h2dq_xfer;
+  wire                 xfer_d2hq_valid;
+  wire                 xfer_d2hq_ready;
+  wire [`SMB_XF_W-1:0] xfer_d2hq_xfer;
+  wire                 parity_error;
+  wire [    TAG_W-1:0] parity_tag;
+  wire [    QID_W-1:0] parity_qid;
+  wire                 xfer_busy;
 
   smb_ctag_xfer u_xfer (
       .clk             (clk),
@@ -489,10 +510,10 @@ module smb_ctag (
       .d2h_normal_tag  (d2h_normal_tag),
       .h2dq_valid      (xfer_h2dq_valid),
       .h2dq_ready      (xfer_h2dq_ready),
-      .h2dq_xfer       (h2dq_xfer),
+      .h2dq_xfer       (xfer_h2dq_xfer),
       .d2hq_valid      (xfer_d2hq_valid),
       .d2hq_ready      (xfer_d2hq_ready),
-      .d2hq_xfer       (d2hq_xfer),
+      .d2hq_xfer       (xfer_d2hq_xfer),
       .parity_error    (parity_error),
       .parity_tag      (parity_tag),
       .parity_qid      (parity_qid),
@@ -520,18 +541,23 @@ module smb_ctag (
       .rst_n           (rst_n),
       .clear           (qsc_clear),
       .stop            (stop),
+      .stop_seen       (stop_seen_reg),
       .halted          (halted),
       .stopped         (stopped),
       .xfer_h2dq_valid (xfer_h2dq_valid),
       .xfer_h2dq_ready (xfer_h2dq_ready),
+      .xfer_h2dq_xfer  (xfer_h2dq_xfer),
       .xfer_d2hq_valid (xfer_d2hq_valid),
       .xfer_d2hq_ready (xfer_d2hq_ready),
+      .xfer_d2hq_xfer  (xfer_d2hq_xfer),
       .h2dq_valid      (h2dq_valid),
       .h2dq_ready      (h2dq_ready),
       .h2dq_xfer       (h2dq_xfer),
       .d2hq_valid      (d2hq_valid),
       .d2hq_ready      (d2hq_ready),
       .d2hq_xfer       (d2hq_xfer),
+      .mark_valid      (mark_valid),
+      .mark_tag        (mark_tag),
       .skip_valid      (skip_valid),
       .skip_tag        (skip_tag),
       .abort_stop_valid(abort_stop_valid),

@@ -7,6 +7,7 @@ module smb_ctag_stop (
     input wire rst_n,
     input wire clear,
     input wire stop,
+    input wire stop_seen,
 
     // Stop state of each tag
     input wire [`SMB_NTAG-1:0] halted,
@@ -15,18 +16,22 @@ module smb_ctag_stop (
     // Transfer records from the context store
     input  wire                 xfer_h2dq_valid,
     output wire                 xfer_h2dq_ready,
+    input  wire [`SMB_XF_W-1:0] xfer_h2dq_xfer,
     input  wire                 xfer_d2hq_valid,
     output wire                 xfer_d2hq_ready,
+    input  wire [`SMB_XF_W-1:0] xfer_d2hq_xfer,
+
+    // Transfer records out, from registers
     output wire                 h2dq_valid,
     input  wire                 h2dq_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`SMB_XF_W-1:0] h2dq_xfer,        // tag and move flag only
-    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [`SMB_XF_W-1:0] h2dq_xfer,
     output wire                 d2hq_valid,
     input  wire                 d2hq_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`SMB_XF_W-1:0] d2hq_xfer,        // tag and move flag only
-    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [`SMB_XF_W-1:0] d2hq_xfer,
+
+    // Stop marks that can halt a tag at the coming edge
+    input wire                  mark_valid,
+    input wire [`SMB_TAG_W-1:0] mark_tag,
 
     // Stopped Read taken off the queue
     output wire                  skip_valid,
@@ -48,6 +53,24 @@ module smb_ctag_stop (
   localparam TAG_W = `SMB_TAG_W;
   localparam ST_W = `SMB_STATUS_W;
 
+  // Register the host-to-device records at the port
+  wire h2d_stage_valid;
+  wire h2d_stage_ready;
+
+  smb_ctag_stage #(
+      .WIDTH(`SMB_XF_W)
+  ) u_h2d_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (xfer_h2dq_valid),
+      .in_ready (xfer_h2dq_ready),
+      .in_data  (xfer_h2dq_xfer),
+      .out_valid(h2d_stage_valid),
+      .out_ready(h2d_stage_ready),
+      .out_data (h2dq_xfer)
+  );
+
   // Repeat the stop of a halted Write when its stream takes it
   // A Write still needs its data-done, so it is not skipped like a Read. The next Write
   // is held back until the repeated stop has gone out, so one held entry is enough.
@@ -56,27 +79,64 @@ module smb_ctag_stop (
   reg h2d_restop_pend_reg;
   wire h2d_restop_take = h2dq_valid && h2dq_ready && h2dq_head_halted;
 
-  assign h2dq_valid      = xfer_h2dq_valid && !h2d_restop_pend_reg;
-  assign xfer_h2dq_ready = h2dq_ready && !h2d_restop_pend_reg;
+  assign h2dq_valid      = h2d_stage_valid && !stop_seen && !h2d_restop_pend_reg;
+  assign h2d_stage_ready = h2dq_ready && !stop_seen && !h2d_restop_pend_reg;
 
-  // Take a stopped Read off the device-to-host queue, because it must never enter a context
-  // A record already offered stays offered. When it is taken after a stop, the stop is sent
-  // again so that the context that took it drops it.
+  // Register the device-to-host records at the port
+  // A record is checked against the stop state one cycle before it is offered. One that
+  // a stop mark or timeout may halt at that edge is loaded but not offered, and is
+  // checked again from the register, so a halted Read is never newly offered.
+  reg                  d2h_valid_reg;
+  reg                  d2h_offer_reg;
+  reg  [`SMB_XF_W-1:0] d2h_record_reg;
+  wire                 d2h_take = d2hq_valid && d2hq_ready;
+  wire                 d2h_recheck = d2h_valid_reg && !d2h_offer_reg;
+
+  assign d2hq_valid = d2h_valid_reg && d2h_offer_reg && !stop_seen;
+  assign d2hq_xfer  = d2h_record_reg;
+
+  // Look up the record that is about to enter, or the one held back in the register
+  wire check_valid = (d2h_recheck || xfer_d2hq_valid) && !stop_seen;
+  wire [TAG_W-1:0] check_tag = d2h_recheck ? d2h_record_reg[`SMB_XF_TAG] :
+      xfer_d2hq_xfer[`SMB_XF_TAG];
+  wire check_read = d2h_recheck ? !d2h_record_reg[`SMB_XF_MOVE] : !xfer_d2hq_xfer[`SMB_XF_MOVE];
+  wire check_halted = check_read && halted[check_tag];
+  wire check_marked = check_read && ((mark_valid && (mark_tag == check_tag)) ||
+      (tmo_valid && (tmo_tag == check_tag)));
+
+  // Take a stopped Read off the queue, because it must never enter a context
+  // A record already offered stays offered. When it is taken after a stop, the stop is
+  // sent again so that the context that took it drops it.
+  wire d2h_room = !d2h_valid_reg || d2h_take;
+  wire d2h_load = !d2h_recheck && xfer_d2hq_valid && !stop_seen && !check_halted && d2h_room;
   wire [TAG_W-1:0] d2hq_head_tag = d2hq_xfer[`SMB_XF_TAG];
-  wire d2hq_head_halted = !d2hq_xfer[`SMB_XF_MOVE] && halted[d2hq_head_tag];
-  reg d2hq_offered_reg;
-  assign skip_valid = xfer_d2hq_valid && d2hq_head_halted && !d2hq_offered_reg;
-  wire restop_take = d2hq_valid && d2hq_ready && d2hq_head_halted;
+  wire restop_take = d2h_take && !d2hq_xfer[`SMB_XF_MOVE] && halted[d2hq_head_tag];
 
-  assign d2hq_valid      = xfer_d2hq_valid && !skip_valid;
-  assign xfer_d2hq_ready = d2hq_ready || skip_valid;
-  assign skip_tag        = d2hq_head_tag;
+  assign skip_valid = check_valid && check_halted;
+  assign skip_tag = check_tag;
+  assign xfer_d2hq_ready = !d2h_recheck && (check_halted || d2h_room);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      d2hq_offered_reg <= 1'b0;
-    end else begin
-      d2hq_offered_reg <= d2hq_valid && !d2hq_ready;
+      d2h_valid_reg <= 1'b0;
+      d2h_offer_reg <= 1'b0;
+    end else if (d2h_recheck) begin
+      if (skip_valid) begin
+        d2h_valid_reg <= 1'b0;
+      end else if (!stop_seen && !check_marked) begin
+        d2h_offer_reg <= 1'b1;
+      end
+    end else if (d2h_load) begin
+      d2h_valid_reg <= 1'b1;
+      d2h_offer_reg <= !check_marked;
+    end else if (d2h_take) begin
+      d2h_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d2h_load) begin
+      d2h_record_reg <= xfer_d2hq_xfer;
     end
   end
 

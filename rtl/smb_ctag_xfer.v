@@ -90,6 +90,7 @@ module smb_ctag_xfer (
   localparam C_STS_LO = 343;
   localparam CTX_W = 351;
   localparam MOVE_W = 3 * `SMB_BYTES_W;
+  localparam [3:0] OUT_DEPTH = 4'd3;
 
   // Pack the context word, with only the fields that the records carry
   wire [CTX_W-2:0] wr_body = {
@@ -126,7 +127,9 @@ module smb_ctag_xfer (
     end
   end
 
-  // Count room in each output FIFO, including the record being built
+  // Count room in each output FIFO, including the record being built. The tag unit holds
+  // one more record in its port register, so three places here keep four records at most
+  // ahead of a newer urgent one.
   reg pend_valid_reg;
   reg pend_d2h_reg;
   reg pend_move_reg;
@@ -137,8 +140,8 @@ module smb_ctag_xfer (
   wire [2:0] h2d_count;
   wire [2:0] d2h_count;
 
-  wire h2d_room = ({1'b0, h2d_count} + {3'b000, pend_valid_reg && !pend_d2h_reg}) < 4'd4;
-  wire d2h_room = ({1'b0, d2h_count} + {3'b000, pend_valid_reg && pend_d2h_reg}) < 4'd4;
+  wire h2d_room = ({1'b0, h2d_count} + {3'b000, pend_valid_reg && !pend_d2h_reg}) < OUT_DEPTH;
+  wire d2h_room = ({1'b0, d2h_count} + {3'b000, pend_valid_reg && pend_d2h_reg}) < OUT_DEPTH;
   wire h2d_want = !stop && h2d_room && (h2d_urgent_valid || h2d_move_valid || h2d_normal_valid);
   wire d2h_want = !stop && d2h_room && (d2h_urgent_valid || d2h_move_valid || d2h_normal_valid);
 
@@ -265,6 +268,7 @@ module smb_ctag_xfer (
   end
 
   // Hold records back during a quiesce
+  // The stop unit registers them again at the port, and it skips stopped Reads there.
   wire h2d_out_valid;
   wire h2d_in_ready;
   wire d2h_in_ready;
@@ -276,7 +280,7 @@ module smb_ctag_xfer (
 
   smb_fifo #(
       .WIDTH(`SMB_XF_W),
-      .DEPTH(4),
+      .DEPTH(3),
       .PTR_W(2)
   ) u_h2d_out (
       .clk      (clk),
@@ -293,7 +297,7 @@ module smb_ctag_xfer (
 
   smb_fifo #(
       .WIDTH(`SMB_XF_W),
-      .DEPTH(4),
+      .DEPTH(3),
       .PTR_W(2)
   ) u_d2h_out (
       .clk      (clk),

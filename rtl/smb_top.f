@@ -29,6 +29,7 @@ rtl/smb_ctag_join.v
 rtl/smb_ctag_cid.v
 rtl/smb_ctag_move.v
 rtl/smb_ctag_stop.v
+rtl/smb_ctag_stage.v
 rtl/smb_dptr.v
 rtl/smb_dptr_walk.v
 rtl/smb_dptr_sgl.v

@@ -108,8 +108,8 @@ module smb_ctag_chk (
     input logic tmo_out,
     input logic tmo_pend_reg,
     input logic skip_valid,
+    input logic [`SMB_TAG_W-1:0] skip_tag,
     input logic restop_take,
-    input logic d2hq_offered_reg,
     input logic restop_pend_reg,
     input logic h2d_restop_take,
     input logic h2d_restop_pend_reg,
@@ -290,13 +290,20 @@ module smb_ctag_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled) tmo_take |-> !tmo_pend_reg || tmo_out);
 
   // A stopped Read is never newly offered to a device-to-host context
+  logic d2hq_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) d2hq_offered <= 1'b0;
+    else d2hq_offered <= d2hq_valid && !d2hq_ready;
+  end
+
   a_halted_read_kept :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      d2hq_valid && !d2hq_offered_reg |-> d2hq_xfer[`SMB_XF_MOVE] ||
+      d2hq_valid && !d2hq_offered |-> d2hq_xfer[`SMB_XF_MOVE] ||
       !halted[d2hq_xfer[`SMB_XF_TAG]]);
   a_skip_live :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      skip_valid |-> issued_reg[d2hq_xfer[`SMB_XF_TAG]] && !completed_reg[d2hq_xfer[`SMB_XF_TAG]]);
+      skip_valid |-> issued_reg[skip_tag] && !completed_reg[skip_tag]);
 
   // Records carry the whole length and the metadata flag of their command
   a_h2dq_total :
@@ -472,7 +479,6 @@ bind smb_ctag smb_ctag_chk u_chk (
     .tmo_out            (u_stop.tmo_out),
     .tmo_pend_reg       (u_stop.tmo_pend_reg),
     .restop_take        (u_stop.restop_take),
-    .d2hq_offered_reg   (u_stop.d2hq_offered_reg),
     .restop_pend_reg    (u_stop.restop_pend_reg),
     .h2d_restop_take    (u_stop.h2d_restop_take),
     .h2d_restop_pend_reg(u_stop.h2d_restop_pend_reg),
