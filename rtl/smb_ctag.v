@@ -353,6 +353,9 @@ module smb_ctag (
   wire             rdq_valid;
   wire [TAG_W-1:0] rdq_tag;
   wire             rdq_urgent;
+  reg              rdq_valid_reg;
+  reg  [TAG_W-1:0] rdq_tag_reg;
+  reg              rdq_urgent_reg;
   wire             h2d_urgent_valid;
   wire             h2d_urgent_ready;
   wire [TAG_W-1:0] h2d_urgent_tag;
@@ -394,8 +397,8 @@ module smb_ctag (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (qsc_clear),
-      .push_valid(rdq_valid && rdq_urgent),
-      .push_tag  (rdq_tag),
+      .push_valid(rdq_valid_reg && rdq_urgent_reg),
+      .push_tag  (rdq_tag_reg),
       .out_valid (d2h_urgent_valid),
       .out_ready (d2h_urgent_ready),
       .out_tag   (d2h_urgent_tag),
@@ -406,13 +409,31 @@ module smb_ctag (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (qsc_clear),
-      .push_valid(rdq_valid && !rdq_urgent),
-      .push_tag  (rdq_tag),
+      .push_valid(rdq_valid_reg && !rdq_urgent_reg),
+      .push_tag  (rdq_tag_reg),
       .out_valid (d2h_normal_valid),
       .out_ready (d2h_normal_ready),
       .out_tag   (d2h_normal_tag),
       .count     (d2h_normal_count)
   );
+
+  // Register Reads passed on by the join before they enter their lane
+  // The join decides from bec_tag, so the lane's RAM and count stay off that port path.
+  // A stop mark in the cycle between is caught when the record reaches the port.
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      rdq_valid_reg <= 1'b0;
+    end else begin
+      rdq_valid_reg <= rdq_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdq_valid) begin
+      rdq_tag_reg    <= rdq_tag;
+      rdq_urgent_reg <= rdq_urgent;
+    end
+  end
 
   // Queue firmware moves and forward their move-done
   wire              h2d_move_valid;
@@ -570,6 +591,31 @@ module smb_ctag (
       .stop_status     (stop_status)
   );
 
+  // Register Read data-done events before the join decodes their tag
+  // A Read's data-done comes after its back-end completion and is its last event, so one
+  // cycle of delay only moves its completion. Write data-done is not delayed, because its
+  // order against the back-end completion picks the status. Move-done goes straight to the
+  // move unit's own FIFO.
+  reg              d2h_done_valid_reg;
+  reg  [TAG_W-1:0] d2h_done_tag_reg;
+  reg  [ ST_W-1:0] d2h_done_status_reg;
+  wire             d2h_done_cmd = d2h_done_valid && !d2h_done_move;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      d2h_done_valid_reg <= 1'b0;
+    end else begin
+      d2h_done_valid_reg <= d2h_done_cmd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d2h_done_cmd) begin
+      d2h_done_tag_reg    <= d2h_done_tag;
+      d2h_done_status_reg <= d2h_done_status;
+    end
+  end
+
   // Join completion events
   wire join_busy;
 
@@ -610,9 +656,9 @@ module smb_ctag (
       .h2d_valid    (h2d_done_valid && !h2d_done_move),
       .h2d_tag      (h2d_done_tag),
       .h2d_status   (h2d_done_status),
-      .d2h_valid    (d2h_done_valid && !d2h_done_move),
-      .d2h_tag      (d2h_done_tag),
-      .d2h_status   (d2h_done_status),
+      .d2h_valid    (d2h_done_valid_reg),
+      .d2h_tag      (d2h_done_tag_reg),
+      .d2h_status   (d2h_done_status_reg),
       .fwc_valid    (fwc_valid && fwc_ready),
       .fwc_tag      (fwc_tag),
       .fwc_status   (fwc_status),
@@ -710,6 +756,6 @@ module smb_ctag (
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !admit_busy && !xfer_busy && !join_busy;
+  assign idle = !admit_busy && !xfer_busy && !join_busy && !d2h_done_valid_reg && !rdq_valid_reg;
 
 endmodule
