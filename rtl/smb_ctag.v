@@ -165,6 +165,18 @@ module smb_ctag (
     end
   end
 
+  // Keep a second copy of run for the join's reset, so that the large reset tree stays
+  // off the readies and valids gated by run_reg
+  reg join_rst_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_rst_n_reg <= 1'b0;
+    end else begin
+      join_rst_n_reg <= 1'b1;
+    end
+  end
+
   // Decode and check entries
   wire                    tag_ready;
   wire                    cmd_room;
@@ -617,13 +629,20 @@ module smb_ctag (
   end
 
   // Join completion events
+  // The join is reset from a register, so rst_n reaches none of its flops. Its valids are
+  // held low while run is low, because its reset comes a cycle late.
   wire join_busy;
+  wire join_cpl_valid;
+  wire join_aer_rsv_valid;
 
-  assign fwc_ready = run_reg;
+  assign cpl_valid     = join_cpl_valid && run_reg;
+  assign aer_rsv_valid = join_aer_rsv_valid && run_reg;
+
+  assign fwc_ready     = run_reg;
 
   smb_ctag_join u_join (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (join_rst_n_reg),
       .clear        (qsc_clear),
       .stop_seen    (stop_seen_reg),
       .sq_deleting  (sq_deleting),
@@ -666,8 +685,8 @@ module smb_ctag (
       .rdq_valid    (rdq_valid),
       .rdq_tag      (rdq_tag),
       .rdq_urgent   (rdq_urgent),
-      .cpl_valid    (cpl_valid),
-      .cpl_ready    (cpl_ready),
+      .cpl_valid    (join_cpl_valid),
+      .cpl_ready    (cpl_ready && run_reg),
       .cpl_tag      (cpl_tag),
       .cpl_sqid     (cpl_sqid),
       .cpl_cqid     (cpl_cqid),
@@ -675,7 +694,7 @@ module smb_ctag (
       .cpl_status   (cpl_status),
       .cpl_dw0      (cpl_dw0),
       .cpl_lba      (cpl_lba),
-      .aer_rsv_valid(aer_rsv_valid),
+      .aer_rsv_valid(join_aer_rsv_valid),
       .aer_rsv_grant(aer_rsv_grant),
       .busy         (join_busy)
   );
