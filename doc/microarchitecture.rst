@@ -327,8 +327,11 @@ descriptor FIFO, the four transfer lanes and the event report.
    * - ``smb_ctag_cid``
      - CID table and the Abort lookup
    * - ``smb_ctag_stop``
-     - Stop merge, repeated stops and the removal of stopped Reads from the
-       device-to-host queue
+     - Stop merge, repeated stops, the removal of stopped Reads from the
+       device-to-host queue and the output registers of both transfer queues
+   * - ``smb_ctag_stage``
+     - Output register of one valid/ready stream, used for the command descriptors
+       and the host-to-device records
 
 ``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
 combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
@@ -350,6 +353,47 @@ that direction's move FIFO (bit 1 for host to slot), and ``smb_regs`` takes a mo
 the bit that its registered ``fwm_dir`` selects. A move therefore never waits for room
 in the other direction's FIFO, which can fill with host-to-slot moves while a Write
 waits for credit.
+
+The join is reset from a registered copy of ``rst_n``, so the reset port drives no
+flop inside it and it leaves reset one cycle after the rest of the unit. Its
+``cpl_valid`` and ``aer_rsv_valid`` are gated by the run register, and so is the
+``cpl_ready`` it sees, so nothing leaves the join before its reset has taken effect.
+
+The command descriptor and transfer record outputs are driven from registers, so no
+FIFO read multiplexer or stop lookup lies on a path to those ports. The stages below
+serve this and keep the lane counts and the join's tag decode off two input paths.
+Each costs one cycle.
+
+.. list-table:: Registered stages on the port paths of ``smb_ctag``
+   :header-rows: 1
+
+   * - Stage
+     - Added latency
+     - Note
+   * - Command descriptor output register
+     - 1 cycle from admission to ``cmd_valid``
+     - The FIFO holds three descriptors, so four are held in all
+   * - Host-to-device record output register
+     - 1 cycle from the context read to ``h2dq_valid``
+     - The output FIFO holds three records
+   * - Device-to-host record output register
+     - 1 cycle from the context read to ``d2hq_valid``
+     - The stop check is made one cycle before the record is offered
+   * - Read push register
+     - 1 cycle from a Read's back-end completion to its device-to-host lane
+     - Takes the lane's RAM and count off the ``bec_tag`` path
+   * - ``d2h_done`` register
+     - 1 cycle from a Read's data-done to the join
+     - Move-done is not delayed
+
+``h2d_done`` reaches the join unregistered. Its order against the back-end
+completion of the same Write selects the completion status, with the back end first
+in a tie, and a delay of one input only would change that order. A Read's data-done
+needs no such care, because it always follows the Read's back-end completion and no
+later event of the tag depends on it other than the completion pick. A stop mark or
+timeout that arrives in the extra cycle is applied before the pick, so the Abort
+answer and the CQE still agree. ``qsc_clear`` empties both registers, and the unit
+reads busy while either holds an event.
 
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1
@@ -447,10 +491,10 @@ in the LBA. The LBA is kept there rather than here, because this unit already ho
 dword 0. The holding FIFO of Asynchronous Event Requests stores the word without the
 flag.
 
-Transfer records are built from the context RAM and leave through a 4-entry output
-FIFO per direction, with the urgent lane ahead of firmware moves and both ahead of
-the normal lane. Up to four records already built can therefore leave ahead of a
-newer urgent one. A Write enters the host-to-device queue only once its command
+Transfer records are built from the context RAM and leave through a 3-entry output
+FIFO and an output register per direction, with the urgent lane ahead of firmware
+moves and both ahead of the normal lane. Up to four records already built can
+therefore leave ahead of a newer urgent one. A Write enters the host-to-device queue only once its command
 descriptor has been taken.
 
 The in-flight count of an SQ drops one cycle after ``tag_free_valid``, once the owner
@@ -494,8 +538,14 @@ completion and never joins the device-to-host queue. A stopped Read already in t
 queue is dropped when it reaches the head of the output FIFO, and the drop counts as
 its device-to-host done. The valid of a record on offer is held, so a Read that was on
 offer when its stop came is still handed over, and the repeat stop then tells the
-context that took it. The stop marks are 1,024-bit registers, and the head lookup is
-a 1,024-to-1 multiplexer on the registered FIFO output.
+context that took it. The stop marks are 1,024-bit registers.
+
+The lookup is made as the record moves from the FIFO into the output register, one
+cycle before it is offered. A mark that lands at that edge would not be seen, so a
+record whose tag matches ``mark_tag`` or ``tmo_tag`` in that cycle is loaded but not
+offered. It is looked up again from the register in the next cycle, and dropped or
+offered then. Only one record is looked up per cycle, so at most one drop is made per
+cycle. The lookup is a 1,024-to-1 multiplexer that feeds only registers.
 
 Asynchronous Event Requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
