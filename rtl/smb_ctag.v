@@ -165,16 +165,13 @@ module smb_ctag (
     end
   end
 
-  // Keep a second copy of run for the join's reset, so that the large reset tree stays
-  // off the readies and valids gated by run_reg
+  // Register the join's reset apart from run_reg, so that its large tree stays off the
+  // readies and valids gated by run_reg. The clear is folded in only so that synthesis
+  // does not merge the two flops. It repeats a reset the clear has already made.
   reg join_rst_n_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      join_rst_n_reg <= 1'b0;
-    end else begin
-      join_rst_n_reg <= 1'b1;
-    end
+    join_rst_n_reg <= rst_n && !qsc_clear;
   end
 
   // Decode and check entries
