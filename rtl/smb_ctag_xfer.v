@@ -133,7 +133,6 @@ module smb_ctag_xfer (
   reg pend_valid_reg;
   reg pend_d2h_reg;
   reg pend_move_reg;
-  reg pend_written_reg;
   reg [`SMB_TAG_W-1:0] pend_tag_reg;
   reg [MOVE_W-1:0] pend_move_info_reg;
   reg turn_d2h_reg;
@@ -220,7 +219,6 @@ module smb_ctag_xfer (
       pend_move_reg      <= issue_move;
       pend_tag_reg       <= issue_tag;
       pend_move_info_reg <= issue_move_info;
-      pend_written_reg   <= written_reg[issue_tag];
     end
   end
 
@@ -313,7 +311,9 @@ module smb_ctag_xfer (
   );
 
   // Check parity of entries written since reset
-  assign parity_error = pend_valid_reg && pend_written_reg && (^rd_word);
+  // Look the written mark up from the registered tag, because the issue pick depends on
+  // qsc_stop. A tag in flight is never written, so the mark is the same as at the issue.
+  assign parity_error = pend_valid_reg && written_reg[pend_tag_reg] && (^rd_word);
   assign parity_tag   = pend_tag_reg;
   assign parity_qid   = rd_word[C_SQID_LO+:`SMB_QID_W];
   assign busy         = pend_valid_reg;
