@@ -354,8 +354,10 @@ the bit that its registered ``fwm_dir`` selects. A move therefore never waits fo
 in the other direction's FIFO, which can fill with host-to-slot moves while a Write
 waits for credit.
 
-The join is reset from a registered copy of ``rst_n``, so the reset port drives no
-flop inside it and it leaves reset one cycle after the rest of the unit. Its
+The join is reset from a register that holds ``rst_n`` and the inverted
+``qsc_clear``, so the reset port drives no flop inside it and it leaves reset one
+cycle after the rest of the unit. The clear only repeats what the join's own clear has
+done, and it keeps synthesis from merging this flop with the run register. Its
 ``cpl_valid`` and ``aer_rsv_valid`` are gated by the run register, and so is the
 ``cpl_ready`` it sees, so nothing leaves the join before its reset has taken effect.
 
