@@ -165,6 +165,15 @@ module smb_ctag (
     end
   end
 
+  // Register the join's reset apart from run_reg, so that its large tree stays off the
+  // readies and valids gated by run_reg. The clear is folded in only so that synthesis
+  // does not merge the two flops. It repeats a reset the clear has already made.
+  reg join_rst_n_reg;
+
+  always @(posedge clk) begin
+    join_rst_n_reg <= rst_n && !qsc_clear;
+  end
+
   // Decode and check entries
   wire                    tag_ready;
   wire                    cmd_room;
@@ -285,20 +294,24 @@ module smb_ctag (
     end
   end
 
-  // Count room from the FIFO level, because its own ready also carries rst_n. The Write
+  // Count room from the FIFO level, because its own ready also carries rst_n. Three places
+  // and the output register hold four descriptors. The Write
   // kind travels beside the descriptor, so that the host-to-device push follows the kind
   // and not the opcode value.
   wire send_cmd = admit && !adm_admin && !adm_error;
-  wire cmd_out_valid;
+  wire cmd_fifo_valid;
+  wire cmd_fifo_ready;
+  wire [`SMB_DESC_W:0] cmd_fifo_data;
   wire cmd_in_ready;
   wire [2:0] cmd_count;
+  wire cmd_stage_valid;
   wire cmd_out_write;
 
-  assign cmd_room = (cmd_count != 3'd4);
+  assign cmd_room = (cmd_count != 3'd3);
 
   smb_fifo #(
       .WIDTH(`SMB_DESC_W + 1),
-      .DEPTH(4),
+      .DEPTH(3),
       .PTR_W(2)
   ) u_cmd (
       .clk      (clk),
@@ -307,13 +320,28 @@ module smb_ctag (
       .in_valid (send_cmd),
       .in_ready (cmd_in_ready),
       .in_data  ({adm_kind == `SMB_KIND_WRITE, desc}),
-      .out_valid(cmd_out_valid),
-      .out_ready(cmd_ready && !stop_seen_reg),
-      .out_data ({cmd_out_write, cmd_desc}),
+      .out_valid(cmd_fifo_valid),
+      .out_ready(cmd_fifo_ready),
+      .out_data (cmd_fifo_data),
       .count    (cmd_count)
   );
 
-  assign cmd_valid = cmd_out_valid && !stop_seen_reg;
+  // Offer descriptors from a register, so the port sees no FIFO read multiplexer
+  smb_ctag_stage #(
+      .WIDTH(`SMB_DESC_W + 1)
+  ) u_cmd_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (qsc_clear),
+      .in_valid (cmd_fifo_valid),
+      .in_ready (cmd_fifo_ready),
+      .in_data  (cmd_fifo_data),
+      .out_valid(cmd_stage_valid),
+      .out_ready(cmd_ready && !stop_seen_reg),
+      .out_data ({cmd_out_write, cmd_desc})
+  );
+
+  assign cmd_valid = cmd_stage_valid && !stop_seen_reg;
 
   // Send admin entries to the mailbox
   assign mbx_valid = admit && adm_admin;
@@ -334,6 +362,9 @@ module smb_ctag (
   wire             rdq_valid;
   wire [TAG_W-1:0] rdq_tag;
   wire             rdq_urgent;
+  reg              rdq_valid_reg;
+  reg  [TAG_W-1:0] rdq_tag_reg;
+  reg              rdq_urgent_reg;
   wire             h2d_urgent_valid;
   wire             h2d_urgent_ready;
   wire [TAG_W-1:0] h2d_urgent_tag;
@@ -375,8 +406,8 @@ module smb_ctag (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (qsc_clear),
-      .push_valid(rdq_valid && rdq_urgent),
-      .push_tag  (rdq_tag),
+      .push_valid(rdq_valid_reg && rdq_urgent_reg),
+      .push_tag  (rdq_tag_reg),
       .out_valid (d2h_urgent_valid),
       .out_ready (d2h_urgent_ready),
       .out_tag   (d2h_urgent_tag),
@@ -387,13 +418,31 @@ module smb_ctag (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (qsc_clear),
-      .push_valid(rdq_valid && !rdq_urgent),
-      .push_tag  (rdq_tag),
+      .push_valid(rdq_valid_reg && !rdq_urgent_reg),
+      .push_tag  (rdq_tag_reg),
       .out_valid (d2h_normal_valid),
       .out_ready (d2h_normal_ready),
       .out_tag   (d2h_normal_tag),
       .count     (d2h_normal_count)
   );
+
+  // Register Reads passed on by the join before they enter their lane
+  // The join decides from bec_tag, so the lane's RAM and count stay off that port path.
+  // A stop mark in the cycle between is caught when the record reaches the port.
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      rdq_valid_reg <= 1'b0;
+    end else begin
+      rdq_valid_reg <= rdq_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdq_valid) begin
+      rdq_tag_reg    <= rdq_tag;
+      rdq_urgent_reg <= rdq_urgent;
+    end
+  end
 
   // Queue firmware moves and forward their move-done
   wire              h2d_move_valid;
@@ -435,14 +484,16 @@ module smb_ctag (
   );
 
   // Store the context and build transfer records
-  wire             xfer_h2dq_valid;
-  wire             xfer_h2dq_ready;
-  wire             xfer_d2hq_valid;
-  wire             xfer_d2hq_ready;
-  wire             parity_error;
-  wire [TAG_W-1:0] parity_tag;
-  wire [QID_W-1:0] parity_qid;
-  wire             xfer_busy;
+  wire                 xfer_h2dq_valid;
+  wire                 xfer_h2dq_ready;
+  wire [`SMB_XF_W-1:0] xfer_h2dq_xfer;
+  wire                 xfer_d2hq_valid;
+  wire                 xfer_d2hq_ready;
+  wire [`SMB_XF_W-1:0] xfer_d2hq_xfer;
+  wire                 parity_error;
+  wire [    TAG_W-1:0] parity_tag;
+  wire [    QID_W-1:0] parity_qid;
+  wire                 xfer_busy;
 
   smb_ctag_xfer u_xfer (
       .clk             (clk),
@@ -489,10 +540,10 @@ module smb_ctag (
       .d2h_normal_tag  (d2h_normal_tag),
       .h2dq_valid      (xfer_h2dq_valid),
       .h2dq_ready      (xfer_h2dq_ready),
-      .h2dq_xfer       (h2dq_xfer),
+      .h2dq_xfer       (xfer_h2dq_xfer),
       .d2hq_valid      (xfer_d2hq_valid),
       .d2hq_ready      (xfer_d2hq_ready),
-      .d2hq_xfer       (d2hq_xfer),
+      .d2hq_xfer       (xfer_d2hq_xfer),
       .parity_error    (parity_error),
       .parity_tag      (parity_tag),
       .parity_qid      (parity_qid),
@@ -524,18 +575,23 @@ module smb_ctag (
       .rst_n           (rst_n),
       .clear           (qsc_clear),
       .stop            (stop),
+      .stop_seen       (stop_seen_reg),
       .halted          (halted),
       .stopped         (stopped),
       .xfer_h2dq_valid (xfer_h2dq_valid),
       .xfer_h2dq_ready (xfer_h2dq_ready),
+      .xfer_h2dq_xfer  (xfer_h2dq_xfer),
       .xfer_d2hq_valid (xfer_d2hq_valid),
       .xfer_d2hq_ready (xfer_d2hq_ready),
+      .xfer_d2hq_xfer  (xfer_d2hq_xfer),
       .h2dq_valid      (h2dq_valid),
       .h2dq_ready      (h2dq_ready),
       .h2dq_xfer       (h2dq_xfer),
       .d2hq_valid      (d2hq_valid),
       .d2hq_ready      (d2hq_ready),
       .d2hq_xfer       (d2hq_xfer),
+      .mark_valid      (mark_valid),
+      .mark_tag        (mark_tag),
       .skip_valid      (skip_valid),
       .skip_tag        (skip_tag),
       .abort_stop_valid(abort_stop_valid),
@@ -548,14 +604,46 @@ module smb_ctag (
       .stop_status     (stop_status)
   );
 
-  // Join completion events
-  wire join_busy;
+  // Register Read data-done events before the join decodes their tag
+  // A Read's data-done comes after its back-end completion and is its last event, so one
+  // cycle of delay only moves its completion. Write data-done is not delayed, because its
+  // order against the back-end completion picks the status. Move-done goes straight to the
+  // move unit's own FIFO.
+  reg              d2h_done_valid_reg;
+  reg  [TAG_W-1:0] d2h_done_tag_reg;
+  reg  [ ST_W-1:0] d2h_done_status_reg;
+  wire             d2h_done_cmd = d2h_done_valid && !d2h_done_move;
 
-  assign fwc_ready = run_reg;
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      d2h_done_valid_reg <= 1'b0;
+    end else begin
+      d2h_done_valid_reg <= d2h_done_cmd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d2h_done_cmd) begin
+      d2h_done_tag_reg    <= d2h_done_tag;
+      d2h_done_status_reg <= d2h_done_status;
+    end
+  end
+
+  // Join completion events
+  // The join is reset from a register, so rst_n reaches none of its flops. Its valids are
+  // held low while run is low, because its reset comes a cycle late.
+  wire join_busy;
+  wire join_cpl_valid;
+  wire join_aer_rsv_valid;
+
+  assign cpl_valid     = join_cpl_valid && run_reg;
+  assign aer_rsv_valid = join_aer_rsv_valid && run_reg;
+
+  assign fwc_ready     = run_reg;
 
   smb_ctag_join u_join (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (join_rst_n_reg),
       .clear        (qsc_clear),
       .stop_seen    (stop_seen_reg),
       .sq_deleting  (sq_deleting),
@@ -592,9 +680,9 @@ module smb_ctag (
       .h2d_valid    (h2d_done_valid && !h2d_done_move),
       .h2d_tag      (h2d_done_tag),
       .h2d_status   (h2d_done_status),
-      .d2h_valid    (d2h_done_valid && !d2h_done_move),
-      .d2h_tag      (d2h_done_tag),
-      .d2h_status   (d2h_done_status),
+      .d2h_valid    (d2h_done_valid_reg),
+      .d2h_tag      (d2h_done_tag_reg),
+      .d2h_status   (d2h_done_status_reg),
       .fwc_valid    (fwc_valid && fwc_ready),
       .fwc_tag      (fwc_tag),
       .fwc_status   (fwc_status),
@@ -602,8 +690,8 @@ module smb_ctag (
       .rdq_valid    (rdq_valid),
       .rdq_tag      (rdq_tag),
       .rdq_urgent   (rdq_urgent),
-      .cpl_valid    (cpl_valid),
-      .cpl_ready    (cpl_ready),
+      .cpl_valid    (join_cpl_valid),
+      .cpl_ready    (cpl_ready && run_reg),
       .cpl_tag      (cpl_tag),
       .cpl_sqid     (cpl_sqid),
       .cpl_cqid     (cpl_cqid),
@@ -611,7 +699,7 @@ module smb_ctag (
       .cpl_status   (cpl_status),
       .cpl_dw0      (cpl_dw0),
       .cpl_lba      (cpl_lba),
-      .aer_rsv_valid(aer_rsv_valid),
+      .aer_rsv_valid(join_aer_rsv_valid),
       .aer_rsv_grant(aer_rsv_grant),
       .busy         (join_busy)
   );
@@ -696,6 +784,6 @@ module smb_ctag (
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !admit_busy && !xfer_busy && !join_busy;
+  assign idle = !admit_busy && !xfer_busy && !join_busy && !d2h_done_valid_reg && !rdq_valid_reg;
 
 endmodule
