@@ -395,7 +395,11 @@ needs no such care, because it always follows the Read's back-end completion and
 later event of the tag depends on it other than the completion pick. A stop mark or
 timeout that arrives in the extra cycle is applied before the pick, so the Abort
 answer and the CQE still agree. ``qsc_clear`` empties both registers, and the unit
-reads busy while either holds an event.
+reads busy while either holds an event. Reset empties them at its first edge, even
+when a Read's back-end completion or data-done still arrives in the first cycle of the
+reset from a unit that the same edge resets. ``idle`` is therefore high from the second
+cycle of a reset, unless the join picked a completion in the first cycle, because the
+join leaves reset one cycle late.
 
 .. list-table:: Memories of ``smb_ctag``
    :header-rows: 1

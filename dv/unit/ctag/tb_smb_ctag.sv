@@ -427,6 +427,9 @@ module tb_smb_ctag;
   bit     abr_taken = 1'b0;
   bit     reset_prev = 1'b1;
   bit     first_access = 1'b0;
+  bit     reset_events = 1'b0;
+  int     reset_bec_tag = 0;
+  int     reset_d2h_tag = 0;
   ev_t    pop_q[$];
   int     aer_due = 0;
   int     aer_grants = 0;
@@ -1655,6 +1658,19 @@ module tb_smb_ctag;
     abr_valid        <= 1'b0;
     drop_pulses();
     abort_req = 1'b0;
+
+    // Send the events asked for in the first reset cycle
+    if (reset_events) begin
+      bec_valid       <= 1'b1;
+      bec_tag         <= 10'(reset_bec_tag);
+      bec_status      <= 11'd0;
+      bec_lba         <= 64'd0;
+      d2h_done_valid  <= 1'b1;
+      d2h_done_tag    <= 10'(reset_d2h_tag);
+      d2h_done_status <= 11'd0;
+      d2h_done_move   <= 1'b0;
+      reset_events = 1'b0;
+    end
   endtask
 
   // Drive the inputs of the next cycle, after the monitor has sampled this edge
@@ -2112,6 +2128,87 @@ module tb_smb_ctag;
     gen_on = 1'b0;
     drain(30000);
     finish_case("reset_mid_traffic", e0);
+  endtask
+
+  // A back-end completion and a data-done in the first cycle of a reset
+  // The units that send them are reset by the same edge, so both can still be valid in
+  // that cycle. The reset drops them, so the unit reads idle from the second cycle of the
+  // reset and offers nothing afterwards.
+  task automatic test_reset_events();
+    int e0 = errors;
+    int reads[$];
+    int rounds = 0;
+    int waited = 0;
+    int first_tag;
+    int second_tag;
+    bit held = 1'b0;
+    $display("[%0d] test: events in the first cycle of a reset", cycle);
+
+    // Hold the back end until two Reads wait for it
+    quiet_traffic();
+    be_hold = 1'b1;
+    gen_force_kind = GEN_VALID;
+    while (reads.size() < 2 && rounds < 8) begin
+      run_traffic_no_drain(8);
+      while (exp_desc_q.size() > 0 || send_q.size() > 0) @(tick);
+      reads.delete();
+      foreach (tag_cid[t]) if (cmds[tag_cid[t]].kind == KIND_READ) reads.push_back(t);
+      rounds++;
+    end
+    gen_force_kind = -1;
+    if (reads.size() < 2) fail("fewer than two Reads were admitted");
+    first_tag  = (reads.size() > 0) ? reads[0] : 0;
+    second_tag = (reads.size() > 1) ? reads[1] : 0;
+
+    // Complete the first Read and hold its data-done
+    foreach (evq[EV_BEC][k]) begin
+      if (evq[EV_BEC][k].tag == first_tag) begin
+        evq[EV_BEC][k].due    = cycle;
+        evq[EV_BEC][k].status = 11'd0;
+      end
+    end
+    while (!held && waited < 2000) begin
+      @(tick);
+      waited++;
+      foreach (evq[EV_D2H][k]) begin
+        if (evq[EV_D2H][k].tag == first_tag && !evq[EV_D2H][k].move) begin
+          evq[EV_D2H][k].due = -1;
+          held = 1'b1;
+        end
+      end
+    end
+    if (!held) fail($sformatf("no device-to-host record for tag %0d", first_tag));
+    repeat (40) @(tick);
+
+    // Send both events in the first reset cycle
+    reset_bec_tag = second_tag;
+    reset_d2h_tag = first_tag;
+    reset_events  = 1'b1;
+    reset_hold    = 1'b1;
+    @(tick);
+    model_reset();
+    sent_moves.delete();
+    sqe_taken    = 1'b0;
+    fwm_taken    = 1'b0;
+    abr_taken    = 1'b0;
+    first_access = 1'b0;
+    be_hold      = 1'b0;
+    @(tick);
+    reset_hold = 1'b0;
+
+    // Check idle from the second reset cycle and silence after the reset
+    @(tick);
+    if (!edge_idle) fail("idle low in the second cycle of a reset");
+    repeat (40) begin
+      @(tick);
+      if (!edge_idle) fail("idle low after a reset with nothing admitted");
+      if (edge_outputs) fail("an output is valid after a reset with nothing admitted");
+    end
+
+    // Check that traffic runs again
+    normal_traffic();
+    run_traffic(100, 30000);
+    finish_case("reset_events", e0);
   endtask
 
   task automatic test_quiesce();
@@ -3215,6 +3312,7 @@ module tb_smb_ctag;
     test_random(3000);
     tmo_pct = 0;
     aer_pct = 0;
+    test_reset_events();
     $display("stops: %0d timeouts, %0d stopped Reads kept off a context, %0d repeated",
              tmo_stops, tmo_skips, restops);
     $display("event requests: %0d CQ entries returned, %0d granted, %0d completed", aer_returns,
