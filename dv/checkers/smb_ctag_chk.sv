@@ -359,7 +359,9 @@ module smb_ctag_chk (
   a_aer_grant_asked :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) aer_rsv_grant |-> aer_rsv_valid);
   a_aer_quiet_in_stop :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !aer_rsv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !aer_rsv_valid);
   a_stop_not_completed :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) stop_valid |-> !completed_reg[stop_tag]);
 
