@@ -878,7 +878,8 @@ the stream, and reads the pages from the last commit boundary again, with their
 metadata. A failure on a page that is already on its second attempt fails the command
 with Data Transfer Error, or with the end-to-end status of a failed check. No byte of
 a failed page reaches buffer DRAM or counts against credit, and no tuple of it
-reaches the metadata slot.
+reaches the metadata slot, except a protected sector that commits on its own as
+described below.
 
 On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
 data and on the same ID, the host metadata entries of the sectors whose last byte
@@ -891,8 +892,14 @@ sectors. The bytes of a sector that lie in earlier pages are held in staging unt
 page that holds the sector's last byte has passed, so no byte of a sector reaches
 buffer DRAM or counts against credit before the sector has passed its checks. When
 that page fails, the stream reads again from the page that holds the first byte of
-the sector, and the sector is checked over the data of the new reads only. You can
-therefore rely on the following:
+the sector, and the sector is checked over the data of the new reads only.
+
+A stream stages at most 4 KiB. When the page that holds a sector's last byte ends more
+than 4 KiB past the sector's first byte, the sector is committed on its own once its
+last byte has arrived and it has passed its checks, and the rest of that page commits
+when the page passes. If that page then fails, the sector stays in buffer DRAM and the
+stream reads again from the sector's end. With 4 KiB sectors this happens to every
+sector that a host page cuts. You can therefore rely on the following:
 
 * A sector whose check fails on both attempts has no byte of its data or its entry in
   buffer DRAM, and the blocks of the Write's data-done descriptor count none of it.
@@ -1547,14 +1554,13 @@ as the table under I/O commands shows, and you must not use the others.
 * Zone Management Send and Zone Management Receive, so zone reports, zone resets and
   other zone state changes are not available to the host through the block.
 
-The block also departs from this specification in one place. A protected sector that
-a host page boundary cuts is not held in staging as a whole. The whole lines of it in
-the earlier page reach buffer DRAM and count against credit when that page commits,
-and a failure of the later page refetches only the later page. A sector that fails
-its check therefore leaves its earlier lines in DRAM and in the data-done's block
-count, and a bad byte in the earlier page fails the Write with its check status even
-when the second read of the host data would be good. The Write's status always
-reports the failure.
+The block also departs from this specification in one place. A stream keeps four
+page requests for a refetch, so a protected sector spread over more than four page
+requests (SGL Data Blocks shorter than a sector) is not held as a whole. Such a
+sector commits at the end of every fourth of its page requests, so its whole lines up
+to there reach buffer DRAM and count against credit before the sector is checked, and
+a failure refetches only from there. The Write's status always reports a failed
+check.
 
 Protocol models
 ---------------
