@@ -30,6 +30,7 @@ module smb_h2d_meta (
     input wire [`SMB_STREAM_W-1:0] write_stream,
     input wire [  `SMB_DATA_W-1:0] write_data,
     input wire [ `SMB_NSTREAM-1:0] commit,
+    input wire [ `SMB_NSTREAM-1:0] commit_sector,
     input wire [ `SMB_NSTREAM-1:0] discard,
 
     // Host metadata blocks, one per stream, and the beat that completes one
@@ -90,23 +91,26 @@ module smb_h2d_meta (
   reg [`SMB_STREAM_W-1:0] write_stream_reg;
   reg [  `SMB_DATA_W-1:0] write_data_reg;
   reg [ `SMB_NSTREAM-1:0] commit_reg;
+  reg [ `SMB_NSTREAM-1:0] commit_sector_reg;
   reg [ `SMB_NSTREAM-1:0] discard_reg;
   reg                     load_valid_reg;
   reg [`SMB_STREAM_W-1:0] load_stream_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      start_valid_reg <= 1'b0;
-      write_valid_reg <= 1'b0;
-      commit_reg      <= {`SMB_NSTREAM{1'b0}};
-      discard_reg     <= {`SMB_NSTREAM{1'b0}};
-      load_valid_reg  <= 1'b0;
+      start_valid_reg   <= 1'b0;
+      write_valid_reg   <= 1'b0;
+      commit_reg        <= {`SMB_NSTREAM{1'b0}};
+      commit_sector_reg <= {`SMB_NSTREAM{1'b0}};
+      discard_reg       <= {`SMB_NSTREAM{1'b0}};
+      load_valid_reg    <= 1'b0;
     end else begin
-      start_valid_reg <= start_valid;
-      write_valid_reg <= write_valid;
-      commit_reg      <= commit;
-      discard_reg     <= discard;
-      load_valid_reg  <= load_valid;
+      start_valid_reg   <= start_valid;
+      write_valid_reg   <= write_valid;
+      commit_reg        <= commit;
+      commit_sector_reg <= commit_sector;
+      discard_reg       <= discard;
+      load_valid_reg    <= load_valid;
     end
   end
 
@@ -159,8 +163,16 @@ module smb_h2d_meta (
   reg [5:0] tuple_boundary_reg[0:`SMB_NSTREAM-1];
   reg [5:0] tuple_rd_reg[0:`SMB_NSTREAM-1];
 
+  // State at the last sector end not yet under the checkpoint
+  reg [`SMB_NSTREAM-1:0] mark_new_reg;
+  reg [10:0] mark_entry_reg[0:`SMB_NSTREAM-1];
+  reg [`SMB_SRT_W-1:0] mark_srt_reg[0:`SMB_NSTREAM-1];
+  reg [5:0] mark_tuple_reg[0:`SMB_NSTREAM-1];
+
   // State after each staging write, kept until the stream commits or drops that beat
   reg [`SMB_STREAM_W-1:0] snap1_stream_reg;
+  reg snap1_close_reg;
+  reg snap2_close_reg;
   reg [10:0] snap1_entry_reg;
   reg [`SMB_SRT_W-1:0] snap1_srt_reg;
   reg [10:0] snap2_entry_reg;
@@ -432,6 +444,36 @@ module smb_h2d_meta (
     end
   end
 
+  // Checkpoint after this cycle's commit
+  // A sector commit takes the state at the last sector end up to the committed beat,
+  // and keeps the checkpoint when no sector has ended since.
+  reg     [            10:0] entry_cp_now[0:`SMB_NSTREAM-1];
+  reg     [  `SMB_SRT_W-1:0] srt_cp_now  [0:`SMB_NSTREAM-1];
+  reg     [`SMB_GUARD_W-1:0] guard_cp_now[0:`SMB_NSTREAM-1];
+  reg     [             5:0] tuple_cp_now[0:`SMB_NSTREAM-1];
+  reg                        snap2_here;
+  integer                    c;
+
+  always @(*) begin
+    for (c = 0; c < `SMB_NSTREAM; c = c + 1) begin
+      snap2_here = (snap2_stream_reg == c[2:0]);
+      entry_cp_now[c] = entry_checkpoint_reg[c];
+      srt_cp_now[c] = srt_checkpoint_reg[c];
+      guard_cp_now[c] = guard_checkpoint_reg[c];
+      tuple_cp_now[c] = tuple_boundary_reg[c];
+      if (commit_reg[c] && (!commit_sector_reg[c] || (snap2_here && snap2_close_reg))) begin
+        entry_cp_now[c] = snap2_entry_reg;
+        srt_cp_now[c]   = snap2_srt_reg;
+        guard_cp_now[c] = snap2_guard_reg;
+        tuple_cp_now[c] = snap2_tuple_reg;
+      end else if (commit_reg[c] && mark_new_reg[c]) begin
+        entry_cp_now[c] = mark_entry_reg[c];
+        srt_cp_now[c]   = mark_srt_reg[c];
+        tuple_cp_now[c] = mark_tuple_reg[c];
+      end
+    end
+  end
+
   // Per-stream counters, guards and checkpoints
   integer k;
   always @(posedge clk) begin
@@ -442,6 +484,9 @@ module smb_h2d_meta (
       tuple16_reg      <= {`SMB_NSTREAM{1'b0}};
       stc_reg          <= {`SMB_NSTREAM{1'b0}};
       snap1_stream_reg <= 3'd0;
+      snap1_close_reg  <= 1'b0;
+      snap2_close_reg  <= 1'b0;
+      mark_new_reg     <= {`SMB_NSTREAM{1'b0}};
       snap1_entry_reg  <= 11'd0;
       snap1_srt_reg    <= {`SMB_SRT_W{1'b0}};
       snap2_stream_reg <= 3'd0;
@@ -466,11 +511,16 @@ module smb_h2d_meta (
         tuple_wr_reg[k]         <= 6'd0;
         tuple_boundary_reg[k]   <= 6'd0;
         tuple_rd_reg[k]         <= 6'd0;
+        mark_entry_reg[k]       <= 11'd0;
+        mark_srt_reg[k]         <= {`SMB_SRT_W{1'b0}};
+        mark_tuple_reg[k]       <= 6'd0;
       end
     end else begin
       // Snapshot the written stream as its guard and tuple settle. A commit of the stream
       // comes two cycles after its staging write, with the snapshot of that write.
       snap1_stream_reg <= stream_in;
+      snap1_close_reg  <= pi_write && sector_end;
+      snap2_close_reg  <= snap1_close_reg && !discard_reg[snap1_stream_reg];
       snap1_entry_reg  <= entry_next[stream_in];
       snap1_srt_reg    <= srt_after;
       snap2_stream_reg <= snap1_stream_reg;
@@ -488,19 +538,29 @@ module smb_h2d_meta (
         if (srt_advance && (stream_in == k[2:0])) begin
           srt_reg[k] <= srt_step;
         end
+        entry_checkpoint_reg[k] <= entry_cp_now[k];
+        srt_checkpoint_reg[k]   <= srt_cp_now[k];
+        guard_checkpoint_reg[k] <= guard_cp_now[k];
+        tuple_boundary_reg[k]   <= tuple_cp_now[k];
+
+        // Mark each checked sector end until a commit covers it
+        if (snap2_close_reg && (snap2_stream_reg == k[2:0])) begin
+          mark_new_reg[k]   <= 1'b1;
+          mark_entry_reg[k] <= snap2_entry_reg;
+          mark_srt_reg[k]   <= snap2_srt_reg;
+          mark_tuple_reg[k] <= snap2_tuple_reg;
+        end
         if (commit_reg[k]) begin
-          entry_checkpoint_reg[k] <= snap2_entry_reg;
-          srt_checkpoint_reg[k]   <= snap2_srt_reg;
-          guard_checkpoint_reg[k] <= snap2_guard_reg;
-          tuple_boundary_reg[k]   <= snap2_tuple_reg;
+          mark_new_reg[k] <= 1'b0;
         end
 
         // Restore on rollback or stop
         if (discard_reg[k]) begin
-          entry_reg[k] <= commit_reg[k] ? snap2_entry_reg : entry_checkpoint_reg[k];
-          srt_reg[k] <= commit_reg[k] ? snap2_srt_reg : srt_checkpoint_reg[k];
-          guard_reg[k] <= commit_reg[k] ? snap2_guard_reg : guard_checkpoint_reg[k];
-          tuple_wr_reg[k] <= commit_reg[k] ? snap2_tuple_reg : tuple_boundary_reg[k];
+          entry_reg[k]    <= entry_cp_now[k];
+          srt_reg[k]      <= srt_cp_now[k];
+          guard_reg[k]    <= guard_cp_now[k];
+          tuple_wr_reg[k] <= tuple_cp_now[k];
+          mark_new_reg[k] <= 1'b0;
         end
 
         // Count host tuples of the block, from its first entry once it is loaded
@@ -537,6 +597,7 @@ module smb_h2d_meta (
           entry_reg[k]            <= 11'd0;
           entry_checkpoint_reg[k] <= 11'd0;
           tuple_wr_reg[k]         <= tuple_boundary_reg[k];
+          mark_new_reg[k]         <= 1'b0;
         end
       end
     end

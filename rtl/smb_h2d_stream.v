@@ -19,6 +19,7 @@ module smb_h2d_stream #(
     input  wire                     start_host,
     input  wire                     start_lba4k,
     input  wire                     start_tuple16,
+    input  wire                     start_sector,
     input  wire                     open_failed,
     output wire                     fail_valid,
     output wire [`SMB_STATUS_W-1:0] fail_status,
@@ -51,6 +52,7 @@ module smb_h2d_stream #(
     output wire             meta_accept,
     output wire             meta_load,
     output wire             beat_commit,
+    output wire             beat_commit_sector,
     output wire             beat_rollback,
     output wire             discard,
     input  wire             tuple_room,
@@ -90,6 +92,14 @@ module smb_h2d_stream #(
   reg [POS_W-1:0] end_pos_reg;
   reg seen_last_reg;
 
+  // Last sector end of a protected command, and the page that holds the byte after it
+  reg sector_reg;
+  reg [SEG_W:0] start_ptr_reg;
+  reg [POS_W-1:0] start_pos_reg;
+  reg [SEG_W:0] mark_ptr_reg;
+  reg [5:0] mark_fill_reg;
+  reg [2:0] mark_page_reg;
+
   // Host metadata of the command
   reg host_reg;
   reg lba4k_reg;
@@ -103,6 +113,8 @@ module smb_h2d_stream #(
   reg [`SMB_PGLEN_W-1:0] page_len_reg[0:NPAGE-1];
   reg [8:0] page_sector_reg[0:NPAGE-1];
   reg [3:0] page_entries_reg[0:NPAGE-1];
+  reg [POS_W-1:0] page_pos_reg[0:NPAGE-1];
+  reg [POS_W-1:0] page_end_pos_reg[0:NPAGE-1];
   reg [NPAGE-1:0] page_last_reg;
   reg [NPAGE-1:0] page_retried_reg;
   reg [2:0] page_head_reg;
@@ -125,7 +137,7 @@ module smb_h2d_stream #(
   reg [NQUEUE-1:0] queue_meta_reg;
   reg [NQUEUE-1:0] queue_meta_first_reg;
   reg [NQUEUE-1:0] queue_meta_end_reg;
-  reg [1:0] queue_page_reg[0:NQUEUE-1];
+  reg [2:0] queue_page_reg[0:NQUEUE-1];
   reg [3:0] queue_head_reg;
   reg [3:0] queue_tail_reg;
   reg [2:0] beat_idx_reg;
@@ -139,15 +151,23 @@ module smb_h2d_stream #(
   reg check1_valid_reg;
   reg check1_end_reg;
   reg check1_close_reg;
-  reg [1:0] check1_page_reg;
+  reg [2:0] check1_page_reg;
   reg [SEG_W:0] check1_ptr_reg;
   reg [5:0] check1_fill_reg;
+  reg check1_sector_reg;
+  reg [SEG_W:0] check1_mark_ptr_reg;
+  reg [5:0] check1_mark_fill_reg;
+  reg [2:0] check1_mark_page_reg;
   reg check2_valid_reg;
   reg check2_end_reg;
   reg check2_close_reg;
-  reg [1:0] check2_page_reg;
+  reg [2:0] check2_page_reg;
   reg [SEG_W:0] check2_ptr_reg;
   reg [5:0] check2_fill_reg;
+  reg check2_sector_reg;
+  reg [SEG_W:0] check2_mark_ptr_reg;
+  reg [5:0] check2_mark_fill_reg;
+  reg [2:0] check2_mark_page_reg;
 
   reg fail_valid_reg;
   reg [`SMB_STATUS_W-1:0] fail_status_reg;
@@ -169,12 +189,29 @@ module smb_h2d_stream #(
   wire [8:0] pg_end_sector = lba4k_reg ? {3'd0, pg_end_pos[17:12]} : pg_end_pos[17:9];
   wire [8:0] pg_entries = pg_end_sector - pg_first_sector;
 
-  // Entries of the next page to load, 8 or 16 bytes each
+  // Resume the page that holds the boundary from the boundary
   wire [1:0] load_page = page_issue_reg[1:0];
+  wire [POS_W-1:0] resume_skip = (sector_reg && (page_issue_reg == page_head_reg)) ?
+      ({boundary_ptr_reg, boundary_fill_reg} - page_pos_reg[load_page]) : {POS_W{1'b0}};
+  wire [`SMB_PGLEN_W-1:0] resume_len = {
+    {(`SMB_PGLEN_W + 1 - POS_W) {1'b0}}, resume_skip[POS_W-2:0]
+  };
+
+  // Take only the entries of sectors that end past the boundary
+  // A resumed page starts at a sector end, so the sectors left end every sector length
+  // from there.
+  wire [`SMB_PGLEN_W-1:0] resume_left = page_len_reg[load_page] - resume_len;
+  wire [3:0] resume_entries = lba4k_reg ? {3'd0, resume_left[12]} : resume_left[12:9];
+  wire [3:0] load_entries = (resume_len != {`SMB_PGLEN_W{1'b0}}) ? resume_entries :
+      page_entries_reg[load_page];
+  wire [8:0] load_sector = page_sector_reg[load_page] + {5'd0, page_entries_reg[load_page]} -
+      {5'd0, load_entries};
+
+  // Entries of the next page to load, 8 or 16 bytes each
   wire [`SMB_HADDR_W-1:0] load_meta_offset = tuple16_reg ?
-      {51'd0, page_sector_reg[load_page], 4'd0} : {52'd0, page_sector_reg[load_page], 3'd0};
+      {51'd0, load_sector, 4'd0} : {52'd0, load_sector, 3'd0};
   wire [`SMB_PGLEN_W-1:0] load_meta_len = tuple16_reg ?
-      {5'd0, page_entries_reg[load_page], 4'd0} : {6'd0, page_entries_reg[load_page], 3'd0};
+      {5'd0, load_entries, 4'd0} : {6'd0, load_entries, 3'd0};
 
   // Read candidate
   wire [12:0] page_left = {3'd0, MAX_READ} - {4'd0, issue_addr_reg[8:0]};
@@ -186,7 +223,20 @@ module smb_h2d_stream #(
   wire tail_cut = !issue_meta_reg && (end_pos_reg[5:0] != 6'd0) &&
       (tail_dist != {POS_W{1'b0}}) &&
       (tail_dist < len_page);
-  wire [12:0] len_full = tail_cut ? tail_dist : len_page;
+  wire [12:0] len_tail = tail_cut ? tail_dist : len_page;
+
+  // Cut a read of a protected command at the host line that reaches one segment past
+  // the boundary
+  // With 4 KiB sectors the segment holds one sector, which commits only once its last
+  // entry is in, so a read that also brings the next sector would never fit. The cut
+  // ends on a host line, so that no line is read twice, and its bytes past the sector
+  // wait in the carry.
+  wire [POS_W-1:0] segment_dist = {boundary_ptr_reg ^ SEG_TOP, boundary_fill_reg} - issue_pos_reg;
+  wire [5:0] segment_lane = issue_addr_reg[5:0] + segment_dist[5:0];
+  wire [POS_W-1:0] segment_len = segment_dist + {{(POS_W - 6) {1'b0}}, 6'd0 - segment_lane};
+  wire segment_cut = sector_reg && !issue_meta_reg && (segment_dist != {POS_W{1'b0}}) &&
+      (segment_dist < len_tail) && (segment_len < len_tail);
+  wire [12:0] len_full = segment_cut ? segment_len : len_tail;
   // A read may end partway into the entry past the room, because that partial beat
   // stays in the carry register and is written only with the next read's bytes.
   wire [POS_W-1:0] room_end = {rd_ptr ^ SEG_TOP, 6'd0};
@@ -232,12 +282,19 @@ module smb_h2d_stream #(
   wire [6:0] sum = {1'b0, fill_reg} + count;
   wire [6:0] meta_fill = (queue_meta_first_reg[head] && head_first) ? 7'd0 : meta_fill_reg;
   wire [7:0] meta_sum = {1'b0, meta_fill} + {1'b0, count};
-  wire [1:0] head_page = queue_page_reg[head];
+  wire [2:0] head_page = queue_page_reg[head];
   wire head_page_end = head_end && queue_page_end_reg[head];
-  wire head_cmd_last = head_page_end && page_last_reg[head_page];
+  wire head_cmd_last = head_page_end && page_last_reg[head_page[1:0]];
   wire tail_write = head_cmd_last && (sum[5:0] != 6'd0);
   wire entry_done = sum[6] || tail_write;
   wire [SEG_W:0] wr_ptr_next = wr_ptr_reg + {{SEG_W{1'b0}}, entry_done};
+
+  // Find the sector ends, counted in entries from the command start
+  wire [SEG_W+6:0] cmd_entries = {6'd0, wr_ptr_reg - start_ptr_reg};
+  wire [5:0] sector_mask = lba4k_reg ? 6'd63 : 6'd7;
+  wire sector_close = sector_reg && entry_done && ((cmd_entries[5:0] & sector_mask) == sector_mask);
+  wire sector_at_page_end = head_page_end && (sum == 7'd64);
+  wire [2:0] sector_page = sector_at_page_end ? head_page + 3'd1 : head_page;
 
   // A failed check belongs to the beat two cycles back and wins over a beat error now
   wire active = (state_reg == ST_ACTIVE);
@@ -245,23 +302,54 @@ module smb_h2d_stream #(
   wire check_hit = active && check2_valid_reg && check_fail;
   wire beat_hit = taking && beat_error;
   wire fail_hit = check_hit || beat_hit;
-  wire [1:0] fail_page = check_hit ? check2_page_reg : head_page;
+  wire [1:0] fail_page = check_hit ? check2_page_reg[1:0] : head_page[1:0];
   wire fail_retried = page_retried_reg[fail_page];
   wire clean = taking && !beat_error && !check_hit;
   wire clean_data = clean && !head_meta;
   wire clean_meta = clean && head_meta;
   wire rollback = fail_hit && !fail_retried;
   wire second_failure = fail_hit && fail_retried;
-  wire commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
-  wire closing = commit && check2_close_reg;
+  wire page_commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
+
+  // Commit a sector that began in an earlier page at its own end when the page that
+  // completes it ends more than one segment past the boundary, because staging cannot
+  // hold the sector together with the whole page
+  wire [POS_W-1:0] page_reach = page_end_pos_reg[check2_page_reg[1:0]] -
+      {boundary_ptr_reg, boundary_fill_reg};
+  wire page_overflow = page_reach[POS_W-1] && (page_reach[POS_W-2:0] != {(POS_W - 1) {1'b0}});
+  wire sector_commit = active && check2_valid_reg && check2_sector_reg &&
+      (check2_page_reg != page_head_reg) && page_overflow && !fail_hit;
+  wire commit = page_commit || sector_commit;
+  wire closing = page_commit && check2_close_reg;
+
+  // Commit whole pages without protection information, and to the last sector end with it
+  // A sector spread over more pages than the records hold commits at the page end,
+  // because its last page could never be taken. The last page of a command commits
+  // whole as well, in case the length is not a whole number of sectors.
+  wire [2:0] held_pages = check2_page_reg - check2_mark_page_reg;
+  wire whole = !sector_reg || (page_commit && ((held_pages == 3'd3) || check2_close_reg));
+  wire [SEG_W:0] commit_ptr = whole ? check2_ptr_reg : check2_mark_ptr_reg;
+  wire [5:0] commit_fill = whole ? check2_fill_reg : check2_mark_fill_reg;
+  wire [2:0] commit_page = !sector_reg ? page_head_reg + 3'd1 :
+      whole ? check2_page_reg + 3'd1 : check2_mark_page_reg;
+
+  // Move a mark older than a whole-page commit up to it
+  wire lift = commit && whole && sector_reg;
+  wire lift_check1 = lift && !(check1_valid_reg && check1_sector_reg);
+  wire [SEG_W:0] mark_ptr_base = lift_check1 ? check2_ptr_reg : mark_ptr_reg;
+  wire [5:0] mark_fill_base = lift_check1 ? check2_fill_reg : mark_fill_reg;
+  wire [2:0] mark_page_base = lift_check1 ? commit_page : mark_page_reg;
+  wire [SEG_W:0] mark_ptr_next = sector_close ? wr_ptr_next : mark_ptr_base;
+  wire [5:0] mark_fill_next = sector_close ? 6'd0 : mark_fill_base;
+  wire [2:0] mark_page_next = sector_close ? sector_page : mark_page_base;
 
   // An empty last page ends the command once every page before it has committed
   wire empty_close = active && seen_last_reg && (page_head_reg == page_tail_reg);
   wire page_failure = pg_valid && active && pg_err;
   wire stopping = active && !closing && !empty_close &&
       (open_failed || second_failure || page_failure);
-  wire [SEG_W:0] boundary_ptr_now = commit ? check2_ptr_reg : boundary_ptr_reg;
-  wire [5:0] boundary_fill_now = commit ? check2_fill_reg : boundary_fill_reg;
+  wire [SEG_W:0] boundary_ptr_now = commit ? commit_ptr : boundary_ptr_reg;
+  wire [5:0] boundary_fill_now = commit ? commit_fill : boundary_fill_reg;
 
   assign beat_accept = clean_data;
   assign beat_write = clean_data && entry_done;
@@ -274,6 +362,7 @@ module smb_h2d_stream #(
   assign meta_accept = clean_meta;
   assign meta_load = clean_meta && head_end && queue_meta_end_reg[head];
   assign beat_commit = commit;
+  assign beat_commit_sector = commit && !whole;
   assign beat_rollback = rollback || second_failure;
   assign discard = rollback || stopping;
 
@@ -307,7 +396,10 @@ module smb_h2d_stream #(
     len_full[12:10],
     start_bytes[`SMB_BYTES_W-1:POS_W],
     meta_sum[7],
-    pg_entries[8:4]
+    pg_entries[8:4],
+    cmd_entries[SEG_W+6:6],
+    resume_skip[POS_W-1],
+    resume_left[8:0]
   };
 
   // State, pointers and counters
@@ -321,6 +413,12 @@ module smb_h2d_stream #(
       issue_pos_reg        <= {POS_W{1'b0}};
       end_pos_reg          <= {POS_W{1'b0}};
       seen_last_reg        <= 1'b0;
+      sector_reg           <= 1'b0;
+      start_ptr_reg        <= {(SEG_W + 1) {1'b0}};
+      start_pos_reg        <= {POS_W{1'b0}};
+      mark_ptr_reg         <= {(SEG_W + 1) {1'b0}};
+      mark_fill_reg        <= 6'd0;
+      mark_page_reg        <= 3'd0;
       host_reg             <= 1'b0;
       lba4k_reg            <= 1'b0;
       tuple16_reg          <= 1'b0;
@@ -344,7 +442,9 @@ module smb_h2d_stream #(
       out_beats_reg        <= 7'd0;
       drop_reg             <= 7'd0;
       check1_valid_reg     <= 1'b0;
+      check1_sector_reg    <= 1'b0;
       check2_valid_reg     <= 1'b0;
+      check2_sector_reg    <= 1'b0;
       fail_valid_reg       <= 1'b0;
       fail_status_reg      <= `SMB_ST_SUCCESS;
       ev_valid_reg         <= 1'b0;
@@ -361,8 +461,10 @@ module smb_h2d_stream #(
       end
 
       // Hold each clean data beat until its tuple check is known
-      check1_valid_reg <= clean_data;
-      check2_valid_reg <= check1_valid_reg;
+      check1_valid_reg  <= clean_data;
+      check1_sector_reg <= clean_data && sector_close;
+      check2_valid_reg  <= check1_valid_reg;
+      check2_sector_reg <= check1_sector_reg;
 
       // Start a command at the current write position
       if (start_valid && (state_reg == ST_IDLE)) begin
@@ -373,6 +475,12 @@ module smb_h2d_stream #(
         issue_pos_reg       <= {wr_ptr_reg, start_lane};
         end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[POS_W-1:0];
         host_reg            <= start_host;
+        sector_reg          <= start_sector;
+        start_ptr_reg       <= wr_ptr_reg;
+        start_pos_reg       <= {wr_ptr_reg, start_lane};
+        mark_ptr_reg        <= wr_ptr_reg;
+        mark_fill_reg       <= start_lane;
+        mark_page_reg       <= 3'd0;
         lba4k_reg           <= start_lba4k;
         tuple16_reg         <= start_tuple16;
         pos_tail_reg        <= {`SMB_BYTES_W{1'b0}};
@@ -401,15 +509,15 @@ module smb_h2d_stream #(
       // Load the next page to cut into reads, its metadata entries first
       if (!issue_loaded_reg && (page_issue_reg != page_tail_reg) && active) begin
         issue_loaded_reg <= 1'b1;
-        if (host_reg && !issue_meta_done_reg && (page_entries_reg[load_page] != 4'd0)) begin
+        if (host_reg && !issue_meta_done_reg && (load_entries != 4'd0)) begin
           issue_meta_reg <= 1'b1;
           issue_meta_first_reg <= 1'b1;
           issue_addr_reg <= meta_base_reg + load_meta_offset;
           issue_left_reg <= load_meta_len;
         end else begin
           issue_meta_reg <= 1'b0;
-          issue_addr_reg <= page_addr_reg[page_issue_reg[1:0]];
-          issue_left_reg <= page_len_reg[page_issue_reg[1:0]];
+          issue_addr_reg <= page_addr_reg[load_page] + {{(`SMB_HADDR_W - `SMB_PGLEN_W) {1'b0}}, resume_len};
+          issue_left_reg <= resume_left;
         end
       end
 
@@ -438,6 +546,11 @@ module smb_h2d_stream #(
         wr_ptr_reg <= wr_ptr_next;
         fill_reg   <= sum[5:0];
       end
+      if (clean_data || lift_check1) begin
+        mark_ptr_reg  <= clean_data ? mark_ptr_next : mark_ptr_base;
+        mark_fill_reg <= clean_data ? mark_fill_next : mark_fill_base;
+        mark_page_reg <= clean_data ? mark_page_next : mark_page_base;
+      end
       if (clean_meta) begin
         meta_fill_reg <= meta_sum[6:0];
       end
@@ -450,11 +563,11 @@ module smb_h2d_stream #(
         end
       end
 
-      // Commit at page end once checked, close at the command's last page
+      // Commit once checked, close at the command's last page
       if (commit) begin
-        boundary_ptr_reg  <= check2_ptr_reg;
-        boundary_fill_reg <= check2_fill_reg;
-        page_head_reg     <= page_head_reg + 3'd1;
+        boundary_ptr_reg  <= commit_ptr;
+        boundary_fill_reg <= commit_fill;
+        page_head_reg     <= commit_page;
       end
       if (closing || empty_close) begin
         state_reg <= ST_IDLE;
@@ -465,6 +578,9 @@ module smb_h2d_stream #(
       if (rollback) begin
         wr_ptr_reg                  <= boundary_ptr_reg;
         fill_reg                    <= boundary_fill_reg;
+        mark_ptr_reg                <= boundary_ptr_reg;
+        mark_fill_reg               <= boundary_fill_reg;
+        mark_page_reg               <= page_head_reg;
         issue_pos_reg               <= {boundary_ptr_reg, boundary_fill_reg};
         page_issue_reg              <= page_head_reg;
         issue_loaded_reg            <= 1'b0;
@@ -475,7 +591,9 @@ module smb_h2d_stream #(
         beat_idx_reg                <= 3'd0;
         drop_reg                    <= out_beats_next;
         check1_valid_reg            <= 1'b0;
+        check1_sector_reg           <= 1'b0;
         check2_valid_reg            <= 1'b0;
+        check2_sector_reg           <= 1'b0;
         ev_valid_reg                <= 1'b1;
         ev_code_reg                 <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
         ev_info_reg                 <= page_addr_reg[fail_page][31:0];
@@ -483,16 +601,18 @@ module smb_h2d_stream #(
 
       // Stop the command and discard what is not committed
       if (stopping) begin
-        state_reg        <= ST_FAIL;
-        wr_ptr_reg       <= boundary_ptr_now;
-        fill_reg         <= boundary_fill_now;
-        issue_loaded_reg <= 1'b0;
-        queue_head_reg   <= 4'd0;
-        queue_tail_reg   <= 4'd0;
-        beat_idx_reg     <= 3'd0;
-        drop_reg         <= out_beats_next;
-        check1_valid_reg <= 1'b0;
-        check2_valid_reg <= 1'b0;
+        state_reg         <= ST_FAIL;
+        wr_ptr_reg        <= boundary_ptr_now;
+        fill_reg          <= boundary_fill_now;
+        issue_loaded_reg  <= 1'b0;
+        queue_head_reg    <= 4'd0;
+        queue_tail_reg    <= 4'd0;
+        beat_idx_reg      <= 3'd0;
+        drop_reg          <= out_beats_next;
+        check1_valid_reg  <= 1'b0;
+        check1_sector_reg <= 1'b0;
+        check2_valid_reg  <= 1'b0;
+        check2_sector_reg <= 1'b0;
         if (second_failure || page_failure) begin
           fail_valid_reg <= 1'b1;
           fail_status_reg <= page_failure ? pg_data[`SMB_PG_STATUS] :
@@ -520,6 +640,8 @@ module smb_h2d_stream #(
       page_last_reg[page_tail_reg[1:0]]    <= pg_last;
       page_sector_reg[page_tail_reg[1:0]]  <= pg_first_sector;
       page_entries_reg[page_tail_reg[1:0]] <= pg_entries[3:0];
+      page_pos_reg[page_tail_reg[1:0]]     <= start_pos_reg + pos_tail_reg[POS_W-1:0];
+      page_end_pos_reg[page_tail_reg[1:0]] <= start_pos_reg + pg_end_pos[POS_W-1:0];
     end
     if (issuing) begin
       queue_first_reg[queue_tail_reg[2:0]]      <= issue_addr_reg[5:0];
@@ -529,18 +651,24 @@ module smb_h2d_stream #(
       queue_meta_reg[queue_tail_reg[2:0]]       <= issue_meta_reg;
       queue_meta_first_reg[queue_tail_reg[2:0]] <= issue_meta_first_reg;
       queue_meta_end_reg[queue_tail_reg[2:0]]   <= request_page_end;
-      queue_page_reg[queue_tail_reg[2:0]]       <= page_issue_reg[1:0];
+      queue_page_reg[queue_tail_reg[2:0]]       <= page_issue_reg;
     end
-    check1_end_reg   <= head_page_end;
+    check1_end_reg <= head_page_end;
     check1_close_reg <= head_cmd_last;
-    check1_page_reg  <= head_page;
-    check1_ptr_reg   <= wr_ptr_next;
-    check1_fill_reg  <= sum[5:0];
-    check2_end_reg   <= check1_end_reg;
+    check1_page_reg <= head_page;
+    check1_ptr_reg <= wr_ptr_next;
+    check1_fill_reg <= sum[5:0];
+    check1_mark_ptr_reg <= mark_ptr_next;
+    check1_mark_fill_reg <= mark_fill_next;
+    check1_mark_page_reg <= mark_page_next;
+    check2_end_reg <= check1_end_reg;
     check2_close_reg <= check1_close_reg;
-    check2_page_reg  <= check1_page_reg;
-    check2_ptr_reg   <= check1_ptr_reg;
-    check2_fill_reg  <= check1_fill_reg;
+    check2_page_reg <= check1_page_reg;
+    check2_ptr_reg <= check1_ptr_reg;
+    check2_fill_reg <= check1_fill_reg;
+    check2_mark_ptr_reg <= lift_check1 ? mark_ptr_base : check1_mark_ptr_reg;
+    check2_mark_fill_reg <= lift_check1 ? mark_fill_base : check1_mark_fill_reg;
+    check2_mark_page_reg <= lift_check1 ? mark_page_base : check1_mark_page_reg;
   end
 
 endmodule

@@ -295,7 +295,8 @@ module smb_h2d_stream_chk (
     input logic                    rollback,
     input logic                    stopping,
     input logic                    check2_valid_reg,
-    input logic                    check2_end_reg
+    input logic                    check2_end_reg,
+    input logic                    check2_sector_reg
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -346,9 +347,10 @@ module smb_h2d_stream_chk (
   a_meta_fill :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) clean_meta |-> meta_sum <= 8'd128);
 
-  // Commit only a checked page end, never with a rollback
+  // Commit only a checked page or sector end, never with a rollback
   a_commit_checked :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) commit |-> check2_valid_reg && check2_end_reg);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      commit |-> check2_valid_reg && (check2_end_reg || check2_sector_reg));
   a_commit_rollback :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) !(commit && rollback));
   a_pipe_flush :

@@ -100,6 +100,7 @@ module stage_harness #(
       .start_lba4k  (start_lba4k),
       // The harness models 8-byte host metadata entries only
       .start_tuple16(1'b0),
+      .start_sector (1'b0),
       .open_failed  (open_failed),
       .fail_valid   (fail_valid),
       .fail_status  (),
