@@ -103,6 +103,21 @@ class tb_data_cmd extends tb_cmd;
     return 0;
   endfunction
 
+  // Offset just past the page request that holds byte y
+  function int page_end(int y);
+    foreach (exts[k]) begin
+      if (exts[k].bucket || y < exts[k].offset || y >= exts[k].offset + exts[k].length) continue;
+      begin
+        bit [63:0] a = exts[k].addr + 64'(y - exts[k].offset);
+        bit [63:0] last = {a[63:12], 12'd0} + 64'd4096;
+        bit [63:0] ext_end = exts[k].addr + 64'(exts[k].length);
+        if (last > ext_end) last = ext_end;
+        return exts[k].offset + int'(last - exts[k].addr);
+      end
+    end
+    return 0;
+  endfunction
+
   function void add_page(bit [63:0] a);
     bit [63:0] p = {a[63:12], 12'd0};
     foreach (pages[i]) if (pages[i] == p) return;
@@ -555,6 +570,44 @@ class tb_data_model;
       for (int b = 0; b < entry; b++) env.hmem.write_byte(c.meta_addr + 64'(entry * s + b), c.tuples[s][8*b+:8]);
   endfunction
 
+  // Page requests that hold part of sector s
+  function int pieces_of(tb_data_cmd c, int s, int sector);
+    int pieces = 0;
+    int x = s * sector;
+    while (x < (s + 1) * sector) begin
+      int next = c.page_end(x);
+      pieces++;
+      if (next <= x) break;
+      x = next;
+    end
+    return pieces;
+  endfunction
+
+  // Where the data of a Write stops when the page that holds byte x fails for good
+  // Nothing of that page is written, except on a protected namespace with PRACT clear a
+  // sector cut by the page start that ends before x. That sector commits by itself when
+  // the page ends more than 4 KiB past its first byte and it spans at most the four page
+  // requests that a stream keeps.
+  function int page_stop(tb_data_cmd c, int x);
+    tb_ns_cfg n = ns_of(c);
+    int sector = n.sector_bytes();
+    int p = c.page_start(x);
+    int cut_end = (p + sector - 1) / sector * sector;
+    if (n.pitype == 0 || c.prinfo[3] || cut_end == p || x < cut_end) return p;
+    if (pieces_of(c, cut_end / sector - 1, sector) > 4) return p;
+    if (c.page_end(p) - (cut_end - sector) > 4096) return cut_end;
+    return p;
+  endfunction
+
+  // Where the data of a Write stops when protected sector s fails twice
+  // A sector cut by the start of the page that holds its last byte stops the data at
+  // its own first byte, unless it spans more than four page requests.
+  function int sector_stop(tb_data_cmd c, int s, int sector);
+    int p = c.page_start((s + 1) * sector - 1);
+    if (s * sector < p && pieces_of(c, s, sector) <= 4) return s * sector;
+    return page_stop(c, (s + 1) * sector - 1);
+  endfunction
+
   // Status and stop point of a command as placed
   function void predict(tb_data_cmd c);
     bit [10:0] st = admission(c);
@@ -576,7 +629,7 @@ class tb_data_model;
         else check = `SMB_ST_SUCCESS;
         if (check != `SMB_ST_SUCCESS) begin
           st = check;
-          if (c.host_to_device()) c.stop = c.page_start((s + 1) * n.sector_bytes() - 1);
+          if (c.host_to_device()) c.stop = sector_stop(c, s, n.sector_bytes());
           break;
         end
       end

@@ -267,7 +267,7 @@ class test_sgl_host_errors extends tb_data_test;
           continue;
         end
         if (count == 2) begin
-          c.stop = c.page_start(c.offset_of(line));
+          c.stop = model.page_stop(c, c.offset_of(line));
           c.exp_status.delete();
           c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
         end
@@ -549,7 +549,7 @@ class test_meta_poison extends tb_data_test;
       model.predict(c);
       line = model.lone_line(c, 1);
       if (count == 2) begin
-        c.stop = c.page_start(c.offset_of(line));
+        c.stop = model.page_stop(c, c.offset_of(line));
         c.exp_status.delete();
         c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
       end

@@ -678,7 +678,7 @@ class test_pif_corner_poison_last_beat extends tb_pif_review_test;
         continue;
       end
       if (count == 2) begin
-        c.stop = c.page_start(c.offset_of(line));
+        c.stop = model.page_stop(c, c.offset_of(line));
         c.exp_status.delete();
         c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
       end

@@ -590,6 +590,28 @@ module tb_smb_h2d;
     return (c.pi || c.host) ? (sectors * entry_size(c) + 63) / 64 : 0;
   endfunction
 
+  // Offset where the data of a command that fails for good stops
+  // Nothing of the failing page is written, except that on a protected namespace with
+  // host tuples a sector cut by the page start commits by itself once the page ends more
+  // than 4 KiB past the sector's first byte. A failing sector cut by the page start stops
+  // the data at its first byte, unless it spans more than the four page requests that
+  // a stream keeps, when whole pages commit as without protection information.
+  function automatic int stop_offset(Cmd c);
+    int size = c.lba4k ? 4096 : 512;
+    int cut = c.pg_off[c.inj_page];
+    int cut_end = (cut + size - 1) / size * size;
+    if (!c.host || (c.pitype == 0) || c.pract || c.move) return cut;
+    if ((c.mode == MODE_CHECK) && (c.fault_sec >= 0) && (c.fault_sec * size < cut)) begin
+      int pieces = 0;
+      foreach (c.pg_off[p])
+      if ((c.pg_off[p] < (c.fault_sec + 1) * size) && (c.pg_off[p] + c.pg_len[p] > c.fault_sec * size))
+        pieces++;
+      return (pieces > 4) ? cut : c.fault_sec * size;
+    end
+    if ((cut_end != cut) && (cut + c.pg_len[c.inj_page] - (cut_end - size) > 4096)) return cut_end;
+    return cut;
+  endfunction
+
   // Whether a page of the command fails twice and ends it
   function automatic bit page_failed(Cmd c);
     return (c.mode == MODE_DOUBLE) || (c.mode == MODE_PAGE_ERR) || (c.mode == MODE_META_DOUBLE) ||
@@ -924,7 +946,7 @@ module tb_smb_h2d;
           )) begin
         Cmd c = by_tag[(m_dram_awaddr-DATA_BASE)>>17];
         int off = int'((m_dram_awaddr - DATA_BASE) & 64'h1ffff);
-        if (page_failed(c) && (off + 64 * aw.beats > c.pg_off[c.inj_page]))
+        if (page_failed(c) && (off + 64 * aw.beats > stop_offset(c)))
           fail($sformatf("tag %0d burst over a failed page at offset %0d", c.tag, off));
         // A burst taken in the cycle the stop lands is presented two cycles after it is driven
         if (c.stop_sent && c.stop_walked && (aw_seen_cycle > c.stop_cycle + 2))
@@ -982,7 +1004,7 @@ module tb_smb_h2d;
                    ));
             if (page_failed(
                     c
-                ) && ((per * blk + n) * (c.lba4k ? 4096 : 512) > c.pg_off[c.inj_page] - c.offset))
+                ) && ((per * blk + n) * (c.lba4k ? 4096 : 512) > stop_offset(c) - c.offset))
               fail($sformatf("tag %0d tuple of a failed page reached DRAM", tag));
           end
           if (c.meta_written.exists(blk))
@@ -1040,7 +1062,7 @@ module tb_smb_h2d;
               drain_held = c;
 
           if (!c.move) dram_beats_counted++;
-          if (page_failed(c) && (off + 64 > c.pg_off[c.inj_page]))
+          if (page_failed(c) && (off + 64 > stop_offset(c)))
             fail($sformatf("tag %0d byte of a failed page reached DRAM at offset %0d", tag, off));
           if ((w_beat == 0) && (c.dram_err_left > 0) && (off >= c.offset + c.bytes / 2)) begin
             w_err_pending = 1;
@@ -1867,7 +1889,7 @@ module tb_smb_h2d;
         int errors_before = errors;
         foreach (cases[i]) begin
           Cmd c = cases[i];
-          int cut = c.pg_off[c.inj_page];
+          int cut = stop_offset(c);
           int limit = cut / 64 + ((cut / 512) * entry_size(c) + 63) / 64;
           int want = c.fault_once ? `SMB_ST_SUCCESS : `SMB_ST_GUARD_ERROR;
           $display("[%0t] %s: sector %0d ends in page %0d at offset %0d, %s, status %h, %0d blocks",
