@@ -331,7 +331,7 @@ the tests found it, and says where a test fails.
        The stream checker asserts that latency.
      - ``pif_g3_bad_guard_boundary`` (a bad guard in the last sector of a page and in
        a sector cut by a page, for each format, once and twice), ``pif_split_sector``
-       (the part of a cut sector in the earlier page, which fails in this release),
+       (a fault in either part of a sector cut by a page, held until checked),
        ``h2d_unit`` (the commit cases per format)
    * - G4
      - The new admission check of a type 1 reference tag would apply to 32b and 64b

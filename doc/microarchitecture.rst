@@ -789,6 +789,53 @@ a commit in the same cycle: when a page's commit cycle meets a failing beat of t
 next page, the commit is cancelled, the write pointer reloads to the boundary before
 that page, and both pages are read again.
 
+A Write with host tuples on a namespace with protection information commits whole
+sectors. The stream counts staging entries from the command's first entry to find the
+sector ends, and keeps a mark at the last sector end it has written, with the page
+that holds the byte after it. The mark travels with each beat through the two check
+stages. A page end then moves the boundary to the mark rather than to the page end,
+and the page head moves to the page that holds the boundary, so the part of a sector
+that lies in earlier pages stays in staging with its page records.
+
+A sector that began in an earlier page also commits at its own end when the page that
+holds its last byte ends more than 64 entries past the boundary, because the segment
+could not hold the sector and the rest of that page together. The commit of a command's
+last page, and a commit that would leave all four page records held, go to the page
+end as without protection information. The second case arises only with SGL Data
+Blocks shorter than a sector, and keeps the stream from waiting for a page it has no
+record for.
+
+With 4 KiB sectors the sector fills the segment, so a read of such a command is cut at
+the host line that reaches 64 entries past the boundary. The bytes past that point
+wait in the carry until the sector has committed and drained.
+
+After a rollback the stream reloads the page at the head from the boundary. It starts
+the read at the page address plus the distance from the page start to the boundary,
+and reads only the entries of the sectors that end past the boundary, which follow
+the boundary every sector length.
+
+.. list-table:: Sector commit state of a stream
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Use
+   * - ``sector_reg``
+     - 1 bit
+     - The command commits whole sectors
+   * - ``start_ptr_reg``, ``start_pos_reg``
+     - 7 and 13 bits
+     - Staging entry and position of the command's first byte
+   * - ``mark_ptr_reg``, ``mark_fill_reg``, ``mark_page_reg``
+     - 7, 6 and 3 bits
+     - Position after the last sector end written, and the page that holds it
+   * - ``check1_mark_*``, ``check2_mark_*``
+     - 16 bits each
+     - The mark after each beat in the two check stages
+   * - ``page_pos_reg``, ``page_end_pos_reg``
+     - 4 x 13 bits each
+     - Staging position of each page record's first byte and of the byte after its last
+
 .. list-table:: Page failures
    :header-rows: 1
 
@@ -843,9 +890,13 @@ the following state, which is checkpointed together:
      - Tuples written to the stream's part of the tuple buffer
 
 The values after each write are kept in a two-stage snapshot and become the stream's
-checkpoint when the stream commits that beat, so a sector that spans pages keeps the
-guard of its committed pages across a rollback of its last page. A failure restores
-all four, and a rollback with a commit in the same cycle takes the snapshot instead.
+checkpoint when the stream commits that beat. A stream that commits whole sectors
+also keeps the entry count, expected field and tuple count at the last sector end that
+has left the snapshot, with a flag that a commit clears. Such a commit takes the
+snapshot when the committed beat ends a sector, else that mark when its flag is set,
+and otherwise leaves the checkpoint as it is. The running guard need not be kept
+there, because the engine starts each sector from its seed. A failure restores all
+four, and a rollback with a commit in the same cycle takes the new checkpoint instead.
 Tuples above the checkpoint never reach a metadata block.
 
 The metadata unit writes each command's entries to its 4 KiB metadata slot at
