@@ -108,6 +108,8 @@ module stage_harness #(
       .start_host   (start_host),
       .start_lba4k  (start_lba4k),
       .start_tuple16(tuple16_in),
+      // The sector commit of protected streams is not modelled
+      .start_sector (1'b0),
       .open_failed  (open_failed),
       .fail_valid   (fail_valid),
       .fail_status  (),
