@@ -93,7 +93,9 @@ None of the known issues below is a data corruption or a hang.
   (ZASL), PIREMAP with protection information, data moved and checked as for a
   Write, and the LBA that the back end assigns returned in CQE dwords 0 and 1. Once
   the back end has placed a Zone Append, Abort, timeout and SQ deletion no longer
-  change its success.
+  change its success. An Abort that finds a Zone Append before its back-end
+  completion stops it at once but is answered at that completion, so the answer
+  always says whether the data was placed.
 - CQ entry reservation per fetched SQE, MSI-X messages with masking, the PBA and
   interrupt coalescing. A message whose vector closes before its write address is
   shown on the host port is withdrawn and left pending in the PBA.
@@ -476,10 +478,6 @@ Work on the block may land with known issues. These are the ones open now:
   and `cmd_desc` come through the read multiplexers of flop FIFOs, and hold repair at
   the fast corner lengthens those paths. Driving these outputs from registers is the
   fix. Synthesis still gives the unit 21.7 ps beyond its margin.
-- An Abort applied in the cycle in which `s_cpl` takes the successful completion of
-  the same Zone Append is still found, and the CQE carries Command Abort Requested
-  although the back end placed the data. The interface specification states this
-  window. From the next cycle on the Abort answers not found.
 - There are no per-CQ pending lists. A completion for a full CQ would hold the
   completion pipeline, which cannot happen while every fetched command holds a CQ
   reservation. Completed Asynchronous Event Requests, which hold none, wait apart.
@@ -491,8 +489,11 @@ Work on the block may land with known issues. These are the ones open now:
   rollback and a drop count in flight, does not decide step 14 within its 600-second
   limit, and its inductive form and PDR stay undecided after two attempts
   (`dv/formal/known_issues.list`).
-- The protocol model of the two-cycle commit leaves out metadata reads, pages that end
-  inside an entry, and credit.
+- The protocol model of the two-cycle commit takes one command with one metadata
+  block on a protected namespace with PRACT clear. It leaves out the byte carry of a
+  page that ends inside a beat, PRACT set, plain metadata and the credit limit (which
+  the page protocol model checks), and it stops a command at the second failure since
+  the boundary last moved rather than at a page's second attempt.
 - A stopped Read may present one host write address that was queued at the host port
   before its stop. The testbench infers "queued" from the address appearing in the
   cycle after the previous handshake, so a burst taken after the stop and shown in
@@ -504,6 +505,6 @@ Work on the block may land with known issues. These are the ones open now:
   that lies in an earlier host page may reach buffer DRAM before the page that holds
   the sector's last byte has been checked. The test of review case G3 checks only that
   nothing of the failed page reaches DRAM or credit.
-- The staging proofs of `make formal` and their simulation bench take 8-byte host
-  metadata entries only. The stream's 16-byte entry input is tied low in the harness,
-  so 16-byte entries are checked by the write unit bench and the top-level tests alone.
+- The staging proof with 16-byte host metadata entries (`bmc-stage-16`) is bounded at
+  14 cycles, two fewer than the 8-byte proof, to finish within its limit, and the
+  bound on a page's host metadata is checked in that proof only.
