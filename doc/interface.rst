@@ -570,8 +570,9 @@ that completes with Command Aborted due to SQ Deletion (0/08h), unless Abort sto
 it first. The data of the SQ's commands stops early. A Write is stopped within 32
 cycles of the deletion or of entering a host-to-device stream, whichever is later,
 unless its data-done descriptor has already been offered, and its data-done then
-carries 0/08h unless an earlier error set its status. A Read is stopped when it is
-in a device-to-host context.
+carries 0/08h unless an earlier error set its status. A data-done descriptor offered
+within those 32 cycles may carry either status. A Read is stopped when it is in a
+device-to-host context.
 
 I/O commands
 ------------

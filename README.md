@@ -322,7 +322,7 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 166 simulations, three of them from a random initial
+after one. `make test` runs 170 simulations, three of them from a random initial
 state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -348,7 +348,9 @@ check the 1/81h rule in every format, and `pif_mix` mixes namespaces of all form
 at random. The review cases G1 to G3 and the requirements' corner cases with 64b
 Guard (poison in the last beat of a protected 4 KiB page, a PRP list chaining on its
 last entry with a nonzero PRP1 offset) have the tests that `doc/design_review.rst`
-names. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
+names, and `pif_split_sector` breaks sectors that a host page cuts, in every format,
+with the bad byte in either page, and checks that nothing of a failed sector reaches
+DRAM, credit or the data-done and that a good second read heals it. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
 long Read, and `elog_cqe_reuse` fails a CQE write whose tag is reused before the
 error returns.
 
@@ -362,9 +364,12 @@ the stored tuples. `zone_admission` checks every admission status of a Zone Appe
 with the ZASL edges, `zone_mix` mixes appends to several zones with Reads, Writes,
 poison and SLVERR on several queues and checks that each write pointer moved only by
 the successful appends, `zone_status` passes the back end's zone statuses to the CQE,
-and `zone_regs` reads CAP, ZASL and the zone words. The review cases Z1 to Z22 have
+and `zone_regs` reads CAP, ZASL and the zone words. The review cases Z1 to Z23 have
 the tests that `doc/design_review.rst` names, among them `zone_placed_stop` (Abort,
-SQ deletion and a timeout after placement while the CQE is held at the host port).
+SQ deletion and a timeout after placement while the CQE is held at the host port) and
+`zone_abort_race`, which releases the back end's completion of a Zone Append at every
+offset from 20 cycles before to 20 cycles after the Abort request and checks that the
+answer, the CQE and the zone's write pointer agree.
 A checker on the back-end ports of `smb_top` asserts the back end's rule for Zone
 Append, and two deliberate environment faults make it fire.
 
@@ -396,8 +401,8 @@ after which that seed passes. After that change, 200 runs (seeds 1797900000 to
 1797900199) gave 200 passed and 0 failed. `make soak` was not run on the RTL of
 release 1.1.
 
-`make formal` runs SymbiYosys on three harnesses: the staging stream at full size and
-with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
+`make formal` runs SymbiYosys on three harnesses: the staging stream at full size, with
+8-byte and with 16-byte host metadata entries, and with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
 3 queues, its detach port included (`dv/formal/README.rst`). Proved without a bound:
 that a tag is never handed out while in use and a reserved tag is ready within three
 cycles (k-induction of length 5 with invariants that place every tag in exactly one
@@ -416,19 +421,25 @@ inductive form with a stronger invariant set stays undecided, as does PDR, so it
 the one listed known issue of `make formal`. Every property and invariant is also a
 concurrent assertion in a random simulation bench. Each proof runs under a 600-second
 limit, and a time-out or an undecided result fails the target unless the proof is
-listed in `dv/formal/known_issues.list`. `make formal` takes ten minutes, most of it
-the 8-entry proof's time limit, with the other proofs done in about six.
+listed in `dv/formal/known_issues.list`. `make formal` takes about ten minutes on two
+jobs, most of it the 8-entry proof's time limit. The 16-byte proof (`bmc-stage-16`)
+lets the entry size of each command be chosen freely and is bounded at 14 cycles. The
+staging harness ties the sector commit of protected streams low, so that commit rule
+is checked by the write unit bench, `pif_split_sector` and the commit model only.
 
 The 8-entry staging proof found a real fault: a read that closes a command inside an
 entry could end one entry past the drain's room, and its partial last beat, written at
 once, overwrote an entry the drain had not read. The stream now keeps such a read
 inside the room.
 
-`make model` runs three Murphi models in Rumur, outside CI (interface specification,
-Protocol models): the page protocol with credit and quiesce, the staging pointers,
-and the staging pointers with the page commit two cycles after the last clean beat,
-where a poisoned beat or a failed check cancels a commit in its cycle. All three
-finish with no error, each in under a minute.
+`make model` runs three Murphi models in Rumur (the Debian package `rumur`), outside CI
+(interface specification, Protocol models): the page protocol with credit and
+quiesce, the staging pointers, and the staging pointers with the page commit two
+cycles after the last clean beat, where a poisoned beat or a failed check cancels a
+commit in its cycle. The commit model also carries metadata reads, sectors that a page
+boundary cuts and credit. All three finish with no error, each in under a minute, and
+`make -C dv/model faults` applies eight deliberate faults to copies of the commit
+model and requires each copy to fail with its expected error.
 
 `make mutants` applies the 42 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
