@@ -512,10 +512,11 @@ Work on the block may land with known issues. These are the ones open now:
 - The CQ and MSI-X writes of `smb_cq` leave at most one every two cycles, because a
   write address is confirmed against the vector's mask in the cycle after the host
   port takes it. The completion targets are still met (Measured results).
-- The interface specification does not say whether the part of a protected sector
-  that lies in an earlier host page may reach buffer DRAM before the page that holds
-  the sector's last byte has been checked. The test of review case G3 checks only that
-  nothing of the failed page reaches DRAM or credit.
+- A protected sector spread over more than four page requests (SGL Data Blocks
+  shorter than a sector) is not held in staging as a whole. It commits at every fourth
+  of its page requests, so part of it can reach buffer DRAM and credit before its
+  check, and a failure refetches only from there. The Write's status still reports
+  the failure (interface specification, Limitations).
 - The staging proof with 16-byte host metadata entries (`bmc-stage-16`) is bounded at
   14 cycles, two fewer than the 8-byte proof, to finish within its limit, and the
   bound on a page's host metadata is checked in that proof only.
