@@ -173,14 +173,14 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 748,734 | 145,498 | 245 | +38.1 |
+| `smb_top` | 769,358 | 147,724 | 245 | +10.1 |
 | `smb_regs` | 14,628 | 3,534 | 14 | +8.4 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 197,768 | 30,447 | 99 | +21.7 |
+| `smb_ctag` | 202,941 | 30,484 | 99 | +32.3 |
 | `smb_dptr` | 89,990 | 21,902 | 24 | +24.7 |
-| `smb_h2d` | 171,354 | 38,154 | 36 | +49.3 |
+| `smb_h2d` | 187,752 | 40,303 | 36 | -0.4 |
 | `smb_d2h` | 62,393 | 10,335 | 48 | +4.6 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
@@ -188,14 +188,20 @@ where a port path carries the full port delay of 1,000 ps at each end:
 | `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
 | `smb_hif` | 8,145 | 2,084 | 0 | +27.4 |
 
-Every design keeps the margin, on the RTL of release 1.2 in one run. The worst path
-of the whole design runs inside `smb_ctag`, from the quiesce stop flop to the join's
-LBA flag at the pick. The thinnest units alone are `smb_be` (+0.4 ps), whose worst
+Every design but `smb_h2d` alone keeps the margin, on the RTL of release 1.3 in one
+run. `smb_h2d` synthesized alone misses it by 0.4 ps, on a path from its `qsc_stop`
+input through the drain's stream pick to the slot unit's drained flags, which grew
+with the sector commit of this release (the known issues list it). In the whole
+design `qsc_stop` comes from a register of `smb_err`, and the layout of `smb_h2d`
+alone meets setup with 127.9 ps to spare (Layout). The worst path of the whole design
+runs inside `smb_ctag`, from the quiesce stop flop to the join's held Event Request
+flag. The thinnest units alone after `smb_h2d` are `smb_be` (+0.4 ps), whose worst
 path runs from its `crd_use_valid` input into the consumed-credit count, `smb_err`
 (+1.8 ps) from its `stop_tag` input, and `smb_d2h` (+4.6 ps) from the record offset
 of `d2hq_xfer` into the DRAM address adder. In the whole design these inputs come from
 `smb_h2d` and `smb_ctag`, whose outputs do not depend combinationally on their inputs,
-so the full port delay is not spent there. The three guards of `smb_pi` run side by side on every beat.
+so the full port delay is not spent there. The three guards of `smb_pi` run side by
+side on every beat.
 `build/synth/report.txt` lists the worst paths of every
 design.
 
@@ -228,11 +234,13 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). The four units whose
-RTL changed for release 1.2 (`smb_regs`, `smb_cq`, `smb_be` and `smb_ctag`) were laid
-out on the RTL of release 1.2. The other rows are those of release 1.1, and for
-`smb_arb`, `smb_fetch` and `smb_err` those of release 1.0, whose RTL and the
-definitions they use did not change since. Cells exclude fillers, area includes the
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). The two units whose
+RTL changed for release 1.3 (`smb_ctag` and `smb_h2d`) were laid out on the RTL of
+release 1.3. `smb_regs`, `smb_cq` and `smb_be` keep their layouts of release 1.2, the
+other rows are those of release 1.1, and for `smb_arb`, `smb_fetch` and `smb_err`
+those of release 1.0. The RTL of each of these units and the definitions it uses did
+not change since (release 1.3 adds only the command kind constants to the shared
+definitions, which `smb_ctag` alone reads). Cells exclude fillers, area includes the
 macros, and time is the wall time of synthesis, layout and the equivalence check, on
 four cores of a shared machine, so the times compare poorly between rows.
 
@@ -249,20 +257,18 @@ four cores of a shared machine, so the times compare poorly between rows.
 | `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 727 | pass |
 | `smb_dptr` | 159,164 | 20,884.7 | 24 | 126.3 | 15.9 | 0 | 0 | proved | 626 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
-| `smb_h2d` | 294,943 | 45,457.9 | 36 | 135.6 | 14.7 | 0 | 0 | proved | 1,983 | pass |
-| `smb_ctag` | 350,812 | 64,704.2 | 99 | -40.7 | 11.3 | 0 | 0 | stopped | 3,505 | FAIL |
+| `smb_h2d` | 306,360 | 46,843.5 | 36 | 127.9 | 2.3 | 0 | 0 | proved | 2,178 | pass |
+| `smb_ctag` | 349,427 | 65,089.5 | 99 | 39.4 | 12.2 | 0 | 0 | proved | 1,411 | pass |
 
-Every unit but `smb_ctag` routes with no DRC violation, meets setup at WC and hold at
-BC, and is proved equal to its RTL, at full size. `smb_ctag` routes with no DRC
-violation and meets hold, but misses setup at WC by 40.7 ps on its second layout of
-release 1.2, which the known issues list. Its worst paths run from the read pointers of
-the flop FIFOs that hold its transfer records and descriptors (`d2hq_valid`,
-`d2hq_xfer`, `h2dq_xfer`, `cmd_desc`) through their read multiplexers to the output
-ports, which hold repair at the fast corner has lengthened. Its first layout of this
-release, with the LBA RAM of Zone Append still in the unit, stopped after the clock
-tree with 150.9 ps of negative setup slack, and the RAM moved to `smb_cq`. The
-equivalence check of the second layout was stopped undecided, and its time in the
-table leaves it out.
+Every unit routes with no DRC violation, meets setup at WC and hold at BC, and is
+proved equal to its RTL, at full size. In release 1.2 `smb_ctag` missed setup at WC
+by 40.7 ps after two layouts, on paths from the read pointers of the flop FIFOs that
+hold its transfer records and descriptors through their read multiplexers to the
+output ports (`d2hq_valid`, `d2hq_xfer`, `cmd_desc`), and from `d2h_done_tag` into
+the join's per-tag registers, each lengthened by hold repair at the fast corner. In
+release 1.3 those outputs come from registers behind 3-entry FIFOs, the Read
+data-done is registered before the join decodes its tag, and the join leaves reset
+from a register, and the unit passes on its first layout.
 
 The virtual port clock takes the earliest arrival of the clock tree at a launching
 port and the latest at a capturing one. A path from an input port straight to an
@@ -441,26 +447,34 @@ boundary cuts and credit. All three finish with no error, each in under a minute
 `make -C dv/model faults` applies eight deliberate faults to copies of the commit
 model and requires each copy to fail with its expected error.
 
-`make mutants` applies the 42 deliberate faults of `dv/mutants/mutants.tsv`, each to
+`make mutants` applies the 58 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
 drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
-three of them in control logic, and six over the lines changed for release 1.2, three
-of them in control logic. The runner runs the test named for each fault, and
-repeats the equivalence proof of every survivor listed in `dv/mutants/equivalent.tsv`
-(proofs in `dv/mutants/equiv/`). When the large modules were split, each row followed
-its line, with the same text, into the module that now holds it, and no row left the
-table, and for release 1.1 each row again followed its text to its new line. The
-table's runs give 32 killed, 8 proved equivalent and 2 waived. Of the rows of release
-1.1, M34 (the admission busy flag) first survived its test, and the tag unit bench
-now checks that the unit is not idle while a command is in admission. M35 and M39 are
+three of them in control logic, six over the lines changed for release 1.2, three of
+them in control logic, and sixteen for release 1.3: ten drawn over the changed lines
+of `smb_ctag`, two chosen by hand in its Abort hold (the answer of a held Zone Append
+and the completion it waits for), and four drawn over the changed lines of `smb_h2d`.
+The runner runs the test named for each fault, and repeats the equivalence proof of
+every survivor listed in `dv/mutants/equivalent.tsv` (proofs in `dv/mutants/equiv/`).
+When the large modules were split, each row followed its line, with the same text,
+into the module that now holds it, and no row left the table, and for each later
+release each row again followed its text to its new line. Of the rows of release 1.1,
+M34 (the admission busy flag) first survived its test, and the tag unit bench now
+checks that the unit is not idle while a command is in admission. M35 and M39 are
 proved equivalent. Of the rows of release 1.2, M42 (an Abort mark refused whenever
 another tag is admitted in its cycle) first survived, and the tag unit bench now
-requires an Abort of an indexed command whose events are still open to be found. M23 is proved
-by induction on the mutated copy: the live flag of the Abort lookup, which the mutant
-sets early, agrees with the design's value whenever the lookup reads it. The waived
-mutants, M26 and M28, change reset values in `smb_qctx` that no reader can see before
-they are overwritten: the medium-class bit of an SQ is read only once the SQ is
-created, and the admin CQ size only once the admin queue is loaded.
+requires an Abort of an indexed command whose events are still open to be found. Of
+the rows of release 1.3, M50 and M55 (the registered Read data-done and Read push not
+cleared by a reset alone) first survived, and the tag unit bench now sends both events
+in the first cycle of a reset and checks that the unit reads idle from the second. M49
+(the reset value of the device-to-host offer flag, read only with its valid flag) is
+proved equivalent, and M59 (the reset value of the metadata unit's start flag) survives
+without a finished proof and is listed in `dv/mutants/open.tsv` and the known issues.
+M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
+which the mutant sets early, agrees with the design's value whenever the lookup reads
+it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
+can see before they are overwritten: the medium-class bit of an SQ is read only once
+the SQ is created, and the admin CQ size only once the admin queue is loaded.
 
 `make mutants` then applies the deliberate faults of `dv/mutants/checker_faults.tsv`,
 each a one-line change of a copy of the design or of the testbench, and requires each
@@ -479,16 +493,21 @@ request held until taken, is checked by the h2d and d2h checkers.
 
 Work on the block may land with known issues. These are the ones open now:
 
+- Mutant M59 (the reset value of the start flag of the write unit's metadata unit)
+  survives `h2d_unit` and has no finished equivalence proof. Its fake stream start is
+  overwritten by the next real start before any read, as far as the RTL was read, but
+  the proof needs the write unit's own guarantees and did not finish at full width.
+- `smb_h2d` synthesized alone in `make synth` misses the 250 ps setup margin by 0.4 ps,
+  on the path from its `qsc_stop` input through the drain's stream pick to the slot
+  unit's drained flags (Measured results). The whole design keeps the margin by
+  10.1 ps, and the unit's layout meets setup at WC by 127.9 ps. Gating the drain's
+  takes with the stop after the pick, rather than its requests before it, would take
+  the input off that path, and was not tried in this release.
 - Zone Management Send and Zone Management Receive are not built. They complete with
   Invalid Command Opcode, so a host cannot reset zones or read a zone report through
   the block, and a zoned namespace whose zones have filled takes no more appends.
   They need either a path for I/O commands to firmware or descriptors that carry the
   command dwords (review case Z2).
-- `smb_ctag` misses setup at the slow corner by 40.7 ps in `make pnr` (best of two
-  layouts of release 1.2, Layout). Its outputs `d2hq_valid`, `d2hq_xfer`, `h2dq_xfer`
-  and `cmd_desc` come through the read multiplexers of flop FIFOs, and hold repair at
-  the fast corner lengthens those paths. Driving these outputs from registers is the
-  fix. Synthesis still gives the unit 21.7 ps beyond its margin.
 - There are no per-CQ pending lists. A completion for a full CQ would hold the
   completion pipeline, which cannot happen while every fetched command holds a CQ
   reservation. Completed Asynchronous Event Requests, which hold none, wait apart.
