@@ -37,21 +37,32 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.2
+## Release 1.3
 
-This README describes release 1.2 of the block, which adds Zone Append of the NVMe
-Zoned Namespace Command Set. On the RTL of this release:
+This README describes release 1.3 of the block. Release 1.2 added Zone Append of the
+NVMe Zoned Namespace Command Set. Release 1.3 changes three things at the ports:
+
+- A protected sector that a host page cuts is held in staging until the page that
+  completes it has passed, so no byte of a sector that fails its check reaches buffer
+  DRAM or credit, and a refetch reads again from the sector's first page.
+- An Abort that finds a Zone Append before the back end's completion of it is answered
+  when that completion arrives, found only if the append was not placed, so the
+  answer, the CQE and the zone's write pointer always agree.
+- `smb_ctag` offers its command descriptors and transfer records from registers, which
+  adds one cycle to each, and its layout now meets timing.
+
+On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run whole on the commit that holds the RTL of this release (34131a8): lint, elab and `make test` passed. In `make coverage`, 165 of the 166 Verilator runs passed and `ctag_unit` failed in its new case of an Abort one cycle before a Zone Append's placement, because the bench read the Abort lookup's state after the clock edge in Verilator and before it in the simulator. A later commit, which changes only that bench, takes the state in the bench's edge block, and `ctag_unit` then passes in both. `make coverage` therefore failed, and `make formal` and `make mutants` did not run within it. No whole run of `.ci/run` has passed on the final commit. |
-| `make test` | From that run: 166 of 166 simulations passed. |
-| `make coverage` | The 165 passing Verilator runs of that `.ci/run`, merged by hand with a Verilator run of the fixed `ctag_unit`: 99.7% of lines and 98.3% of branches, every unit over its goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
-| `make formal` | Run on its own on the final RTL in ten minutes. Every proof passes except the listed 8-entry staging proof, which stays undecided at its 600-second limit. |
-| `make mutants` | Not run whole on this release. The six new rows and the three rows whose lines moved were run on the RTL of this release and are killed, M42 after the new bench check. The other 33 rows and their equivalence proofs are from release 1.1, and the two new checker faults were run and make their assertion fire. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, the whole design by 38.1 ps. |
-| `make pnr` | The four units changed in this release were laid out again. `smb_regs`, `smb_cq` and `smb_be` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. `smb_ctag` routes with no DRC violation and meets hold but misses setup by 40.7 ps after two layouts, listed below. The other nine units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of `smb_regs`, `smb_cq` and `smb_be` are proved equal to their RTL. The check of the second `smb_ctag` layout, which misses setup, was stopped after six minutes undecided, to free the machine for the `.ci/run` of this release. The other units keep the proofs of their earlier layouts. |
+| `.ci/run` in a clean clone with an empty HOME | CI_ROW |
+| `make test` | TEST_ROW |
+| `make coverage` | COV_ROW |
+| `make formal` | FORMAL_ROW |
+| `make mutants` | MUT_ROW |
+| `make synth` | Every design keeps the 250 ps synthesis margin except `smb_h2d` alone, which misses it by 0.4 ps (known issues). The whole design keeps it by 10.1 ps. |
+| `make pnr` | `smb_ctag` and `smb_h2d`, the two units whose RTL changed, were laid out again. Both route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of `smb_ctag` and `smb_h2d` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
 | `make soak` | Not run on this release. |
 
@@ -309,8 +320,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.2. Synthesis of `smb_top` took 363 s on four threads of a busy
-machine, `prp1_rw` 64 s and the reset bench 4 s.
+RTL of release 1.3. Synthesis of `smb_top` took 169 s on four threads of a busy
+machine, `prp1_rw` 47 s and the reset bench 3 s.
 
 ## Verification
 
