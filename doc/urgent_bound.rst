@@ -84,9 +84,10 @@ cycle in which ``m_desc`` hands over the command descriptor.
      - One entry of another queue in the release stage. Urgent entries are released
        first.
    * - Tag and admission (``smb_ctag``)
-     - 2
+     - 3
      - 4
-     - Four descriptors in the command FIFO, each leaving in one cycle.
+     - Four descriptors in the command FIFO and its output register, each leaving in
+       one cycle.
    * - Descriptor output (``smb_be``)
      - 3
      - 1
@@ -95,11 +96,11 @@ cycle in which ``m_desc`` hands over the command descriptor.
        host reads, so no more than one comes in the few cycles that the urgent
        descriptor waits.
    * - Total
-     - 347
+     - 348
      - 73
-     - 420 cycles in the worst case, against the target of 450.
+     - 421 cycles in the worst case, against the target of 450.
 
-The fixed path of 347 cycles agrees within one cycle with the 346 cycles that
+The fixed path of 348 cycles agrees within one cycle with the 347 cycles that
 ``make test`` (``perf_urgent``) measures for an urgent command on an idle controller.
 
 Results
@@ -115,13 +116,13 @@ Results
      - 450
      - Requirement
    * - Static worst case
-     - 420
+     - 421
      - This derivation
    * - Measured, idle controller
-     - 346
+     - 347
      - ``make test``, ``perf_urgent``
    * - Measured worst of 16 urgent commands under saturation
-     - 376
+     - 377
      - ``make test``, ``perf_urgent``
 
 The ``perf_urgent`` test creates the urgent queue and 127 other queue pairs, keeps every

@@ -160,18 +160,19 @@ once):
 |---|---|---|---|
 | 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 | `perf_seq` |
 | 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 | `perf_seq` |
-| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | 60.9, 54.7 | `perf_seq` |
+| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | 60.9, 55.2 | `perf_seq` |
 | The same with one SGL Data Block per command, reads and writes | at least 40 | 63.0, 64.0 | `perf_sgl` |
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
-| PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 376 | `perf_urgent` |
+| PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 377 | `perf_urgent` |
 | CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 372 | `perf_disable` |
 
 No host write follows CSTS.RDY falling in `perf_disable`. The urgent bound is derived
 stage by stage in `doc/urgent_bound.rst`, after the worst-case delay reasoning of the
-InfiniBand link-layer paper cited there: 347 cycles of fixed path and at most 73
-cycles of waiting under saturation, 420 in all, against the 450-cycle target.
-`perf_urgent` measures 346 cycles on an idle controller.
+InfiniBand link-layer paper cited there: 348 cycles of fixed path and at most 73
+cycles of waiting under saturation, 421 in all, against the 450-cycle target.
+`perf_urgent` measures 347 cycles on an idle controller, one more than before the
+command descriptor left `smb_ctag` from a register.
 
 Figures from `make synth` (ASAP7 slow corner, one 400 MHz clock, the SRAM arrays
 mapped to the platform's register-file macros). The constraints ask synthesis for a
