@@ -56,9 +56,9 @@ On the RTL of this release:
 | Check | Result |
 |---|---|
 | `.ci/run` in a clean clone with an empty HOME | CI_ROW |
-| `make test` | TEST_ROW |
-| `make coverage` | COV_ROW |
-| `make formal` | FORMAL_ROW |
+| `make test` | From that run: 170 of 170 simulations passed, every measured target met. |
+| `make coverage` | From that run: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
+| `make formal` | From that run, in about eleven minutes: every proof passes, the new 16-byte staging proof included, except the listed 8-entry staging proof, which stays undecided at its 600-second limit. |
 | `make mutants` | MUT_ROW |
 | `make synth` | Every design keeps the 250 ps synthesis margin except `smb_h2d` alone, which misses it by 0.4 ps (known issues). The whole design keeps it by 10.1 ps. |
 | `make pnr` | `smb_ctag` and `smb_h2d`, the two units whose RTL changed, were laid out again. Both route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. The other units keep their passing layouts of earlier releases. |
@@ -392,9 +392,9 @@ A checker on the back-end ports of `smb_top` asserts the back end's rule for Zon
 Append, and two deliberate environment faults make it fire.
 
 Coverage from the Verilator runs of `make test` (one exclusion with its reason in
-`dv/verilator/exclusions.list`), on the RTL of release 1.2 as the release table says:
-99.7% of lines and 98.3% of branches, against a goal of 90%, and every unit meets the
-goal on its own. The lowest are `smb_err` (94.3% of branches, the parity paths) and
+`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.3 that the release
+table names: 99.5% of lines and 98.2% of branches, against a goal of 90%, and every
+unit meets the goal on its own. The lowest are `smb_err` (94.3% of branches, the parity paths) and
 `smb_qctx` (95.5%). All 28 cover points of the checkers are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
 Read stop that withdraws a host write address the host port has not taken.
 
@@ -403,7 +403,7 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. On the RTL of release 1.2, 456 of 457
+its reason and the tests added since for it. On the RTL of release 1.3, 456 of 457
 bins are hit. The missed bin is unreachable (a DRAM write error after data-done, which
 waits for every DRAM write response). The protection information adds bins of format by PI type by PRACT by
 direction by sector size, and of each check failure per format.
