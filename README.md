@@ -55,11 +55,11 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | CI_ROW |
+| `.ci/run` in a clean clone with an empty HOME | Passed whole in 84 minutes on 109199b, the commit that holds the RTL, tests and tables of this release (later commits change only the README and the urgent bound's document): lint, elab, `make test`, `make coverage`, `make formal` and `make mutants`. |
 | `make test` | From that run: 170 of 170 simulations passed, every measured target met. |
 | `make coverage` | From that run: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
 | `make formal` | From that run, in about eleven minutes: every proof passes, the new 16-byte staging proof included, except the listed 8-entry staging proof, which stays undecided at its 600-second limit. |
-| `make mutants` | MUT_ROW |
+| `make mutants` | From that run: of the 58 rows, 46 killed, 9 proved equivalent, 2 waived and M59 survived, listed as a known issue. The four checker faults each make their assertion fire. |
 | `make synth` | Every design keeps the 250 ps synthesis margin except `smb_h2d` alone, which misses it by 0.4 ps (known issues). The whole design keeps it by 10.1 ps. |
 | `make pnr` | `smb_ctag` and `smb_h2d`, the two units whose RTL changed, were laid out again. Both route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. The other units keep their passing layouts of earlier releases. |
 | Equivalence | The routed netlists of `smb_ctag` and `smb_h2d` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
@@ -551,3 +551,6 @@ Work on the block may land with known issues. These are the ones open now:
 - The staging proof with 16-byte host metadata entries (`bmc-stage-16`) is bounded at
   14 cycles, two fewer than the 8-byte proof, to finish within its limit, and the
   bound on a page's host metadata is checked in that proof only.
+- The staging proofs tie the sector commit of protected streams low, so the rule that
+  a cut sector commits only after its check is checked by the write unit bench,
+  `pif_split_sector` and the commit model, and not by a proof of the RTL.
