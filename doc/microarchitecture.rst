@@ -850,6 +850,10 @@ dword offset. A read that would carry the last bytes of a move past an entry bou
 is cut at that boundary, so the closing beat writes its partial entry at once. The
 drain serves committed beats of all streams, one beat per cycle, in bursts of up to 16
 beats, and masks the lanes of a move's first and last block that lie outside the move.
+It picks one stream per cycle in round robin. While ``qsc_stop`` is high it takes only
+the skips of failed commands. The pick over all requests and the pick over skips alone
+run side by side from the same last grant, and the stop selects one result, which keeps
+the stop input off the path through the pick to the drained flags of the slots.
 
 Every clean data beat waits two cycles in its stream before the page it ends can
 commit, which is the time the metadata unit needs to check a sector that ends in that

@@ -148,29 +148,66 @@ module smb_h2d_drain (
   wire resp_in_ready;
   wire aw_free = !aw_valid_reg || m_dram_awready;
   wire meta_resp_in_ready;
-  wire data_ok = !stop && aw_free && resp_in_ready && burst_in_ready;
-  wire meta_go = block_valid && !stop && aw_free && meta_resp_in_ready && burst_in_ready;
-  wire [`SMB_NSTREAM-1:0] pick_req = meta_go ? 8'd0 :
-      ((data_ok ? data_req : 8'd0) | (burst_in_ready ? skip_req : 8'd0));
-  wire pick_valid;
-  wire [`SMB_NSTREAM-1:0] pick_grant;
-  wire [2:0] pick_idx;
+  wire data_ok = aw_free && resp_in_ready && burst_in_ready;
+  wire meta_ok = block_valid && aw_free && meta_resp_in_ready && burst_in_ready;
+  wire meta_go = meta_ok && !stop;
 
-  smb_rr_pick #(
-      .N    (`SMB_NSTREAM),
-      .IDX_W(3)
-  ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (pick_req),
-      .advance    (1'b1),
-      .grant_valid(pick_valid),
-      .grant      (pick_grant),
-      .grant_idx  (pick_idx)
-  );
+  // Gather the requests of a running drain, and of a stopped one, which only skips
+  wire [`SMB_NSTREAM-1:0] stop_req = burst_in_ready ? skip_req : 8'd0;
+  wire [`SMB_NSTREAM-1:0] run_req = meta_ok ? 8'd0 : ((data_ok ? data_req : 8'd0) | stop_req);
 
-  wire pick_skip = skip_req[pick_idx];
-  wire [6:0] pick_beats = pick_skip ? offer_skip[pick_idx] : offer_beats[pick_idx];
+  // Grant round robin after the last grant
+  function [`SMB_NSTREAM-1:0] rr_grant;
+    input [`SMB_NSTREAM-1:0] req;
+    input [`SMB_NSTREAM-1:0] last;
+    reg [`SMB_NSTREAM-1:0] above;
+    begin
+      above = req & ~((last - 1'b1) | last);
+      rr_grant = (|above) ? (above & (~above + 1'b1)) : (req & (~req + 1'b1));
+    end
+  endfunction
+
+  // Encode a one-hot grant
+  function [2:0] grant_index;
+    input [`SMB_NSTREAM-1:0] grant;
+    integer i;
+    begin
+      grant_index = 3'd0;
+      for (i = 0; i < `SMB_NSTREAM; i = i + 1) begin
+        if (grant[i]) begin
+          grant_index = grant_index | i[2:0];
+        end
+      end
+    end
+  endfunction
+
+  // Pick both request sets side by side and let the stop choose a result afterwards,
+  // so that the stop input does not run through the pick on its way to the slot flags.
+  reg  [`SMB_NSTREAM-1:0] pick_last_reg;
+  wire [`SMB_NSTREAM-1:0] run_grant = rr_grant(run_req, pick_last_reg);
+  wire [`SMB_NSTREAM-1:0] stop_grant = rr_grant(stop_req, pick_last_reg);
+  wire [             2:0] run_idx = grant_index(run_grant);
+  wire [             2:0] stop_idx = grant_index(stop_grant);
+  wire                    run_skip = skip_req[run_idx];
+  wire                    stop_skip = skip_req[stop_idx];
+  wire [             6:0] run_beats = run_skip ? offer_skip[run_idx] : offer_beats[run_idx];
+  wire [             6:0] stop_beats = stop_skip ? offer_skip[stop_idx] : offer_beats[stop_idx];
+
+  wire                    pick_valid = stop ? (|stop_req) : (|run_req);
+  wire [`SMB_NSTREAM-1:0] pick_grant = stop ? stop_grant : run_grant;
+  wire [             2:0] pick_idx = stop ? stop_idx : run_idx;
+  wire                    pick_skip = stop ? stop_skip : run_skip;
+  wire [             6:0] pick_beats = stop ? stop_beats : run_beats;
+
+  // Keep the last grant
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_last_reg <= {{(`SMB_NSTREAM - 1) {1'b0}}, 1'b1};
+    end else if (pick_valid) begin
+      pick_last_reg <= pick_grant;
+    end
+  end
+
   wire [4:0] pick_slot = {pick_idx, head_slot[pick_idx*2+:2]};
   wire [12:0] pick_lanes = {
     {5'd0, offer_beats[pick_idx]} == offer_rem[pick_idx], offer_lanes[pick_idx]
@@ -411,7 +448,7 @@ module smb_h2d_drain (
   assign idle = !aw_valid_reg && !burst_out_valid && !wdata_out_valid && !inflight_reg &&
       (resp_count == 5'd0) && (meta_resp_count == 3'd0);
 
-  // Unused pick vector
-  wire unused_ok = &{1'b0, pick_grant, burst_count, wdata_in_ready, m_dram_bresp[0], data_base[5:0]};
+  // Tie off unused signals
+  wire unused_ok = &{1'b0, burst_count, wdata_in_ready, m_dram_bresp[0], data_base[5:0]};
 
 endmodule
