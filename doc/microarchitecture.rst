@@ -18,6 +18,10 @@ Synthesis maps each array over 4,096 bits to ASAP7 register-file macros. RAM
 contents are never reset or swept. Each context RAM stores parity, and valid or
 written bits in flops decide which entries are checked.
 
+Small queues are register FIFOs (``smb_fifo``). A FIFO whose depth is not a power of
+two reads its last entry for the spare codes of its read pointer, so that no read can
+pass the end of the array. The pointer never holds those codes.
+
 Every unit obeys the same quiesce rule. While ``qsc_stop`` is high it starts no new
 bus transaction, finishes any write burst whose address was accepted, takes and drops
 returning read data and responses, and raises ``idle`` once nothing is outstanding.

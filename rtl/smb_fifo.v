@@ -27,8 +27,30 @@ module smb_fifo #(
 
   assign in_ready  = rst_n && (count_reg != DEPTH[PTR_W:0]);
   assign out_valid = (count_reg != {(PTR_W + 1) {1'b0}});
-  assign out_data  = mem_reg[rd_ptr_reg];
   assign count     = count_reg;
+
+  // Read the head entry
+  generate
+    if (DEPTH == (1 << PTR_W)) begin : g_full_range
+      assign out_data = mem_reg[rd_ptr_reg];
+    end else begin : g_short_range
+      // The pointer never passes DEPTH-1, but its spare codes still read the last entry,
+      // because a plain index past the array reads x, which synthesis fills at will.
+      reg [WIDTH-1:0] head_data;
+      integer entry;
+
+      always @(*) begin
+        head_data = mem_reg[DEPTH-1];
+        for (entry = 0; entry < DEPTH - 1; entry = entry + 1) begin
+          if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+            head_data = mem_reg[entry];
+          end
+        end
+      end
+
+      assign out_data = head_data;
+    end
+  endgenerate
 
   // Write entries, not reset
   always @(posedge clk) begin
