@@ -455,9 +455,10 @@ The descriptor FIFO carries a Write-kind bit beside each descriptor, and the
 host-to-device lanes are pushed from that bit, not from the opcode.
 
 On a namespace with PI type 1 to 3, the first stage also takes the initial storage
-and reference field from CDW2, CDW3 and CDW14 by the PI format, forms the mask of the
-reference tag bits (the field width minus STS, at most 64 on a valid namespace) and
-registers the masked difference between the field and SLBA. The second stage reduces
+and reference field from CDW2, CDW3 and CDW14 by the PI format, takes the mask of the
+reference tag bits from ``smb_pi_field`` as the data units do, and registers the
+masked difference between the field and SLBA. The difference is 64 bits wide, because
+no valid namespace has a wider reference tag. The second stage reduces
 the difference and places the two Invalid Protection Information checks last in its
 priority chain. The field, STC, PI format and STS are stored in the command context
 and carried in ``SMB_XF_SRT``, ``SMB_XF_STC``, ``SMB_XF_PIF`` and ``SMB_XF_STS``. With

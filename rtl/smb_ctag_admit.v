@@ -58,11 +58,6 @@ module smb_ctag_admit (
   localparam SRT_W = `SMB_SRT_W;
   localparam REF_W = 64;
 
-  // Widths of the storage and reference field
-  localparam [STS_W-1:0] FIELD_W_16 = 7'd32;
-  localparam [STS_W-1:0] FIELD_W_32 = 7'd80;
-  localparam [STS_W-1:0] FIELD_W_64 = 7'd48;
-
   // Decode fields in stage 1
   reg s1_valid_reg;
   reg [`SMB_SQE_W-1:0] s1_sqe_reg;
@@ -123,32 +118,37 @@ module smb_ctag_admit (
   wire s1_ref_check = (s1_pitype == 2'd1) && s1_prchk[`SMB_PRCHK_REF];
 
   reg [SRT_W-1:0] s1_srt;
-  reg [STS_W-1:0] s1_field_w;
 
   always @(*) begin
     s1_srt = {SRT_W{1'b0}};
-    s1_field_w = FIELD_W_16;
     if (s1_pi) begin
       case (s1_pif)
-        `SMB_PIF_32: begin
-          s1_srt = {s1_cdw2[15:0], s1_cdw3, s1_cdw14};
-          s1_field_w = FIELD_W_32;
-        end
-        `SMB_PIF_64: begin
-          s1_srt = {32'd0, s1_cdw3[15:0], s1_cdw14};
-          s1_field_w = FIELD_W_64;
-        end
-        default: begin
-          s1_srt = {48'd0, s1_cdw14};
-        end
+        `SMB_PIF_32: s1_srt = {s1_cdw2[15:0], s1_cdw3, s1_cdw14};
+        `SMB_PIF_64: s1_srt = {32'd0, s1_cdw3[15:0], s1_cdw14};
+        default:     s1_srt = {48'd0, s1_cdw14};
       endcase
     end
   end
 
-  // The reference tag is the low field width minus STS bits, at most 64 on a valid namespace
-  wire [STS_W-1:0] s1_ref_w = s1_field_w - s1_sts;
-  wire [REF_W-1:0] s1_ref_mask = ~({REF_W{1'b1}} << s1_ref_w);
-  wire [REF_W-1:0] s1_ref_diff = (s1_srt[REF_W-1:0] ^ s1_sqe_reg[`SMB_SQE_SLBA]) & s1_ref_mask;
+  // Mask the reference tag as the data path does
+  wire [SRT_W-1:0] s1_ref_mask;
+  wire [SRT_W-1:0] s1_st_mask;
+  wire [SRT_W-1:0] s1_srt_next;
+
+  smb_pi_field u_field (
+      .pif     (s1_pif),
+      .sts     (s1_sts),
+      .srt     (s1_srt),
+      .ref_mask(s1_ref_mask),
+      .st_mask (s1_st_mask),
+      .srt_next(s1_srt_next)
+  );
+
+  wire [REF_W-1:0] s1_ref_diff =
+      (s1_srt[REF_W-1:0] ^ s1_sqe_reg[`SMB_SQE_SLBA]) & s1_ref_mask[REF_W-1:0];
+
+  // Drop the unused outputs and the mask above bit 63, which no valid format reaches
+  wire unused_masks = &{1'b0, s1_ref_mask[SRT_W-1:REF_W], s1_st_mask, s1_srt_next};
 
   reg [ST_W-1:0] s1_status;
   reg [1:0] s1_kind;
