@@ -71,6 +71,7 @@
 `define SMB_NSTREAM         8
 `define SMB_STREAM_W        3
 `define SMB_STREAM_URGENT   3'd7
+`define SMB_REWALK_W        144
 `define SMB_SEG_DEPTH       64
 `define SMB_SEG_PTR_W       6
 `define SMB_STAGE_DEPTH     512

@@ -19,6 +19,11 @@ module smb_dptr (
     output wire [`SMB_STREAM_W-1:0] h2d_pg_stream,
     output wire [    `SMB_PG_W-1:0] h2d_pg_data,
 
+    // Write walker restarts
+    input  wire [ `SMB_NSTREAM-1:0] h2d_rewalk_valid,
+    input  wire [`SMB_REWALK_W-1:0] h2d_rewalk_offset,
+    output wire [ `SMB_NSTREAM-1:0] h2d_rewalk_done,
+
     // Read walkers, one per context
     input  wire                  d2h_walk_valid,
     output wire [ `SMB_NCTX-1:0] d2h_walk_ready,
@@ -75,6 +80,7 @@ module smb_dptr (
   wire d2h_ev_valid;
   wire [`SMB_EV_W-1:0] d2h_ev_data;
   wire d2h_pending;
+  wire [`SMB_NCTX-1:0] d2h_rewalk_done;
 
   // Outstanding list reads, returned in order on one ID
   wire track_out_valid;
@@ -85,30 +91,33 @@ module smb_dptr (
       .IDX_W    (`SMB_STREAM_W),
       .BUCKET_OK(0)
   ) u_h2d (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qsc_stop  (qsc_stop),
-      .qsc_clear (qsc_clear),
-      .walk_valid(h2d_walk_valid),
-      .walk_ready(h2d_walk_ready),
-      .walk_idx  (h2d_walk_stream),
-      .walk_xfer (h2d_walk_xfer),
-      .pg_room   (h2d_pg_room),
-      .pg_valid  (h2d_pg_valid),
-      .pg_ready  (h2d_pg_ready),
-      .pg_idx    (h2d_pg_stream),
-      .pg_data   (h2d_pg_data),
-      .fr_valid  (h2d_fr_valid),
-      .fr_ready  (h2d_fr_ready),
-      .fr_addr   (h2d_fr_addr),
-      .fr_line   (h2d_fr_line),
-      .rw_valid  (h2d_rw_valid),
-      .rw_line   (track_out[`SMB_STREAM_W:0]),
-      .rw_data   (r_data),
-      .rw_error  (rw_error),
-      .ev_valid  (h2d_ev_valid),
-      .ev_data   (h2d_ev_data),
-      .pending   (h2d_pending)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qsc_stop     (qsc_stop),
+      .qsc_clear    (qsc_clear),
+      .walk_valid   (h2d_walk_valid),
+      .walk_ready   (h2d_walk_ready),
+      .walk_idx     (h2d_walk_stream),
+      .walk_xfer    (h2d_walk_xfer),
+      .rewalk_valid (h2d_rewalk_valid),
+      .rewalk_offset(h2d_rewalk_offset),
+      .rewalk_done  (h2d_rewalk_done),
+      .pg_room      (h2d_pg_room),
+      .pg_valid     (h2d_pg_valid),
+      .pg_ready     (h2d_pg_ready),
+      .pg_idx       (h2d_pg_stream),
+      .pg_data      (h2d_pg_data),
+      .fr_valid     (h2d_fr_valid),
+      .fr_ready     (h2d_fr_ready),
+      .fr_addr      (h2d_fr_addr),
+      .fr_line      (h2d_fr_line),
+      .rw_valid     (h2d_rw_valid),
+      .rw_line      (track_out[`SMB_STREAM_W:0]),
+      .rw_data      (r_data),
+      .rw_error     (rw_error),
+      .ev_valid     (h2d_ev_valid),
+      .ev_data      (h2d_ev_data),
+      .pending      (h2d_pending)
   );
 
   smb_dptr_walk #(
@@ -116,30 +125,33 @@ module smb_dptr (
       .IDX_W    (`SMB_CTX_W),
       .BUCKET_OK(1)
   ) u_d2h (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .qsc_stop  (qsc_stop),
-      .qsc_clear (qsc_clear),
-      .walk_valid(d2h_walk_valid),
-      .walk_ready(d2h_walk_ready),
-      .walk_idx  (d2h_walk_ctx),
-      .walk_xfer (d2h_walk_xfer),
-      .pg_room   (d2h_pg_room),
-      .pg_valid  (d2h_pg_valid),
-      .pg_ready  (d2h_pg_ready),
-      .pg_idx    (d2h_pg_ctx),
-      .pg_data   (d2h_pg_data),
-      .fr_valid  (d2h_fr_valid),
-      .fr_ready  (d2h_fr_ready),
-      .fr_addr   (d2h_fr_addr),
-      .fr_line   (d2h_fr_line),
-      .rw_valid  (d2h_rw_valid),
-      .rw_line   (track_out[`SMB_CTX_W:0]),
-      .rw_data   (r_data),
-      .rw_error  (rw_error),
-      .ev_valid  (d2h_ev_valid),
-      .ev_data   (d2h_ev_data),
-      .pending   (d2h_pending)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qsc_stop     (qsc_stop),
+      .qsc_clear    (qsc_clear),
+      .walk_valid   (d2h_walk_valid),
+      .walk_ready   (d2h_walk_ready),
+      .walk_idx     (d2h_walk_ctx),
+      .walk_xfer    (d2h_walk_xfer),
+      .rewalk_valid ({`SMB_NCTX{1'b0}}),
+      .rewalk_offset({`SMB_NCTX * `SMB_BYTES_W{1'b0}}),
+      .rewalk_done  (d2h_rewalk_done),
+      .pg_room      (d2h_pg_room),
+      .pg_valid     (d2h_pg_valid),
+      .pg_ready     (d2h_pg_ready),
+      .pg_idx       (d2h_pg_ctx),
+      .pg_data      (d2h_pg_data),
+      .fr_valid     (d2h_fr_valid),
+      .fr_ready     (d2h_fr_ready),
+      .fr_addr      (d2h_fr_addr),
+      .fr_line      (d2h_fr_line),
+      .rw_valid     (d2h_rw_valid),
+      .rw_line      (track_out[`SMB_CTX_W:0]),
+      .rw_data      (r_data),
+      .rw_error     (rw_error),
+      .ev_valid     (d2h_ev_valid),
+      .ev_data      (d2h_ev_data),
+      .pending      (d2h_pending)
   );
 
   // Alternate list reads between the groups
@@ -208,6 +220,9 @@ module smb_dptr (
   // Merge events, one return per cycle
   assign ev_valid = h2d_ev_valid || d2h_ev_valid;
   assign ev_data = d2h_ev_valid ? d2h_ev_data : h2d_ev_data;
+
+  // Read walkers never restart
+  wire unused_ok = &{1'b0, d2h_rewalk_done};
 
   // Report idle with no list read outstanding
   assign idle = !ar_valid_reg && (track_count == {(TRACK_PTR_W + 1) {1'b0}}) && !h2d_pending && !d2h_pending;

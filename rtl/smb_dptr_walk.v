@@ -21,6 +21,11 @@ module smb_dptr_walk #(
     input  wire [`SMB_XF_W-1:0] walk_xfer,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Walk restarts from a byte offset of the transfer
+    input  wire [             N-1:0] rewalk_valid,
+    input  wire [N*`SMB_BYTES_W-1:0] rewalk_offset,
+    output wire [             N-1:0] rewalk_done,
+
     // Page requests
     input  wire [        N-1:0] pg_room,
     output wire                 pg_valid,
@@ -71,6 +76,7 @@ module smb_dptr_walk #(
   integer                     cw;
   integer                     lw;
   integer                     dl;
+  integer                     rw;
 
   // Walker state
   reg     [            N-1:0] active_reg;
@@ -97,6 +103,8 @@ module smb_dptr_walk #(
   reg     [              7:0] fetch_left_reg  [    0:N-1];
   reg     [              8:0] chain_skip_reg  [    0:N-1];
   reg     [              7:0] chain_left_reg  [    0:N-1];
+  reg     [ `SMB_BYTES_W-1:0] offset_reg      [    0:N-1];
+  reg     [ `SMB_BYTES_W-1:0] bytes_reg       [    0:N-1];
 
   // List line fields
   reg     [              2:0] line_next_reg   [0:LINES-1];
@@ -129,21 +137,26 @@ module smb_dptr_walk #(
   end
 
   // Offer each walker from a register
-  // A walker taken this cycle is held busy in the register, because its own busy
-  // flags only rise a cycle later. The register clears in reset, so no walker is
-  // offered in the first cycle after it and the ready never follows rst_n.
+  // A walker taken or restarted this cycle is held busy in the register, because its
+  // own busy flags only rise a cycle later. The registers clear in reset, so no walker
+  // is offered in the first cycle after it and the ready never follows rst_n. A walker
+  // asked to restart is not offered from the next cycle on.
   reg  [N-1:0] free_reg;
+  reg  [N-1:0] rewalk_hold_reg;
   wire [N-1:0] walk_pick;
+  wire [N-1:0] rewalk_pick;
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
-      free_reg <= {N{1'b0}};
+      free_reg        <= {N{1'b0}};
+      rewalk_hold_reg <= {N{1'b0}};
     end else begin
       free_reg <= ~busy & ~walk_pick;
+      rewalk_hold_reg <= rewalk_valid;
     end
   end
 
-  assign walk_ready = free_reg;
+  assign walk_ready = free_reg & ~rewalk_hold_reg;
   assign pending = |line_pending;
 
   wire walk_fire = walk_valid && walk_ready[walk_idx];
@@ -152,7 +165,7 @@ module smb_dptr_walk #(
   genvar tw;
   generate
     for (tw = 0; tw < N; tw = tw + 1) begin : g_walk_pick
-      assign walk_pick[tw] = walk_fire && (walk_idx == tw);
+      assign walk_pick[tw] = (walk_fire && (walk_idx == tw)) || rewalk_pick[tw];
     end
   endgenerate
 
@@ -167,6 +180,73 @@ module smb_dptr_walk #(
       {{(POS_W - 12) {1'b0}}, walk_prp1[11:0]} + {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_total};
   wire [63:0] walk_mptr = walk_xfer[`SMB_XF_MPTR];
   wire walk_sgl = (walk_xfer[`SMB_XF_PSDT] != `SMB_PSDT_PRP);
+
+  // Restart a stopped walker from a byte offset
+  // A walker asked to restart stops sending pages at once and restarts once nothing of
+  // its walk is left in the unit, so the data unit can drop every page up to the
+  // confirmation. A new walk taken in the same cycle has the setup stage first, and the
+  // restart waits a cycle.
+  reg [N-1:0] rewalk_taken_reg;
+  reg [N-1:0] rewalk_done_reg;
+  reg rewalk_sel_reg;
+  reg [IDX_W-1:0] rewalk_idx_reg;
+  reg rewalk_any;
+  reg [IDX_W-1:0] rewalk_next;
+  reg [`SMB_BYTES_W-1:0] rewalk_skip;
+
+  wire [N-1:0] rewalk_want = rewalk_valid & ~rewalk_taken_reg;
+  wire [N-1:0] rewalk_idle = rewalk_want & ~busy;
+  wire rewalk_fire = rewalk_sel_reg && !walk_fire;
+
+  always @(*) begin
+    rewalk_any  = |rewalk_idle;
+    rewalk_next = {IDX_W{1'b0}};
+    for (rw = N - 1; rw >= 0; rw = rw - 1) begin
+      if (rewalk_idle[rw]) begin
+        rewalk_next = rw[IDX_W-1:0];
+      end
+    end
+    rewalk_skip = {`SMB_BYTES_W{1'b0}};
+    for (rw = 0; rw < N; rw = rw + 1) begin
+      if (rewalk_idx_reg == rw[IDX_W-1:0]) begin
+        rewalk_skip = rewalk_offset[rw*`SMB_BYTES_W+:`SMB_BYTES_W];
+      end
+    end
+  end
+
+  genvar rp;
+  generate
+    for (rp = 0; rp < N; rp = rp + 1) begin : g_rewalk_pick
+      assign rewalk_pick[rp] = rewalk_fire && (rewalk_idx_reg == rp);
+    end
+  endgenerate
+
+  // Place the restart in command byte space
+  wire [`SMB_BYTES_W-1:0] rewalk_from = offset_reg[rewalk_idx_reg] + rewalk_skip;
+  wire [`SMB_BYTES_W-1:0] rewalk_bytes = bytes_reg[rewalk_idx_reg] - rewalk_skip;
+  wire [POS_W-1:0] rewalk_prp_pos = {{(POS_W - 12) {1'b0}}, prp1_reg[rewalk_idx_reg][11:0]} +
+      {{(POS_W - `SMB_BYTES_W) {1'b0}}, rewalk_from};
+  wire rewalk_sgl = sgl_reg[rewalk_idx_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      rewalk_taken_reg <= {N{1'b0}};
+      rewalk_done_reg  <= {N{1'b0}};
+      rewalk_sel_reg   <= 1'b0;
+      rewalk_idx_reg   <= {IDX_W{1'b0}};
+    end else begin
+      rewalk_taken_reg <= (rewalk_taken_reg | rewalk_pick) & rewalk_valid;
+      rewalk_done_reg  <= rewalk_pick;
+      if (rewalk_fire) begin
+        rewalk_sel_reg <= 1'b0;
+      end else if (!rewalk_sel_reg && rewalk_any) begin
+        rewalk_sel_reg <= 1'b1;
+        rewalk_idx_reg <= rewalk_next;
+      end
+    end
+  end
+
+  assign rewalk_done = rewalk_done_reg;
 
   // Find host metadata, one 8-byte or 16-byte entry per sector
   wire walk_host_meta = !walk_xfer[`SMB_XF_MOVE] && walk_xfer[`SMB_XF_META] &&
@@ -268,7 +348,8 @@ module smb_dptr_walk #(
 
   always @(*) begin
     for (pw = 0; pw < N; pw = pw + 1) begin
-      page_req[pw] = active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw];
+      page_req[pw] = active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw] &&
+          !rewalk_want[pw];
       if (meta_pend_reg[pw]) begin
         page_req[pw] = page_req[pw];
       end else if (sgl_reg[pw]) begin
@@ -416,9 +497,11 @@ module smb_dptr_walk #(
         status_reg[cw] <= `SMB_ST_SUCCESS;
       end
     end else begin
-      setup_valid_reg <= walk_fire;
+      setup_valid_reg <= walk_fire || rewalk_fire;
       if (walk_fire) begin
         setup_idx_reg <= walk_idx;
+      end else if (rewalk_fire) begin
+        setup_idx_reg <= rewalk_idx_reg;
       end
 
       for (cw = 0; cw < N; cw = cw + 1) begin
@@ -433,6 +516,21 @@ module smb_dptr_walk #(
           status_reg[cw]      <= `SMB_ST_SUCCESS;
           sgl_reg[cw]         <= walk_sgl;
           meta_pend_reg[cw]   <= walk_host_meta && !walk_meta_sgl;
+        end
+
+        // Stop a walker that is to restart, then restart it without the metadata page
+        if (rewalk_want[cw]) begin
+          active_reg[cw] <= 1'b0;
+        end
+        if (rewalk_pick[cw]) begin
+          active_reg[cw]      <= 1'b1;
+          init_reg[cw]        <= 1'b1;
+          head_reg[cw]        <= 1'b0;
+          wait_chain_reg[cw]  <= 1'b0;
+          force_chain_reg[cw] <= 1'b0;
+          fetch_err_reg[cw]   <= 1'b0;
+          status_reg[cw]      <= `SMB_ST_SUCCESS;
+          meta_pend_reg[cw]   <= 1'b0;
         end
 
         // Finish the setup
@@ -502,6 +600,11 @@ module smb_dptr_walk #(
         qid_reg[lw] <= walk_xfer[`SMB_XF_QID];
         pos_reg[lw]  <= walk_sgl ? {{(POS_W - `SMB_BYTES_W) {1'b0}}, walk_xfer[`SMB_XF_OFFSET]} : walk_start_pos;
         end_reg[lw] <= walk_end_pos;
+        offset_reg[lw] <= walk_xfer[`SMB_XF_OFFSET];
+        bytes_reg[lw] <= walk_bytes;
+      end
+      if (rewalk_pick[lw]) begin
+        pos_reg[lw] <= rewalk_sgl ? {{(POS_W - `SMB_BYTES_W) {1'b0}}, rewalk_from} : rewalk_prp_pos;
       end
 
       if (setup_valid_reg && (setup_idx_reg == lw[IDX_W-1:0])) begin
@@ -626,12 +729,12 @@ module smb_dptr_walk #(
       .clk            (clk),
       .rst_n          (rst_n),
       .qsc_clear      (qsc_clear),
-      .start_valid    (walk_fire && walk_sgl),
-      .start_idx      (walk_idx),
-      .start_meta     (walk_meta_sgl),
+      .start_valid    ((walk_fire && walk_sgl) || (rewalk_fire && rewalk_sgl)),
+      .start_idx      (rewalk_fire ? rewalk_idx_reg : walk_idx),
+      .start_meta     (walk_meta_sgl && !rewalk_fire),
       .start_mptr     (walk_mptr[63:3]),
-      .start_offset   (walk_xfer[`SMB_XF_OFFSET]),
-      .start_bytes    (walk_bytes),
+      .start_offset   (rewalk_fire ? rewalk_from : walk_xfer[`SMB_XF_OFFSET]),
+      .start_bytes    (rewalk_fire ? rewalk_bytes : walk_bytes),
       .start_meta_len (walk_meta_len),
       .live           (active_reg),
       .sgl1_idx       (sgl1_idx),

@@ -24,7 +24,14 @@ module smb_dptr_walk_chk #(
     input wire [    IDX_W-1:0] pg_idx,
     input wire [`SMB_PG_W-1:0] pg_data,
 
-    input wire [N-1:0] busy
+    input wire [N-1:0] busy,
+
+    input wire [N-1:0] rewalk_valid,
+    input wire [N-1:0] rewalk_want,
+    input wire [N-1:0] rewalk_pick,
+    input wire [N-1:0] rewalk_done,
+    input wire [N-1:0] page_grant,
+    input wire         page_fire
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -80,28 +87,57 @@ module smb_dptr_walk_chk #(
       (pg_data[`SMB_PG_LEN] % 8 == 0)));
 
   // Pages belong to a walk, and a metadata page comes only first
+  // A restart opens the walk again, without its metadata page.
   logic [N-1:0] walk_open;
   logic [N-1:0] walk_first;
+  logic [N-1:0] open_next;
+  logic [N-1:0] first_next;
+
+  always_comb begin
+    open_next  = walk_open | rewalk_pick;
+    first_next = walk_first & ~rewalk_pick;
+    if (pg_valid && pg_take) begin
+      first_next[pg_idx] = 1'b0;
+      if (pg_data[`SMB_PG_LAST]) open_next[pg_idx] = 1'b0;
+    end
+    if (walk_valid && walk_take) begin
+      open_next[walk_idx]  = 1'b1;
+      first_next[walk_idx] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       walk_open  <= '0;
       walk_first <= '0;
     end else begin
-      if (pg_valid && pg_take) begin
-        walk_first[pg_idx] <= 1'b0;
-        if (pg_data[`SMB_PG_LAST]) walk_open[pg_idx] <= 1'b0;
-      end
-      if (walk_valid && walk_take) begin
-        walk_open[walk_idx]  <= 1'b1;
-        walk_first[walk_idx] <= 1'b1;
-      end
+      walk_open  <= open_next;
+      walk_first <= first_next;
     end
   end
 
   a_pg_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
       pg_valid |-> (walk_open[pg_idx] && (!pg_data[`SMB_PG_META] || walk_first[pg_idx])));
+
+  // A walker asked to restart picks no page, is not offered from the next cycle on, and
+  // restarts only when idle, confirming it in the next cycle
+  a_rewalk_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      page_fire |-> ((page_grant & rewalk_want) == '0));
+  a_rewalk_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      ##1 ((walk_ready & rewalk_valid & $past(
+      rewalk_valid
+  )) == '0));
+  a_rewalk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      ((rewalk_pick & busy) == '0) && ((rewalk_pick & ~rewalk_want) == '0));
+  a_rewalk_done :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+      ##1 (rewalk_done == $past(
+      rewalk_pick
+  )));
 
   // A walker is offered, and so taken, only when its previous walk has ended
   a_walk_closed :
@@ -141,8 +177,9 @@ module smb_dptr_walk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       (pg_valid && pg_data[`SMB_PG_ERR]) |-> pg_data[`SMB_PG_LAST]);
 
-  // Require an offered walker to stay offered until a walk takes it. The requests are held by
-  // the rules of the h2d and d2h checkers, which drive them.
+  // Require an offered walker to stay offered until a walk takes it or its data unit asks
+  // it to restart. The requests are held by the rules of the h2d and d2h checkers, which
+  // drive them, and a data unit asks for a restart only while its walk runs.
   logic [N-1:0] walk_taken;
   logic [N-1:0] offer_left;
 
@@ -158,7 +195,7 @@ module smb_dptr_walk_chk #(
 
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
-      (offer_left & ~walk_ready) == '0);
+      (offer_left & ~walk_ready & ~rewalk_valid) == '0);
 
 endmodule
 

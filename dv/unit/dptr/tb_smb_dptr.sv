@@ -26,6 +26,9 @@ module tb_smb_dptr;
   logic h2d_pg_ready = 1'b0;
   wire [`SMB_STREAM_W-1:0] h2d_pg_stream;
   wire [`SMB_PG_W-1:0] h2d_pg_data;
+  logic [NumStream-1:0] h2d_rewalk_valid = '0;
+  logic [`SMB_REWALK_W-1:0] h2d_rewalk_offset = '0;
+  wire [NumStream-1:0] h2d_rewalk_done;
 
   logic d2h_walk_valid = 1'b0;
   wire [NumCtx-1:0] d2h_walk_free;
@@ -67,6 +70,9 @@ module tb_smb_dptr;
       .h2d_pg_ready   ({NumStream{h2d_pg_ready}}),
       .h2d_pg_stream  (h2d_pg_stream),
       .h2d_pg_data    (h2d_pg_data),
+      .h2d_rewalk_valid (h2d_rewalk_valid),
+      .h2d_rewalk_offset(h2d_rewalk_offset),
+      .h2d_rewalk_done  (h2d_rewalk_done),
       .d2h_walk_valid (d2h_walk_valid),
       .d2h_walk_ready (d2h_walk_free),
       .d2h_walk_ctx   (d2h_walk_ctx),
@@ -139,6 +145,8 @@ module tb_smb_dptr;
     page_t expected[$];
     bit failed;
     int received;
+    transfer_t origin;
+    int restart_count;
 
     function logic [`SMB_XF_W-1:0] record();
       logic [`SMB_XF_W-1:0] value = '0;
@@ -809,6 +817,36 @@ module tb_smb_dptr;
   int credit_pct = 50;
   longint last_progress = 0;
 
+  // Walk restarts: the chance per cycle to ask, and the pages dropped while waiting
+  int restart_pct = 0;
+  int restart_at[NumStream];
+  bit restarting[NumStream];
+  int restarts = 0;
+  int restart_drops = 0;
+
+  // Reference model of a restart: the first walk of the transfer from a byte offset,
+  // without its metadata page
+  function automatic transfer_t restarted(transfer_t from, int skip);
+    transfer_t t = (from.origin != null) ? from.origin : from;
+    transfer_t r = new();
+    r.origin = t;
+    r.restart_count = from.restart_count + 1;
+    r.id = t.id;
+    r.walker = t.walker;
+    r.prp1 = t.prp1;
+    r.prp2 = t.prp2;
+    r.psdt = t.psdt;
+    r.offset = t.offset + skip;
+    r.bytes = t.bytes - skip;
+    r.total = (t.total != 0) ? t.total : t.offset + t.bytes;
+    r.move = t.move;
+    r.meta = 1'b0;
+    r.mptr = t.mptr;
+    if (t.psdt == 2'b00) model_pages(r);
+    else model_sgl(r);
+    return r;
+  endfunction
+
   function automatic void finish_transfer(transfer_t t);
     if (t.failed || t.expected.size() != 0) failed++;
     else passed++;
@@ -885,11 +923,53 @@ module tb_smb_dptr;
       d2h_pg_room <= '0;
     end else begin
       int pick;
-      // Take pages
+      // Replace the walk of a restarted walker by its model from the offset
+      for (int w = 0; w < NumStream; w++) begin
+        if (h2d_rewalk_done[w]) begin
+          if (!restarting[w]) begin
+            $error("walker %0d confirmed a restart it was not asked for", w);
+            failed++;
+          end else begin
+            current[w] = restarted(current[w], restart_at[w]);
+            restarts++;
+          end
+          restarting[w] = 1'b0;
+          h2d_rewalk_valid[w] <= 1'b0;
+        end
+      end
+
+      // Take pages, dropping those of a walker that is asked to restart
       if (h2d_pg_valid && h2d_pg_ready) begin
-        check_page(int'(h2d_pg_stream), h2d_pg_data);
+        automatic int w = int'(h2d_pg_stream);
+        if (restarting[w]) begin
+          if (credit[w] <= 0) begin
+            $error("walker %0d sent a page without room", w);
+            failed++;
+          end
+          credit[w]--;
+          restart_drops++;
+          last_progress = now;
+        end else begin
+          check_page(w, h2d_pg_data);
+        end
         mover[0] -= int'(h2d_pg_data[`SMB_PG_LEN]);
         moved[0] += int'(h2d_pg_data[`SMB_PG_LEN]);
+      end
+
+      // Ask a walker with a walk to restart at any byte of it, at a random time, with the
+      // request low for at least a cycle after each confirmation
+      for (int w = 0; w < NumStream; w++) begin
+        if ((current[w] != null) && !restarting[w] && !h2d_rewalk_valid[w] &&
+            (current[w].restart_count < 3) && ($urandom_range(0, 999) < restart_pct)) begin
+          automatic transfer_t first = (current[w].origin != null) ? current[w].origin : current[w];
+          if (first.bytes > 0) begin
+            restart_at[w] = $urandom_range(0, first.bytes - 1);
+            if ($urandom_range(0, 1) == 0) restart_at[w] = restart_at[w] / 512 * 512;
+            restarting[w] = 1'b1;
+            h2d_rewalk_valid[w] <= 1'b1;
+            h2d_rewalk_offset[w*`SMB_BYTES_W+:`SMB_BYTES_W] <= 18'(restart_at[w]);
+          end
+        end
       end
       if (d2h_pg_valid && d2h_pg_ready) begin
         check_page(NumStream + int'(d2h_pg_ctx), d2h_pg_data);
@@ -955,6 +1035,10 @@ module tb_smb_dptr;
   logic rst_n_last = 1'b1;
   always @(posedge clk) begin
     rst_n_last <= rst_n;
+    if (rst_n && ((h2d_walk_free & h2d_rewalk_valid) != '0)) begin
+      $error("walker offered while it is asked to restart");
+      failed++;
+    end
     if (!rst_n_last && ((h2d_walk_free != '0) || (d2h_walk_free != '0))) begin
       $error("walker offered in the cycle after a reset edge");
       failed++;
@@ -1349,6 +1433,27 @@ module tb_smb_dptr;
     wait_done();
   endtask
 
+  // Restart walks from a byte offset after a random number of pages, PRP and SGL alike
+  task automatic restart_walks(int count, int rate);
+    int start_passed = passed;
+    int start_restarts = restarts;
+    for (int n = 0; n < count; n++) begin
+      automatic int w = $urandom_range(0, NumStream - 1);
+      automatic transfer_t t = ($urandom_range(0, 1) == 0) ? random_transfer(w, 0) : random_sgl(w, 0);
+      enqueue(t);
+    end
+    restart_pct = rate;
+    while (!all_done()) @(posedge clk);
+    restart_pct = 0;
+    repeat (4) @(posedge clk);
+    $display("  %0d walks restarted, %0d pages dropped, %0d passed by cycle %0d",
+             restarts - start_restarts, restart_drops, passed - start_passed, now);
+    if (restarts - start_restarts < count / 4) begin
+      $error("only %0d of %0d walks were restarted", restarts - start_restarts, count);
+      failed++;
+    end
+  endtask
+
   // Stop with list reads in flight, wait for idle, clear, then walk again
   task automatic stop_and_clear();
     int saved_min = lat_min;
@@ -1580,6 +1685,15 @@ module tb_smb_dptr;
 
     $display("reset in mid-walk");
     for (int n = 0; n < 4; n++) reset_mid_walk();
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("walk restarts");
+    restart_walks(200, 20);
+    lat_min = 280;
+    lat_max = 360;
+    restart_walks(40, 2);
+    lat_min = 2;
+    lat_max = 40;
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("stop, idle and clear");
