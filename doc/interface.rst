@@ -902,8 +902,12 @@ With PRACT clear on a namespace with protection information, a commit covers who
 sectors. The bytes of a sector that lie in earlier pages are held in staging until the
 page that holds the sector's last byte has passed, so no byte of a sector reaches
 buffer DRAM or counts against credit before the sector has passed its checks. When
-that page fails, the stream reads again from the page that holds the first byte of
-the sector, and the sector is checked over the data of the new reads only.
+that page fails, the stream reads again from the sector's first byte, through every
+page request in between, and the sector is checked over the data of the new reads
+only. This holds however many page requests the sector spans. When it spans more than
+four, the walk of the command is started again at the sector's first byte, and every
+page request from there up to the one that failed is then on its second attempt, so a
+failure of any of them fails the command.
 
 A stream stages at most 4 KiB. When the page that holds a sector's last byte ends more
 than 4 KiB past the sector's first byte, the sector is committed on its own once its
@@ -1565,14 +1569,6 @@ as the table under I/O commands shows, and you must not use the others.
   log itself (code 7Fh).
 * Zone Management Send and Zone Management Receive, so zone reports, zone resets and
   other zone state changes are not available to the host through the block.
-
-The block also departs from this specification in one place. A stream keeps four
-page requests for a refetch, so a protected sector spread over more than four page
-requests (SGL Data Blocks shorter than a sector) is not held as a whole. Such a
-sector commits at the end of every fourth of its page requests, so its whole lines up
-to there reach buffer DRAM and count against credit before the sector is checked, and
-a failure refetches only from there. The Write's status always reports a failed
-check.
 
 Protocol models
 ---------------

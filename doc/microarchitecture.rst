@@ -734,6 +734,40 @@ error page, before it decodes SGL1. A metadata Data Block shorter than the page 
 ends the walk with SGL Metadata Length Invalid (0/10h). The walker does not cut the
 metadata page at host pages.
 
+A stream can have its walker start the current walk again at a byte offset of the
+transfer (see Walk restart under ``smb_h2d``). While the stream's ``rewalk_valid`` bit
+is high, its walker picks no page and clears its running flag, so it asks for no line
+and decodes no descriptor. Pages already picked still leave the unit. Once the walker
+has nothing left in the unit, it is selected, one walker at a time, and restarted in
+the next cycle in which no new walk is taken. The restart clears the walker's line
+slots and, like a new walk, goes through the setup stage. It keeps the stored PRP1,
+PRP2 or SGL1, the buffer length and the end of the walk, and starts at the walk's
+``XF_OFFSET`` plus ``rewalk_offset``. A PRP walk then sets up its list reads from
+there as a move does, and an SGL walk skips the bytes before that offset and covers
+``XF_BYTES`` less ``rewalk_offset``. Neither sends the metadata page or reads the
+metadata descriptor again. From the cycle after its request rises until the restart,
+the walker is not offered for a new walk. A request is the only thing that withdraws
+an offer before a walk takes it, which is safe because a stream asks only while its
+own walk runs.
+
+.. list-table:: Walk restart signals of the write walkers
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``h2d_rewalk_valid``
+     - In, one bit per walker
+     - Stop the walk and start it again. Held until ``h2d_rewalk_done``, then low for
+       at least one cycle before the next request.
+   * - ``h2d_rewalk_offset``
+     - In, 18 bits per walker
+     - Byte offset in the command to start from, stable while the request is high
+   * - ``h2d_rewalk_done``
+     - Out, one bit per walker
+     - High for one cycle after the restart, once every page of the old walk has left
+       the unit. The first page of the new walk follows at least two cycles later.
+
 .. list-table:: Limits of ``smb_dptr``
    :header-rows: 1
 
@@ -826,13 +860,13 @@ with ``rst_n`` and drives ``m_dram_bready`` as ``rst_n``, and the drain takes a 
 response on ``m_dram_bvalid`` alone. The unit uses a copy of ``data_base`` registered
 one cycle late, which is safe because firmware sets it before the controller is
 enabled.
-The room bit ``pg_room`` of a stream is high while it has fewer than four pages not
-yet committed. Once a command has failed for good (a second failure, a tuple check
-that fails twice, a stop by Abort, timeout or SQ deletion), room is high until its
-walk's last page has arrived, and the stream drops those pages without reading them.
-The failed command then counts as finished, sends its data-done and leaves the stream
-to the next command. A page may have any byte address and any length from one byte
-to 4 KiB.
+The room bit ``pg_room`` of a stream is high while it holds fewer than four page
+records, and while it waits for its walker to restart. Once a command has failed for
+good (a second failure, a tuple check that fails twice, a stop by Abort, timeout or
+SQ deletion), room is high until its walk's last page has arrived, and the stream
+drops those pages without reading them. The failed command then counts as finished,
+sends its data-done and leaves the stream to the next command. A page may have any
+byte address and any length from one byte to 4 KiB.
 
 Each page is cut into reads that never cross 512 bytes. When the command has host
 metadata, the walker first sends the metadata page request, whose address the stream
@@ -882,10 +916,16 @@ that lies in earlier pages stays in staging with its page records.
 A sector that began in an earlier page also commits at its own end when the page that
 holds its last byte ends more than 64 entries past the boundary, because the segment
 could not hold the sector and the rest of that page together. The commit of a command's
-last page, and a commit that would leave all four page records held, go to the page
-end as without protection information. The second case arises only with SGL Data
-Blocks shorter than a sector, and keeps the stream from waiting for a page it has no
-record for.
+last page goes to the page end as without protection information, in case the length
+is not a whole number of sectors.
+
+A sector can span more page requests than the four records (SGL Data Blocks shorter
+than a quarter of a sector). When a page end would leave all four records held, the
+stream frees the records of every page up to that end, which have all passed, but
+keeps the boundary, so the sector stays in staging. The mark and the boundary then
+carry a flag that their page has no record, and the next sector end that commits
+clears it. A failure while the boundary's record is freed restarts the walk, as
+described under Walk restart.
 
 With 4 KiB sectors the sector fills the segment, so a read of such a command is cut at
 the host line that reaches 64 entries past the boundary. The bytes past that point
@@ -896,6 +936,30 @@ the read at the page address plus the distance from the page start to the bounda
 and reads only the entries of the sectors that end past the boundary, which follow
 the boundary every sector length.
 
+Walk restart
+~~~~~~~~~~~~
+
+A rollback to a boundary whose page record is freed cannot reload that page, so the
+stream has its walker start the command's walk again at the boundary. The write
+pointer reloads from the boundary in the same cycle as in any rollback. The stream
+drops its page records, sets the next page's command position to the boundary and
+raises ``rewalk_valid`` with the boundary's byte offset in the command, which it keeps
+in ``boundary_bytes_reg``. Until the walker answers with ``rewalk_done``, the stream
+drops every page that arrives, the page in the cycle of the failure included, and
+holds its room bit high so that the pages still inside the walker drain. The first
+page of the new walk starts at the boundary, so the entries it reads follow from the
+sector index as for any page, and the metadata page is not sent again.
+
+The failing page's record is gone with the others, so the stream keeps the staging
+position of its end and marks every new record up to the one that ends there as
+retried. Page cuts are the same in both walks, because they fall at the same
+descriptor ends and host page boundaries, and the pages return in order from the
+boundary. A page that failed before an earlier restart lies below the failing page,
+so it stays marked, and each restart moves the marked range forward, which bounds the
+restarts of a command by its pages. A stop that arrives while the restart is
+pending leaves the request up, and the stopped command leaves the stream once the
+last page of the new walk has arrived.
+
 .. list-table:: Sector commit state of a stream
    :header-rows: 1
 
@@ -905,15 +969,27 @@ the boundary every sector length.
    * - ``sector_reg``
      - 1 bit
      - The command commits whole sectors
-   * - ``start_ptr_reg``, ``start_pos_reg``
-     - 7 and 13 bits
-     - Staging entry and position of the command's first byte
+   * - ``start_pos_reg``
+     - 13 bits
+     - Staging position of the command's first byte, whose upper 7 bits are its entry
    * - ``mark_ptr_reg``, ``mark_fill_reg``, ``mark_page_reg``
      - 7, 6 and 3 bits
      - Position after the last sector end written, and the page that holds it
+   * - ``mark_far_reg``, ``boundary_far_reg``
+     - 1 bit each
+     - The page of the mark, or of the boundary, has no record
    * - ``check1_mark_*``, ``check2_mark_*``
-     - 16 bits each
+     - 17 bits each
      - The mark after each beat in the two check stages
+   * - ``boundary_bytes_reg``
+     - 18 bits
+     - Command bytes below the boundary, the offset of a walk restart
+   * - ``rewalk_reg``
+     - 1 bit
+     - Walk restart asked and not yet confirmed
+   * - ``retry_valid_reg``, ``retry_end_reg``
+     - 1 and 13 bits
+     - Staging position of the end of the page that failed before a restart
    * - ``page_pos_reg``, ``page_end_pos_reg``
      - 4 x 13 bits each
      - Staging position of each page record's first byte and of the byte after its last

@@ -35,6 +35,11 @@ module smb_h2d (
     input  wire [`SMB_STREAM_W-1:0] pg_stream,
     input  wire [    `SMB_PG_W-1:0] pg_data,
 
+    // Walker restarts
+    output wire [ `SMB_NSTREAM-1:0] rewalk_valid,
+    output wire [`SMB_REWALK_W-1:0] rewalk_offset,
+    input  wire [ `SMB_NSTREAM-1:0] rewalk_done,
+
     // Host reads
     output wire                    ar_valid,
     input  wire                    ar_ready,
@@ -251,6 +256,9 @@ module smb_h2d (
       .pg_ready       (pg_ready),
       .pg_stream      (pg_stream),
       .pg_data        (pg_data),
+      .rewalk_valid   (rewalk_valid),
+      .rewalk_offset  (rewalk_offset),
+      .rewalk_done    (rewalk_done),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_id          (ar_id),

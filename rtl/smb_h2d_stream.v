@@ -31,6 +31,11 @@ module smb_h2d_stream #(
     input  wire [`SMB_PG_W-1:0] pg_data,
     output wire                 pg_room,
 
+    // Walk restart from the boundary
+    output wire                    rewalk_valid,
+    output wire [`SMB_BYTES_W-1:0] rewalk_offset,
+    input  wire                    rewalk_done,
+
     // Read candidate
     output wire                    cand_valid,
     output wire [`SMB_HADDR_W-1:0] cand_addr,
@@ -90,15 +95,22 @@ module smb_h2d_stream #(
   reg [5:0] boundary_fill_reg;
   reg [POS_W-1:0] issue_pos_reg;
   reg [POS_W-1:0] end_pos_reg;
+  reg [`SMB_BYTES_W-1:0] boundary_bytes_reg;
   reg seen_last_reg;
 
   // Last sector end of a protected command, and the page that holds the byte after it
   reg sector_reg;
-  reg [SEG_W:0] start_ptr_reg;
   reg [POS_W-1:0] start_pos_reg;
   reg [SEG_W:0] mark_ptr_reg;
   reg [5:0] mark_fill_reg;
   reg [2:0] mark_page_reg;
+
+  // Freed page records and the walk restart
+  reg mark_far_reg;
+  reg boundary_far_reg;
+  reg rewalk_reg;
+  reg retry_valid_reg;
+  reg [POS_W-1:0] retry_end_reg;
 
   // Host metadata of the command
   reg host_reg;
@@ -158,6 +170,7 @@ module smb_h2d_stream #(
   reg [SEG_W:0] check1_mark_ptr_reg;
   reg [5:0] check1_mark_fill_reg;
   reg [2:0] check1_mark_page_reg;
+  reg check1_mark_far_reg;
   reg check2_valid_reg;
   reg check2_end_reg;
   reg check2_close_reg;
@@ -168,6 +181,7 @@ module smb_h2d_stream #(
   reg [SEG_W:0] check2_mark_ptr_reg;
   reg [5:0] check2_mark_fill_reg;
   reg [2:0] check2_mark_page_reg;
+  reg check2_mark_far_reg;
 
   reg fail_valid_reg;
   reg [`SMB_STATUS_W-1:0] fail_status_reg;
@@ -181,17 +195,18 @@ module smb_h2d_stream #(
   wire pg_meta = pg_data[`SMB_PG_META] && host_reg;
   wire [`SMB_PGLEN_W-1:0] pg_len = pg_data[`SMB_PG_LEN];
   wire [2:0] page_count = page_tail_reg - page_head_reg;
-  wire pg_data_page = pg_valid && (state_reg == ST_ACTIVE) && !pg_err && !pg_meta;
 
   // Sectors whose last byte lies in the new page
   wire [`SMB_BYTES_W-1:0] pg_end_pos = pos_tail_reg + {5'd0, pg_len};
   wire [8:0] pg_first_sector = lba4k_reg ? {3'd0, pos_tail_reg[17:12]} : pos_tail_reg[17:9];
   wire [8:0] pg_end_sector = lba4k_reg ? {3'd0, pg_end_pos[17:12]} : pg_end_pos[17:9];
   wire [8:0] pg_entries = pg_end_sector - pg_first_sector;
+  wire [POS_W-1:0] pg_end_stage = start_pos_reg + pg_end_pos[POS_W-1:0];
 
   // Resume the page that holds the boundary from the boundary
   wire [1:0] load_page = page_issue_reg[1:0];
-  wire [POS_W-1:0] resume_skip = (sector_reg && (page_issue_reg == page_head_reg)) ?
+  wire resume_head = sector_reg && !boundary_far_reg && (page_issue_reg == page_head_reg);
+  wire [POS_W-1:0] resume_skip = resume_head ?
       ({boundary_ptr_reg, boundary_fill_reg} - page_pos_reg[load_page]) : {POS_W{1'b0}};
   wire [`SMB_PGLEN_W-1:0] resume_len = {
     {(`SMB_PGLEN_W + 1 - POS_W) {1'b0}}, resume_skip[POS_W-2:0]
@@ -290,7 +305,8 @@ module smb_h2d_stream #(
   wire [SEG_W:0] wr_ptr_next = wr_ptr_reg + {{SEG_W{1'b0}}, entry_done};
 
   // Find the sector ends, counted in entries from the command start
-  wire [SEG_W+6:0] cmd_entries = {6'd0, wr_ptr_reg - start_ptr_reg};
+  wire [SEG_W:0] start_ptr = start_pos_reg[POS_W-1:6];
+  wire [SEG_W+6:0] cmd_entries = {6'd0, wr_ptr_reg - start_ptr};
   wire [5:0] sector_mask = lba4k_reg ? 6'd63 : 6'd7;
   wire sector_close = sector_reg && entry_done && ((cmd_entries[5:0] & sector_mask) == sector_mask);
   wire sector_at_page_end = head_page_end && (sum == 7'd64);
@@ -311,6 +327,18 @@ module smb_h2d_stream #(
   wire second_failure = fail_hit && fail_retried;
   wire page_commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
 
+  // Restart the walk at the boundary when its page record is freed
+  // Every page up to the walker's confirmation belongs to the old walk, the page in the
+  // cycle of the failure included, so all of them are dropped.
+  wire far_rollback = rollback && boundary_far_reg;
+  wire pg_live = pg_valid && !rewalk_reg && !far_rollback;
+  wire pg_data_page = pg_live && active && !pg_err && !pg_meta;
+
+  // Mark every page of the new walk up to the one that failed as on its second attempt.
+  // The pages come back in order from the boundary, so a page that failed before the
+  // restart stays counted although its record was freed, and the restarts stay bounded.
+  wire retry_match = retry_valid_reg && (pg_end_stage == retry_end_reg);
+
   // Commit a sector that began in an earlier page at its own end when the page that
   // completes it ends more than one segment past the boundary, because staging cannot
   // hold the sector together with the whole page
@@ -318,20 +346,33 @@ module smb_h2d_stream #(
       {boundary_ptr_reg, boundary_fill_reg};
   wire page_overflow = page_reach[POS_W-1] && (page_reach[POS_W-2:0] != {(POS_W - 1) {1'b0}});
   wire sector_commit = active && check2_valid_reg && check2_sector_reg &&
-      (check2_page_reg != page_head_reg) && page_overflow && !fail_hit;
+      ((check2_page_reg != page_head_reg) || boundary_far_reg) && page_overflow && !fail_hit;
   wire commit = page_commit || sector_commit;
   wire closing = page_commit && check2_close_reg;
 
   // Commit whole pages without protection information, and to the last sector end with it
-  // A sector spread over more pages than the records hold commits at the page end,
-  // because its last page could never be taken. The last page of a command commits
-  // whole as well, in case the length is not a whole number of sectors.
-  wire [2:0] held_pages = check2_page_reg - check2_mark_page_reg;
-  wire whole = !sector_reg || (page_commit && ((held_pages == 3'd3) || check2_close_reg));
+  // The last page of a command commits whole, in case the length is not a whole number
+  // of sectors.
+  wire whole = !sector_reg || (page_commit && check2_close_reg);
   wire [SEG_W:0] commit_ptr = whole ? check2_ptr_reg : check2_mark_ptr_reg;
   wire [5:0] commit_fill = whole ? check2_fill_reg : check2_mark_fill_reg;
+
+  // Free the records of checked pages once a sector holds all four
+  // The sector stays in staging, and a failure then restarts the walk at the boundary.
+  wire [2:0] held_pages = check2_page_reg - check2_mark_page_reg;
+  wire free_records = sector_reg && page_commit && !check2_close_reg &&
+      (check2_mark_far_reg || (held_pages == 3'd3));
   wire [2:0] commit_page = !sector_reg ? page_head_reg + 3'd1 :
-      whole ? check2_page_reg + 3'd1 : check2_mark_page_reg;
+      (whole || free_records) ? check2_page_reg + 3'd1 : check2_mark_page_reg;
+
+  // Count the command bytes below the boundary
+  wire [POS_W-1:0] boundary_pos = {boundary_ptr_reg, boundary_fill_reg};
+  wire [POS_W-1:0] end_step = {check2_ptr_reg, check2_fill_reg} - boundary_pos;
+  wire [POS_W-1:0] mark_step = {check2_mark_ptr_reg, check2_mark_fill_reg} - boundary_pos;
+  wire [`SMB_BYTES_W-1:0] end_bytes = boundary_bytes_reg +
+      {{(`SMB_BYTES_W - POS_W) {1'b0}}, end_step};
+  wire [`SMB_BYTES_W-1:0] mark_bytes = boundary_bytes_reg +
+      {{(`SMB_BYTES_W - POS_W) {1'b0}}, mark_step};
 
   // Move a mark older than a whole-page commit up to it
   wire lift = commit && whole && sector_reg;
@@ -343,13 +384,21 @@ module smb_h2d_stream #(
   wire [5:0] mark_fill_next = sector_close ? 6'd0 : mark_fill_base;
   wire [2:0] mark_page_next = sector_close ? sector_page : mark_page_base;
 
+  // Flag a mark whose page record is freed
+  wire free_check1 = free_records && !(check1_valid_reg && check1_sector_reg);
+  wire mark_far_base = free_check1 || (mark_far_reg && !lift_check1);
+  wire mark_far_next = !sector_close && mark_far_base;
+
   // An empty last page ends the command once every page before it has committed
   wire empty_close = active && seen_last_reg && (page_head_reg == page_tail_reg);
-  wire page_failure = pg_valid && active && pg_err;
+  wire page_failure = pg_live && active && pg_err;
   wire stopping = active && !closing && !empty_close &&
       (open_failed || second_failure || page_failure);
   wire [SEG_W:0] boundary_ptr_now = commit ? commit_ptr : boundary_ptr_reg;
   wire [5:0] boundary_fill_now = commit ? commit_fill : boundary_fill_reg;
+
+  // Clear everything in flight on a rollback or stop
+  wire flush = rollback || stopping;
 
   assign beat_accept = clean_data;
   assign beat_write = clean_data && entry_done;
@@ -371,12 +420,14 @@ module smb_h2d_stream #(
   wire [6:0] out_beats_next = out_beats_reg + (issuing ? {4'd0, request_beats} + 7'd1 : 7'd0) -
       {6'd0, beat_valid};
   wire [3:0] out_reads_next = out_reads_reg + {3'd0, issuing} - {3'd0, beat_valid && beat_last};
-  wire seen_last_now = seen_last_reg || (pg_valid && (pg_last || pg_err));
+  wire seen_last_now = seen_last_reg || (pg_live && (pg_last || pg_err));
   wire fail_done = (state_reg == ST_FAIL) && seen_last_now && (out_reads_next == 4'd0);
 
   assign start_ready = (state_reg == ST_IDLE);
   assign pg_room = (active && (page_count < NPAGE[2:0])) ||
-      ((state_reg == ST_FAIL) && !seen_last_reg);
+      ((state_reg == ST_FAIL) && !seen_last_reg) || rewalk_reg;
+  assign rewalk_valid = rewalk_reg;
+  assign rewalk_offset = boundary_bytes_reg;
   assign close_valid = closing || fail_done || empty_close;
   assign close_end = closing ? check2_ptr_reg : boundary_ptr_reg;
   assign fail_valid = fail_valid_reg;
@@ -412,13 +463,17 @@ module smb_h2d_stream #(
       boundary_fill_reg    <= 6'd0;
       issue_pos_reg        <= {POS_W{1'b0}};
       end_pos_reg          <= {POS_W{1'b0}};
+      boundary_bytes_reg   <= {`SMB_BYTES_W{1'b0}};
       seen_last_reg        <= 1'b0;
       sector_reg           <= 1'b0;
-      start_ptr_reg        <= {(SEG_W + 1) {1'b0}};
       start_pos_reg        <= {POS_W{1'b0}};
       mark_ptr_reg         <= {(SEG_W + 1) {1'b0}};
       mark_fill_reg        <= 6'd0;
       mark_page_reg        <= 3'd0;
+      mark_far_reg         <= 1'b0;
+      boundary_far_reg     <= 1'b0;
+      rewalk_reg           <= 1'b0;
+      retry_valid_reg      <= 1'b0;
       host_reg             <= 1'b0;
       lba4k_reg            <= 1'b0;
       tuple16_reg          <= 1'b0;
@@ -474,13 +529,16 @@ module smb_h2d_stream #(
         boundary_fill_reg   <= start_lane;
         issue_pos_reg       <= {wr_ptr_reg, start_lane};
         end_pos_reg         <= {wr_ptr_reg, start_lane} + start_bytes[POS_W-1:0];
+        boundary_bytes_reg  <= {`SMB_BYTES_W{1'b0}};
         host_reg            <= start_host;
         sector_reg          <= start_sector;
-        start_ptr_reg       <= wr_ptr_reg;
         start_pos_reg       <= {wr_ptr_reg, start_lane};
         mark_ptr_reg        <= wr_ptr_reg;
         mark_fill_reg       <= start_lane;
         mark_page_reg       <= 3'd0;
+        mark_far_reg        <= 1'b0;
+        boundary_far_reg    <= 1'b0;
+        retry_valid_reg     <= 1'b0;
         lba4k_reg           <= start_lba4k;
         tuple16_reg         <= start_tuple16;
         pos_tail_reg        <= {`SMB_BYTES_W{1'b0}};
@@ -492,7 +550,7 @@ module smb_h2d_stream #(
       end
 
       // Record page requests, and the metadata buffer ahead of them
-      if (pg_valid) begin
+      if (pg_live) begin
         if (pg_last || pg_err) begin
           seen_last_reg <= 1'b1;
         end
@@ -501,9 +559,17 @@ module smb_h2d_stream #(
         end
         if (pg_data_page && (pg_len != {`SMB_PGLEN_W{1'b0}})) begin
           page_tail_reg <= page_tail_reg + 3'd1;
-          page_retried_reg[page_tail_reg[1:0]] <= 1'b0;
+          page_retried_reg[page_tail_reg[1:0]] <= retry_valid_reg;
           pos_tail_reg <= pg_end_pos;
+          if (retry_match) begin
+            retry_valid_reg <= 1'b0;
+          end
         end
+      end
+
+      // Take pages again once the walker has restarted
+      if (rewalk_done) begin
+        rewalk_reg <= 1'b0;
       end
 
       // Load the next page to cut into reads, its metadata entries first
@@ -546,10 +612,11 @@ module smb_h2d_stream #(
         wr_ptr_reg <= wr_ptr_next;
         fill_reg   <= sum[5:0];
       end
-      if (clean_data || lift_check1) begin
+      if (clean_data || lift_check1 || free_check1) begin
         mark_ptr_reg  <= clean_data ? mark_ptr_next : mark_ptr_base;
         mark_fill_reg <= clean_data ? mark_fill_next : mark_fill_base;
         mark_page_reg <= clean_data ? mark_page_next : mark_page_base;
+        mark_far_reg  <= clean_data ? mark_far_next : mark_far_base;
       end
       if (clean_meta) begin
         meta_fill_reg <= meta_sum[6:0];
@@ -565,45 +632,20 @@ module smb_h2d_stream #(
 
       // Commit once checked, close at the command's last page
       if (commit) begin
-        boundary_ptr_reg  <= commit_ptr;
-        boundary_fill_reg <= commit_fill;
-        page_head_reg     <= commit_page;
+        boundary_ptr_reg   <= commit_ptr;
+        boundary_fill_reg  <= commit_fill;
+        boundary_bytes_reg <= whole ? end_bytes : mark_bytes;
+        boundary_far_reg   <= free_records;
+        page_head_reg      <= commit_page;
       end
       if (closing || empty_close) begin
         state_reg <= ST_IDLE;
       end
 
-      // Roll back to the boundary and refetch. Beats of the reads already issued still
-      // arrive in order on this ID, so they are counted off instead of tracked.
-      if (rollback) begin
-        wr_ptr_reg                  <= boundary_ptr_reg;
-        fill_reg                    <= boundary_fill_reg;
-        mark_ptr_reg                <= boundary_ptr_reg;
-        mark_fill_reg               <= boundary_fill_reg;
-        mark_page_reg               <= page_head_reg;
-        issue_pos_reg               <= {boundary_ptr_reg, boundary_fill_reg};
-        page_issue_reg              <= page_head_reg;
-        issue_loaded_reg            <= 1'b0;
-        issue_meta_done_reg         <= 1'b0;
-        page_retried_reg[fail_page] <= 1'b1;
-        queue_head_reg              <= 4'd0;
-        queue_tail_reg              <= 4'd0;
-        beat_idx_reg                <= 3'd0;
-        drop_reg                    <= out_beats_next;
-        check1_valid_reg            <= 1'b0;
-        check1_sector_reg           <= 1'b0;
-        check2_valid_reg            <= 1'b0;
-        check2_sector_reg           <= 1'b0;
-        ev_valid_reg                <= 1'b1;
-        ev_code_reg                 <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
-        ev_info_reg                 <= page_addr_reg[fail_page][31:0];
-      end
-
-      // Stop the command and discard what is not committed
-      if (stopping) begin
-        state_reg         <= ST_FAIL;
-        wr_ptr_reg        <= boundary_ptr_now;
-        fill_reg          <= boundary_fill_now;
+      // Drop the reads in flight and the beats waiting for their check. Beats of the
+      // reads already issued still arrive in order on this ID, so they are counted off
+      // instead of tracked.
+      if (flush) begin
         issue_loaded_reg  <= 1'b0;
         queue_head_reg    <= 4'd0;
         queue_tail_reg    <= 4'd0;
@@ -613,6 +655,40 @@ module smb_h2d_stream #(
         check1_sector_reg <= 1'b0;
         check2_valid_reg  <= 1'b0;
         check2_sector_reg <= 1'b0;
+      end
+
+      // Roll back to the boundary and refetch
+      if (rollback) begin
+        wr_ptr_reg                  <= boundary_ptr_reg;
+        fill_reg                    <= boundary_fill_reg;
+        mark_ptr_reg                <= boundary_ptr_reg;
+        mark_fill_reg               <= boundary_fill_reg;
+        mark_page_reg               <= page_head_reg;
+        mark_far_reg                <= 1'b0;
+        issue_pos_reg               <= boundary_pos;
+        page_issue_reg              <= page_head_reg;
+        issue_meta_done_reg         <= 1'b0;
+        page_retried_reg[fail_page] <= 1'b1;
+        ev_valid_reg                <= 1'b1;
+        ev_code_reg                 <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
+        ev_info_reg                 <= page_addr_reg[fail_page][31:0];
+      end
+
+      // Walk again from the boundary, and note where the failed page ends
+      if (far_rollback) begin
+        page_tail_reg    <= page_head_reg;
+        pos_tail_reg     <= boundary_bytes_reg;
+        seen_last_reg    <= 1'b0;
+        boundary_far_reg <= 1'b0;
+        rewalk_reg       <= 1'b1;
+        retry_valid_reg  <= 1'b1;
+      end
+
+      // Stop the command and discard what is not committed
+      if (stopping) begin
+        state_reg  <= ST_FAIL;
+        wr_ptr_reg <= boundary_ptr_now;
+        fill_reg   <= boundary_fill_now;
         if (second_failure || page_failure) begin
           fail_valid_reg <= 1'b1;
           fail_status_reg <= page_failure ? pg_data[`SMB_PG_STATUS] :
@@ -643,6 +719,9 @@ module smb_h2d_stream #(
       page_pos_reg[page_tail_reg[1:0]]     <= start_pos_reg + pos_tail_reg[POS_W-1:0];
       page_end_pos_reg[page_tail_reg[1:0]] <= start_pos_reg + pg_end_pos[POS_W-1:0];
     end
+    if (far_rollback) begin
+      retry_end_reg <= page_end_pos_reg[fail_page];
+    end
     if (issuing) begin
       queue_first_reg[queue_tail_reg[2:0]]      <= issue_addr_reg[5:0];
       queue_last_reg[queue_tail_reg[2:0]]       <= request_last_lane;
@@ -661,6 +740,7 @@ module smb_h2d_stream #(
     check1_mark_ptr_reg <= mark_ptr_next;
     check1_mark_fill_reg <= mark_fill_next;
     check1_mark_page_reg <= mark_page_next;
+    check1_mark_far_reg <= mark_far_next;
     check2_end_reg <= check1_end_reg;
     check2_close_reg <= check1_close_reg;
     check2_page_reg <= check1_page_reg;
@@ -669,6 +749,7 @@ module smb_h2d_stream #(
     check2_mark_ptr_reg <= lift_check1 ? mark_ptr_base : check1_mark_ptr_reg;
     check2_mark_fill_reg <= lift_check1 ? mark_fill_base : check1_mark_fill_reg;
     check2_mark_page_reg <= lift_check1 ? mark_page_base : check1_mark_page_reg;
+    check2_mark_far_reg <= (lift_check1 || free_check1) ? mark_far_base : check1_mark_far_reg;
   end
 
 endmodule

@@ -33,6 +33,11 @@ module smb_h2d_streams (
     input  wire [`SMB_STREAM_W-1:0] pg_stream,
     input  wire [    `SMB_PG_W-1:0] pg_data,
 
+    // Walker restarts
+    output wire [ `SMB_NSTREAM-1:0] rewalk_valid,
+    output wire [`SMB_REWALK_W-1:0] rewalk_offset,
+    input  wire [ `SMB_NSTREAM-1:0] rewalk_done,
+
     // Host reads
     output wire                    ar_valid,
     input  wire                    ar_ready,
@@ -111,6 +116,9 @@ module smb_h2d_streams (
           .pg_valid          (pg_valid && pg_ready[g] && (pg_stream == g)),
           .pg_data           (pg_data),
           .pg_room           (pg_room[g]),
+          .rewalk_valid      (rewalk_valid[g]),
+          .rewalk_offset     (rewalk_offset[g*`SMB_BYTES_W+:`SMB_BYTES_W]),
+          .rewalk_done       (rewalk_done[g]),
           .cand_valid        (s_request_valid[g]),
           .cand_addr         (s_request_addr[g*`SMB_HADDR_W+:`SMB_HADDR_W]),
           .cand_len          (s_request_len[g*`SMB_LEN_W+:`SMB_LEN_W]),

@@ -322,6 +322,12 @@ module smb_top (
   wire [       `SMB_NSTREAM-1:0] h2d_pg_ready;
   wire [      `SMB_STREAM_W-1:0] h2d_pg_stream;
   wire [          `SMB_PG_W-1:0] h2d_pg_data;
+
+  // Write walker restarts
+  wire [       `SMB_NSTREAM-1:0] h2d_rewalk_valid;
+  wire [      `SMB_REWALK_W-1:0] h2d_rewalk_offset;
+  wire [       `SMB_NSTREAM-1:0] h2d_rewalk_done;
+
   wire                           d2h_walk_valid;
   wire [          `SMB_NCTX-1:0] d2h_walk_ready;
   wire [         `SMB_CTX_W-1:0] d2h_walk_ctx;
@@ -810,41 +816,44 @@ module smb_top (
 
   // Data pointer walkers
   smb_dptr u_dptr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .qsc_stop       (qsc_stop),
-      .qsc_clear      (qsc_clear),
-      .h2d_walk_valid (h2d_walk_valid),
-      .h2d_walk_ready (h2d_walk_ready),
-      .h2d_walk_stream(h2d_walk_stream),
-      .h2d_walk_xfer  (h2d_walk_xfer),
-      .h2d_pg_room    (h2d_pg_room),
-      .h2d_pg_valid   (h2d_pg_valid),
-      .h2d_pg_ready   (h2d_pg_ready),
-      .h2d_pg_stream  (h2d_pg_stream),
-      .h2d_pg_data    (h2d_pg_data),
-      .d2h_walk_valid (d2h_walk_valid),
-      .d2h_walk_ready (d2h_walk_ready),
-      .d2h_walk_ctx   (d2h_walk_ctx),
-      .d2h_walk_xfer  (d2h_walk_xfer),
-      .d2h_pg_room    (d2h_pg_room),
-      .d2h_pg_valid   (d2h_pg_valid),
-      .d2h_pg_ready   (d2h_pg_ready),
-      .d2h_pg_ctx     (d2h_pg_ctx),
-      .d2h_pg_data    (d2h_pg_data),
-      .ar_valid       (l_ar_valid),
-      .ar_ready       (l_ar_ready),
-      .ar_id          (l_ar_id),
-      .ar_addr        (l_ar_addr),
-      .ar_len         (l_ar_len),
-      .r_valid        (l_r_valid),
-      .r_data         (r_data),
-      .r_last         (r_last),
-      .r_resp         (r_resp),
-      .r_poison       (r_poison),
-      .ev_valid       (ev_valid[`SMB_SRC_DPTR]),
-      .ev_data        (ev_data[`SMB_SRC_DPTR*`SMB_EV_W+:`SMB_EV_W]),
-      .idle           (unit_idle[`SMB_SRC_DPTR])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .qsc_stop         (qsc_stop),
+      .qsc_clear        (qsc_clear),
+      .h2d_walk_valid   (h2d_walk_valid),
+      .h2d_walk_ready   (h2d_walk_ready),
+      .h2d_walk_stream  (h2d_walk_stream),
+      .h2d_walk_xfer    (h2d_walk_xfer),
+      .h2d_pg_room      (h2d_pg_room),
+      .h2d_pg_valid     (h2d_pg_valid),
+      .h2d_pg_ready     (h2d_pg_ready),
+      .h2d_pg_stream    (h2d_pg_stream),
+      .h2d_pg_data      (h2d_pg_data),
+      .h2d_rewalk_valid (h2d_rewalk_valid),
+      .h2d_rewalk_offset(h2d_rewalk_offset),
+      .h2d_rewalk_done  (h2d_rewalk_done),
+      .d2h_walk_valid   (d2h_walk_valid),
+      .d2h_walk_ready   (d2h_walk_ready),
+      .d2h_walk_ctx     (d2h_walk_ctx),
+      .d2h_walk_xfer    (d2h_walk_xfer),
+      .d2h_pg_room      (d2h_pg_room),
+      .d2h_pg_valid     (d2h_pg_valid),
+      .d2h_pg_ready     (d2h_pg_ready),
+      .d2h_pg_ctx       (d2h_pg_ctx),
+      .d2h_pg_data      (d2h_pg_data),
+      .ar_valid         (l_ar_valid),
+      .ar_ready         (l_ar_ready),
+      .ar_id            (l_ar_id),
+      .ar_addr          (l_ar_addr),
+      .ar_len           (l_ar_len),
+      .r_valid          (l_r_valid),
+      .r_data           (r_data),
+      .r_last           (r_last),
+      .r_resp           (r_resp),
+      .r_poison         (r_poison),
+      .ev_valid         (ev_valid[`SMB_SRC_DPTR]),
+      .ev_data          (ev_data[`SMB_SRC_DPTR*`SMB_EV_W+:`SMB_EV_W]),
+      .idle             (unit_idle[`SMB_SRC_DPTR])
   );
 
   // Host-to-device data
@@ -872,6 +881,9 @@ module smb_top (
       .pg_ready       (h2d_pg_ready),
       .pg_stream      (h2d_pg_stream),
       .pg_data        (h2d_pg_data),
+      .rewalk_valid   (h2d_rewalk_valid),
+      .rewalk_offset  (h2d_rewalk_offset),
+      .rewalk_done    (h2d_rewalk_done),
       .ar_valid       (h_ar_valid),
       .ar_ready       (h_ar_ready),
       .ar_id          (h_ar_id),

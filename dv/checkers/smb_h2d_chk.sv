@@ -296,7 +296,20 @@ module smb_h2d_stream_chk (
     input logic                    stopping,
     input logic                    check2_valid_reg,
     input logic                    check2_end_reg,
-    input logic                    check2_sector_reg
+    input logic                    check2_sector_reg,
+
+    // Sector commits and walk restarts
+    input logic                    sector_reg,
+    input logic [             6:0] start_ptr,
+    input logic [             5:0] sector_mask,
+    input logic                    whole,
+    input logic                    closing,
+    input logic [             6:0] commit_ptr,
+    input logic [             5:0] commit_fill,
+    input logic                    pg_data_page,
+    input logic                    rewalk_valid,
+    input logic [`SMB_BYTES_W-1:0] rewalk_offset,
+    input logic                    rewalk_done
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -359,6 +372,31 @@ module smb_h2d_stream_chk (
 
   a_boundary_order :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) (wr_ptr_reg - boundary_ptr_reg) <= 7'd64);
+
+  // A command that commits whole sectors commits a page end only at its last page, and
+  // otherwise a sector end
+  a_sector_whole_last :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (commit && sector_reg && whole) |-> closing);
+  a_sector_end :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (commit && sector_reg && !whole) |->
+      ((((commit_ptr - start_ptr) & {1'b0, sector_mask}) == 7'd0) && (commit_fill == 6'd0)));
+
+  // A restart request starts at a sector and holds until confirmed, and meanwhile the
+  // stream records no page, issues no read and commits nothing
+  a_rewalk_sector :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $rose(
+      rewalk_valid
+  ) |-> sector_reg && ((rewalk_offset[11:0] & {sector_mask, 6'h3f}) == 12'd0));
+  a_rewalk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (rewalk_valid && !rewalk_done) |=> (rewalk_valid && $stable(
+      rewalk_offset
+  )));
+  a_rewalk_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      rewalk_valid |-> !pg_data_page && !issuing && !commit);
 
 endmodule
 

@@ -118,6 +118,10 @@ module stage_harness #(
       .pg_valid     (pg_valid),
       .pg_data      (pg_data),
       .pg_room      (pg_room),
+      // No walk restarts, which only a sector commit asks for
+      .rewalk_valid (),
+      .rewalk_offset(),
+      .rewalk_done  (1'b0),
       .cand_valid   (cand_valid),
       .cand_addr    (),
       .cand_len     (cand_len),

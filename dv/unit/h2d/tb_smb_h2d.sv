@@ -117,6 +117,8 @@ module tb_smb_h2d;
     longint gap_due;
     longint last_beat_cycle = -1;
     int gap_seen = -1;
+    longint unsigned bad_addr;
+    int bad_left;
   endclass
 
   logic clk = 1'b0;
@@ -139,6 +141,9 @@ module tb_smb_h2d;
   logic [`SMB_NSTREAM-1:0] pg_free;
   logic [`SMB_STREAM_W-1:0] pg_stream;
   logic [`SMB_PG_W-1:0] pg_data;
+  logic [`SMB_NSTREAM-1:0] rewalk_valid;
+  logic [`SMB_REWALK_W-1:0] rewalk_offset;
+  logic [`SMB_NSTREAM-1:0] rewalk_done;
   logic ar_valid, ar_ready;
   logic [`SMB_MID_W-1:0] ar_id;
   logic [`SMB_HADDR_W-1:0] ar_addr;
@@ -201,6 +206,9 @@ module tb_smb_h2d;
       .pg_ready       (pg_free),
       .pg_stream      (pg_stream),
       .pg_data        (pg_data),
+      .rewalk_valid   (rewalk_valid),
+      .rewalk_offset  (rewalk_offset),
+      .rewalk_done    (rewalk_done),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_id          (ar_id),
@@ -308,6 +316,10 @@ module tb_smb_h2d;
   Cmd meta_by_frame[longint unsigned];
   int walk_next[`SMB_NSTREAM];
   bit walk_busy[`SMB_NSTREAM];
+  int walk_skip[`SMB_NSTREAM];
+  int rewalk_wait[`SMB_NSTREAM];
+  bit rewalk_taken[`SMB_NSTREAM];
+  int rewalks = 0;
 
   // DRAM model state
   typedef struct {
@@ -347,6 +359,14 @@ module tb_smb_h2d;
     logic [511:0] d = host_beat_data(base);
     Cmd c;
     bit faulty;
+    // Flip a data byte for as many reads as the command's data fault lasts
+    if (by_frame.exists(base >> 12)) begin
+      c = by_frame[base>>12];
+      if ((c.bad_left > 0) && (c.bad_addr >= base) && (c.bad_addr < base + 64)) begin
+        d[(c.bad_addr-base)*8+:8] = ~d[(c.bad_addr-base)*8+:8];
+        c.bad_left--;
+      end
+    end
     if (!meta_by_frame.exists(base >> 12)) return d;
     c = meta_by_frame[base>>12];
     faulty = (c.fault_left > 0) && (start >= c.fault_read) &&
@@ -593,21 +613,15 @@ module tb_smb_h2d;
   // Offset where the data of a command that fails for good stops
   // Nothing of the failing page is written, except that on a protected namespace with
   // host tuples a sector cut by the page start commits by itself once the page ends more
-  // than 4 KiB past the sector's first byte. A failing sector cut by the page start stops
-  // the data at its first byte, unless it spans more than the four page requests that
-  // a stream keeps, when whole pages commit as without protection information.
+  // than 4 KiB past the sector's first byte. A failing sector stops the data at its first
+  // byte, however many page requests it spans.
   function automatic int stop_offset(Cmd c);
     int size = c.lba4k ? 4096 : 512;
     int cut = c.pg_off[c.inj_page];
     int cut_end = (cut + size - 1) / size * size;
     if (!c.host || (c.pitype == 0) || c.pract || c.move) return cut;
-    if ((c.mode == MODE_CHECK) && (c.fault_sec >= 0) && (c.fault_sec * size < cut)) begin
-      int pieces = 0;
-      foreach (c.pg_off[p])
-      if ((c.pg_off[p] < (c.fault_sec + 1) * size) && (c.pg_off[p] + c.pg_len[p] > c.fault_sec * size))
-        pieces++;
-      return (pieces > 4) ? cut : c.fault_sec * size;
-    end
+    if ((c.mode == MODE_CHECK) && (c.fault_sec >= 0) && (c.fault_sec * size < cut))
+      return c.fault_sec * size;
     if ((cut_end != cut) && (cut + c.pg_len[c.inj_page] - (cut_end - size) > 4096)) return cut_end;
     return cut;
   endfunction
@@ -777,6 +791,7 @@ module tb_smb_h2d;
       c.walk_cycle = cycle;
       walk_cmd[walk_stream] = c;
       walk_next[walk_stream] = c.host ? -1 : 0;
+      walk_skip[walk_stream] = 0;
       walk_busy[walk_stream] = 1;
       if (!c.move) begin
         int expect_blocks = (c.bytes + 63) / 64 + meta_blocks_of(c);
@@ -791,6 +806,34 @@ module tb_smb_h2d;
     end
     walk_ready <= ($urandom_range(0, 99) < walk_ready_pct);
 
+    // Restart a walk where the stream asks, after a random delay, as the walker does
+    // once nothing of the old walk is left in it
+    rewalk_done <= '0;
+    for (int s = 0; s < `SMB_NSTREAM; s++) begin
+      if (!rewalk_valid[s]) begin
+        rewalk_taken[s] = 0;
+        rewalk_wait[s]  = -1;
+      end else if (!rewalk_taken[s]) begin
+        if (rewalk_wait[s] < 0) rewalk_wait[s] = $urandom_range(1, 12);
+        else if (rewalk_wait[s] > 0) rewalk_wait[s]--;
+        else begin
+          Cmd c = walk_cmd[s];
+          int off = int'(rewalk_offset[s*`SMB_BYTES_W+:`SMB_BYTES_W]);
+          int p = 0;
+          while ((p < c.pg_off.size() - 1) && (off >= c.pg_off[p] - c.offset + c.pg_len[p])) p++;
+          walk_next[s] = p;
+          walk_skip[s] = off - (c.pg_off[p] - c.offset);
+          walk_busy[s] = 1;
+          rewalk_taken[s] = 1;
+          rewalks++;
+          rewalk_done[s] <= 1'b1;
+          if (c.move) fail($sformatf("tag %0d: restart of a move", c.tag));
+          if ((walk_skip[s] < 0) || (walk_skip[s] >= c.pg_len[p]))
+            fail($sformatf("tag %0d: restart at offset %0d outside the pages", c.tag, off));
+        end
+      end
+    end
+
     if (pg_valid) begin
       if (!pg_free[pg_stream]) fail("page request refused");
     end
@@ -800,7 +843,7 @@ module tb_smb_h2d;
       for (int i = 0; i < `SMB_NSTREAM; i++) begin
         int s = (start + i) % `SMB_NSTREAM;
         bit sent_now = pg_valid && (pg_stream == s);
-        if (walk_busy[s] && pg_room[s] && !sent_now && !walk_cmd[s].hold) begin
+        if (walk_busy[s] && pg_room[s] && !sent_now && !walk_cmd[s].hold && !rewalk_valid[s]) begin
           Cmd c = walk_cmd[s];
           int p = walk_next[s];
           logic [`SMB_PG_W-1:0] d;
@@ -811,10 +854,11 @@ module tb_smb_h2d;
             d[`SMB_PG_LEN]  = entry_size(c) * c.host_tuples.size();
             d[`SMB_PG_META] = 1'b1;
           end else begin
-            d[`SMB_PG_ADDR] = c.pg_addr[p];
-            d[`SMB_PG_LEN] = c.pg_len[p];
-            d[`SMB_PG_OFFSET] = c.pg_off[p];
+            d[`SMB_PG_ADDR] = c.pg_addr[p] + walk_skip[s];
+            d[`SMB_PG_LEN] = c.pg_len[p] - walk_skip[s];
+            d[`SMB_PG_OFFSET] = c.pg_off[p] + walk_skip[s];
             d[`SMB_PG_LAST] = (p == c.pg_addr.size() - 1);
+            walk_skip[s] = 0;
           end
           if ((c.mode == MODE_PAGE_ERR) && (p == c.inj_page)) begin
             d[`SMB_PG_ERR] = 1'b1;
@@ -1261,7 +1305,12 @@ module tb_smb_h2d;
     rsv_q.delete();
     free_q.delete();
     feed_q.delete();
-    for (int s = 0; s < `SMB_NSTREAM; s++) walk_busy[s] = 0;
+    for (int s = 0; s < `SMB_NSTREAM; s++) begin
+      walk_busy[s] = 0;
+      rewalk_taken[s] = 0;
+      rewalk_wait[s] = -1;
+    end
+    rewalk_done <= '0;
     by_tag.delete();
     free_tags.delete();
     for (int t = 0; t < NTAGS; t++) free_tags.push_back(t * 21 % 1024);
@@ -1982,6 +2031,114 @@ module tb_smb_h2d;
     end
   endtask
 
+  // Data blocks of 16 to 64 bytes, each in a frame of its own
+  function automatic void set_blocks(Cmd c, int bytes);
+    int left = bytes;
+    c.pg_addr.delete();
+    c.pg_len.delete();
+    c.pg_off.delete();
+    c.bytes = bytes;
+    while (left > 0) begin
+      int len = $urandom_range(16, 64);
+      if (len > left) len = left;
+      add_page(c, new_frame() + $urandom_range(0, 4096 - len), len, bytes - left);
+      left -= len;
+    end
+  endfunction
+
+  // Write whose sectors each span many data blocks, with a bad data byte in the first,
+  // a middle or the last block of one sector, read bad once or on every read
+  function automatic Cmd make_split_write(int pif, bit lba4k, int where, bit once);
+    int size = lba4k ? 4096 : 512;
+    Cmd c = make_host_cmd(size, lba4k, $urandom_range(1, 3), MODE_CHECK, FAULT_NONE, 0, 0);
+    int first = -1;
+    int last = -1;
+    int pick;
+    int lo;
+    int hi;
+    pick_format(c, pif);
+    c.pract = 0;
+    c.prchk = 3'b111;
+    set_blocks(c, size * (lba4k ? 2 : 3));
+    place_meta(c, $urandom_range(0, 1));
+    make_host_tuples(c, FAULT_NONE, 0);
+    c.fault_sec = $urandom_range(0, c.bytes / size - 1);
+    c.fault_tuple = c.host_tuples[c.fault_sec];
+    c.fault_once = once;
+    c.check_fails = 1;
+    c.want_status = `SMB_ST_GUARD_ERROR;
+    foreach (c.pg_off[p]) begin
+      if ((c.pg_off[p] + c.pg_len[p] > c.fault_sec * size) && (first < 0)) first = p;
+      if (c.pg_off[p] < (c.fault_sec + 1) * size) last = p;
+    end
+    pick = (where == 0) ? first : (where == 2) ? last : (first + last) / 2;
+    lo = (c.pg_off[pick] > c.fault_sec * size) ? c.pg_off[pick] : c.fault_sec * size;
+    hi = c.pg_off[pick] + c.pg_len[pick];
+    if (hi > (c.fault_sec + 1) * size) hi = (c.fault_sec + 1) * size;
+    c.bad_addr = c.pg_addr[pick] + ($urandom_range(lo, hi - 1) - c.pg_off[pick]);
+    c.bad_left = once ? 1 : 1000;
+    c.inj_page = last;
+    return c;
+  endfunction
+
+  // Sectors of 512 bytes and 4 KiB spread over many data blocks, each PI format, a bad
+  // byte in the first, a middle or the last block of a sector, read bad once or twice
+  task automatic split_sector_cases();
+    string formats[3] = '{"16b", "32b", "64b"};
+    string places[3] = '{"first", "middle", "last"};
+    for (int pif = 0; pif < 3; pif++) begin
+      string name = {"split_sector_", formats[pif]};
+      Cmd cases[$];
+      int rewalks_before;
+      start_phase(name);
+      rewalks_before = rewalks;
+      for (int once = 0; once < 2; once++)
+      for (int where = 0; where < 3; where++)
+      for (int lba4k = 0; lba4k < 2; lba4k++)
+      cases.push_back(make_split_write(pif, lba4k, where, once));
+      cases.shuffle();
+      foreach (cases[i]) begin
+        cases[i].tag = -1;
+        feed_q.push_back(cases[i]);
+      end
+      finish_phase(name, 400000, pass, failed);
+      begin
+        int errors_before = errors;
+        foreach (cases[i]) begin
+          Cmd c = cases[i];
+          int size = c.lba4k ? 4096 : 512;
+          int cut = c.fault_sec * size;
+          int limit = cut / 64 + ((cut / size) * entry_size(c) + 63) / 64;
+          int pieces = 0;
+          foreach (c.pg_off[p])
+          if ((c.pg_off[p] < cut + size) && (c.pg_off[p] + c.pg_len[p] > cut)) pieces++;
+          $display("[%0t] %s: sector %0d of %0d bytes in %0d blocks, bad byte at %h, %s, status %h, %0d blocks",
+                   $time, name, c.fault_sec, size, pieces, c.bad_addr, c.fault_once ? "once" : "twice",
+                   c.done_status, c.dd_blocks);
+          if (pieces <= 4) fail($sformatf("%s: tag %0d sector spans only %0d blocks", name, c.tag, pieces));
+          if (c.bad_left == (c.fault_once ? 1 : 1000))
+            fail($sformatf("%s: tag %0d never read its bad byte", name, c.tag));
+          if (!c.fault_once) begin
+            if (c.bad_left != 998)
+              fail($sformatf("%s: tag %0d read its bad byte %0d times, expected 2", name, c.tag,
+                             1000 - c.bad_left));
+            foreach (c.written[b])
+            if (64 * b + 64 > cut)
+              fail($sformatf("%s: tag %0d beat at %0d of the failed sector in DRAM", name, c.tag,
+                             64 * b));
+            if (c.dd_blocks > limit)
+              fail($sformatf("%s: tag %0d consumed %0d blocks, at most %0d before the failed sector",
+                             name, c.tag, c.dd_blocks, limit));
+          end
+        end
+        if (rewalks - rewalks_before != cases.size())
+          fail($sformatf("%s: %0d walks restarted, expected %0d", name, rewalks - rewalks_before,
+                         cases.size()));
+        retract_pass(errors_before);
+      end
+    end
+  endtask
+
   // Cases of the later design reviews, run alone under +REVIEW
   task automatic review_phases();
     for (int cause = 0; cause < 6; cause++) same_stream_after_failure(cause);
@@ -2229,6 +2386,9 @@ module tb_smb_h2d;
     finish_phase("tiny_pages", 800000, pass, failed);
     sgl_pages = 0;
 
+    // Sectors over many data blocks, failing in their first, a middle or their last block
+    split_sector_cases();
+
     // Host metadata commands under every other kind of failure
     start_phase("host_metadata_mixed");
     stray_pct = 0;
@@ -2464,6 +2624,7 @@ module tb_smb_h2d;
     t_start = cycle;
     finish_throughput("throughput_metadata", "throughput with host metadata", 16);
 
+    $display("%0d walks restarted", rewalks);
     $display("%0d passed, %0d failed", pass, failed);
     if (failed != 0) $error("h2d unit testbench failed");
     $finish;
