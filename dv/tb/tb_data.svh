@@ -570,41 +570,27 @@ class tb_data_model;
       for (int b = 0; b < entry; b++) env.hmem.write_byte(c.meta_addr + 64'(entry * s + b), c.tuples[s][8*b+:8]);
   endfunction
 
-  // Page requests that hold part of sector s
-  function int pieces_of(tb_data_cmd c, int s, int sector);
-    int pieces = 0;
-    int x = s * sector;
-    while (x < (s + 1) * sector) begin
-      int next = c.page_end(x);
-      pieces++;
-      if (next <= x) break;
-      x = next;
-    end
-    return pieces;
-  endfunction
-
   // Where the data of a Write stops when the page that holds byte x fails for good
-  // Nothing of that page is written, except on a protected namespace with PRACT clear a
-  // sector cut by the page start that ends before x. That sector commits by itself when
-  // the page ends more than 4 KiB past its first byte and it spans at most the four page
-  // requests that a stream keeps.
+  // Nothing of that page is written. On a protected namespace with PRACT clear the sector
+  // cut by the page start is held in staging and is lost with the page, unless it ends
+  // before x in a page that ends more than 4 KiB past its first byte. Then it commits by
+  // itself once checked.
   function int page_stop(tb_data_cmd c, int x);
     tb_ns_cfg n = ns_of(c);
     int sector = n.sector_bytes();
     int p = c.page_start(x);
-    int cut_end = (p + sector - 1) / sector * sector;
-    if (n.pitype == 0 || c.prinfo[3] || cut_end == p || x < cut_end) return p;
-    if (pieces_of(c, cut_end / sector - 1, sector) > 4) return p;
-    if (c.page_end(p) - (cut_end - sector) > 4096) return cut_end;
-    return p;
+    int first = p / sector * sector;
+    if (n.pitype == 0 || c.prinfo[3] || first == p) return p;
+    if (x >= first + sector && c.page_end(p) - first > 4096) return first + sector;
+    return first;
   endfunction
 
   // Where the data of a Write stops when protected sector s fails twice
-  // A sector cut by the start of the page that holds its last byte stops the data at
-  // its own first byte, unless it spans more than four page requests.
+  // A sector is held whole however many page requests hold it, so one cut by the start
+  // of the page that holds its last byte stops the data at its own first byte.
   function int sector_stop(tb_data_cmd c, int s, int sector);
     int p = c.page_start((s + 1) * sector - 1);
-    if (s * sector < p && pieces_of(c, s, sector) <= 4) return s * sector;
+    if (s * sector < p) return s * sector;
     return page_stop(c, (s + 1) * sector - 1);
   endfunction
 

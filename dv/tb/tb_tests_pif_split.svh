@@ -1,10 +1,13 @@
 // Protected sectors cut by a host page
 
-// Restore host tuple lines once the read that starts at the entry has returned
+// Restore host tuple lines once the read that starts at the entry has been issued and
+// each line has come back from it or from a later read. The stream may split the entry
+// at a line boundary into a second read, which must still find the fault.
 class tb_entry_heal extends tb_axi_observer;
   tb_mem hmem;
   bit [63:0] lines[bit [63:0]][$];
   bit [511:0] good[bit [63:0]];
+  longint armed[bit [63:0]];
   int healed;
 
   function new(tb_mem hmem);
@@ -16,12 +19,25 @@ class tb_entry_heal extends tb_axi_observer;
     good[line] = hmem.read_line(line);
   endfunction
 
-  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+  function int pending();
+    return lines.num() + armed.num();
+  endfunction
+
+  virtual function void on_ar(string name, tb_rd_req r);
     bit [63:0] restore[$];
-    if (name != "host" || r.id < 8 || r.id > 15 || !lines.exists(r.addr) || r.beat != r.len - 1) return;
+    if (name != "host" || r.id < 8 || r.id > 15 || !lines.exists(r.addr)) return;
     restore = lines[r.addr];
-    foreach (restore[k]) hmem.write_line(restore[k], good[restore[k]], '1);
+    foreach (restore[k]) armed[restore[k]] = r.t_ar;
     lines.delete(r.addr);
+  endfunction
+
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    bit [63:0] line;
+    if (name != "host" || r.id < 8 || r.id > 15) return;
+    line = {r.addr[63:6], 6'd0} + 64'(64 * r.beat);
+    if (!armed.exists(line) || r.t_ar < armed[line]) return;
+    hmem.write_line(line, good[line], '1);
+    armed.delete(line);
     healed++;
   endfunction
 endclass
@@ -37,12 +53,18 @@ class tb_split_watch extends tb_axi_observer;
   int written[$];
   longint early[$];
   int beats[bit [63:0]];
+  bit [63:0] bad_line[$];
+  int bad_reads[$];
+  longint refetch_at[$];
+  bit refetched[$];
+  int by_bad_line[bit [63:0]][$];
+  int by_end_line[bit [63:0]][$];
 
   function new(tb_env env);
     this.env = env;
   endfunction
 
-  function void watch(tb_data_cmd c, int s, bit fails);
+  function void watch(tb_data_cmd c, int s, bit fails, bit [63:0] line = 0);
     int sector = env.be.ns[c.nsid-1].sector_bytes();
     bit [63:0] a = c.host_addr((s + 1) * sector - 1);
     cmds.push_back(c);
@@ -52,10 +74,43 @@ class tb_split_watch extends tb_axi_observer;
     never.push_back(fails);
     written.push_back(0);
     early.push_back(-1);
+    bad_line.push_back(line);
+    bad_reads.push_back(0);
+    refetch_at.push_back(-1);
+    refetched.push_back(0);
+    if (line != 0) begin
+      by_bad_line[line].push_back(cmds.size() - 1);
+      by_end_line[{a[63:6], 6'd0}].push_back(cmds.size() - 1);
+    end
   endfunction
 
   function int beats_of(bit [63:0] line);
     return beats.exists(line) ? beats[line] : 0;
+  endfunction
+
+  // A sector counts as checked once the line with its last byte has come back twice,
+  // because its first return carried the fault. With a broken data line the last line
+  // must come from a read issued no earlier than the second read of the broken line,
+  // because a read error can cut the first attempt short.
+  function bit checked(int i);
+    if (bad_line[i] != 0) return refetched[i];
+    return beats_of(end_line[i]) >= 2;
+  endfunction
+
+  // Note the second read of each broken line, which starts the refetch
+  virtual function void on_ar(string name, tb_rd_req r);
+    if (name != "host" || r.id < 8 || r.id > 15) return;
+    for (int k = 0; k < r.len; k++) begin
+      bit [63:0] line = {r.addr[63:6], 6'd0} + 64'(64 * k);
+      int hits[$];
+      if (!by_bad_line.exists(line)) continue;
+      hits = by_bad_line[line];
+      foreach (hits[j]) begin
+        int i = hits[j];
+        bad_reads[i]++;
+        if (bad_reads[i] == 2) refetch_at[i] = r.t_ar;
+      end
+    end
   endfunction
 
   virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
@@ -63,10 +118,15 @@ class tb_split_watch extends tb_axi_observer;
     if (name != "host" || r.id < 8 || r.id > 15) return;
     line = {r.addr[63:6], 6'd0} + 64'(64 * r.beat);
     beats[line] = beats_of(line) + 1;
+
+    // Mark the sectors whose last line has come back from the refetch
+    if (by_end_line.exists(line)) begin
+      int hits[$] = by_end_line[line];
+      foreach (hits[j])
+        if (refetch_at[hits[j]] >= 0 && r.t_ar >= refetch_at[hits[j]]) refetched[hits[j]] = 1;
+    end
   endfunction
 
-  // A sector counts as checked once the line with its last byte has come back twice,
-  // because its first return carried the fault
   virtual function void on_aw(string name, tb_wr_rec w);
     bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
     int tag;
@@ -81,10 +141,13 @@ class tb_split_watch extends tb_axi_observer;
       tb_data_cmd c = cmds[i];
       if (!c.desc_seen || c.dd_seen || c.tag != tag || hi < first[i] || lo > last[i]) continue;
       written[i]++;
-      if (early[i] >= 0 || (!never[i] && beats_of(end_line[i]) >= 2)) continue;
+      if (early[i] >= 0 || (!never[i] && checked(i))) continue;
       early[i] = tb_log::now();
       if (never[i])
-        tb_log::error($sformatf("%s: DRAM burst at offset %0d writes sector bytes %0d to %0d, whose check fails twice",
+        tb_log::error($sformatf("%s: DRAM burst at offset %0d writes sector bytes %0d to %0d, which fail twice",
+                                c.name(), lo, first[i], last[i]));
+      else if (bad_line[i] != 0)
+        tb_log::error($sformatf("%s: DRAM burst at offset %0d writes sector bytes %0d to %0d before the refetch has returned its last line",
                                 c.name(), lo, first[i], last[i]));
       else
         tb_log::error($sformatf("%s: DRAM burst at offset %0d writes sector bytes %0d to %0d after %0d returns of its last line, before the refetch",
@@ -94,7 +157,8 @@ class tb_split_watch extends tb_axi_observer;
 endclass
 
 // Bad guard, application tag or reference tag in a sector that starts in one host page
-// and ends in the next, refetched clean or failing twice
+// and ends in the next, then bad data or tuples in sectors spread over short SGL Data
+// Blocks, each refetched clean or failing twice
 class test_pif_split_sector extends tb_pif_review_test;
   tb_entry_heal entry_heal;
   tb_split_watch watch;
@@ -102,6 +166,10 @@ class test_pif_split_sector extends tb_pif_review_test;
   int bad_sector[$];
   bit [63:0] fault_line[$];
   bit twice_of[$];
+  bit read_error[$];
+  tb_err_rule rules[$];
+  int rule_counts[$];
+  int spread[$];
 
   localparam int DATA_LATE = 0;
   localparam int DATA_EARLY = 1;
@@ -109,6 +177,14 @@ class test_pif_split_sector extends tb_pif_review_test;
   localparam int TUPLE_APP = 3;
   localparam int TUPLE_REF = 4;
   localparam int KINDS = 5;
+  localparam int BLOCK_FLIP = 5;
+  localparam int BLOCK_POISON = 6;
+  localparam int BLOCK_SLVERR = 7;
+  localparam int BLOCK_DECERR = 8;
+
+  localparam int FIRST_BLOCK = 0;
+  localparam int MIDDLE_BLOCK = 1;
+  localparam int LAST_BLOCK = 2;
 
   function new(tb_env env);
     super.new(env);
@@ -126,7 +202,19 @@ class test_pif_split_sector extends tb_pif_review_test;
       DATA_EARLY: return "data byte in the earlier page";
       TUPLE_GUARD: return "guard of the tuple";
       TUPLE_APP: return "application tag";
-      default: return "reference tag";
+      TUPLE_REF: return "reference tag";
+      BLOCK_FLIP: return "flipped data byte";
+      BLOCK_POISON: return "poisoned line";
+      BLOCK_SLVERR: return "SLVERR on the line";
+      default: return "DECERR on the line";
+    endcase
+  endfunction
+
+  function string place_name(int place);
+    case (place)
+      FIRST_BLOCK: return "the first";
+      MIDDLE_BLOCK: return "a middle";
+      default: return "the last";
     endcase
   endfunction
 
@@ -195,10 +283,8 @@ class test_pif_split_sector extends tb_pif_review_test;
       tb_log::error($sformatf("%s: model predicts %03h for a fault in sector %0d, expected %03h", c.name(),
                               c.exp_status[0], s, want));
 
-    // The sector is held until checked, so a failed Write keeps nothing of it
-    if (twice) begin
-      c.stop = s * sector;
-    end else begin
+    // Expect success after a clean refetch, else the model's stop at the sector
+    if (!twice) begin
       c.exp_status.delete();
       c.exp_status.push_back(`SMB_ST_SUCCESS);
       c.stop = c.bytes;
@@ -211,6 +297,181 @@ class test_pif_split_sector extends tb_pif_review_test;
     bad_sector.push_back(s);
     fault_line.push_back(line);
     twice_of.push_back(twice);
+    read_error.push_back(0);
+    spread.push_back(pieces(c, s));
+  endfunction
+
+  function void add_run(tb_data_cmd c, int offset, int length, bit [63:0] addr);
+    tb_extent e = new();
+    e.offset = offset;
+    e.length = length;
+    e.addr = addr;
+    c.exts.push_back(e);
+  endfunction
+
+  // Data Blocks of 16 to 64 bytes, each alone in a 128-byte slot so that no host line
+  // holds two of them. Half the time the slots start 64 bytes into a page, so a block
+  // can cross a 4 KiB boundary and become two page requests.
+  function void short_runs(tb_data_cmd c);
+    int lengths[$];
+    int x = 0;
+    int shift = tb_chance(50) ? 64 : 0;
+    int count;
+    bit [63:0] base;
+    while (x < c.bytes) begin
+      int left = c.bytes - x;
+      int len = (left <= 64) ? left : tb_urand_range(16, 64);
+      if (left > 64 && left - len < 16) len = left - 16;
+      lengths.push_back(len);
+      x += len;
+    end
+
+    count = (shift + 128 * lengths.size() + 4095) / 4096;
+    base = env.drv.dalloc.pages(count);
+    for (int p = 0; p < count; p++) c.add_page(base + 64'(4096 * p));
+    x = 0;
+    foreach (lengths[k]) begin
+      bit [63:0] slot = base + 64'(shift + 128 * k);
+      int off = tb_urand_range(0, 128 - lengths[k]);
+      if (slot[11:0] == 12'hFC0 && tb_chance(50)) off = tb_urand_range(65 - lengths[k], 63);
+      add_run(c, x, lengths[k], slot + 64'(off));
+      x += lengths[k];
+    end
+  endfunction
+
+  // Quarter-sector Data Blocks, each inside one page, so no sector needs more than four
+  // page requests
+  function void quarter_runs(tb_data_cmd c);
+    int len = env.be.ns[c.nsid-1].sector_bytes() / 4;
+    for (int x = 0; x < c.bytes; x += len) begin
+      bit [63:0] page = env.drv.dalloc.page();
+      c.add_page(page);
+      add_run(c, x, len, page + 64'(tb_urand_range(0, 4096 - len)));
+    end
+  endfunction
+
+  // Write with PRACT clear and every check on over Data Blocks, short or a quarter sector
+  function tb_data_cmd block_write(int nsid, int sqid, bit short_blocks);
+    tb_ns_cfg n = env.be.ns[nsid-1];
+    tb_data_cmd c = model.new_cmd(`SMB_OPC_WRITE, sqid, nsid, n.lba4k ? tb_urand_range(0, 1) : tb_urand_range(1, 5));
+    clean_fields(c, 0, 3'b111);
+    c.elbat &= 16'h7FFE;
+    c.elbatm = 16'hFFFF;
+    c.exts.delete();
+    if (short_blocks) short_runs(c);
+    else quarter_runs(c);
+    model.sgl_layout(c, tb_urand_range(16, 128), 0, 0, tb_chance(50));
+    model.use_meta(c, tb_chance(30));
+    model.host_tuples(c);
+    c.shape = $sformatf("%s, %s blocks", c.shape, short_blocks ? "short" : "quarter-sector");
+    return c;
+  endfunction
+
+  // First command byte that a host line carries
+  function int first_offset(tb_data_cmd c, bit [63:0] line);
+    int best = -1;
+    foreach (c.exts[k]) begin
+      tb_extent e = c.exts[k];
+      bit [63:0] from;
+      int x;
+      if (e.bucket || e.length == 0 || e.addr >= line + 64 || e.addr + 64'(e.length) <= line) continue;
+      from = (e.addr > line) ? e.addr : line;
+      x = e.offset + int'(from - e.addr);
+      if (best < 0 || x < best) best = x;
+    end
+    return best;
+  endfunction
+
+  // Page requests that hold bytes of sector s
+  function int pieces(tb_data_cmd c, int s);
+    int sector = env.be.ns[c.nsid-1].sector_bytes();
+    int count = 0;
+    for (int x = s * sector; x < (s + 1) * sector; x = c.page_end(x)) count++;
+    return count;
+  endfunction
+
+  // Break sector s by a flipped byte or a read error in its first, a middle or its last
+  // Data Block, or by a bad tuple, and restore the host copy after its first read unless
+  // it must fail twice
+  function void inject_block(tb_data_cmd c, int s, int kind, int place, bit twice);
+    tb_ns_cfg n = env.be.ns[c.nsid-1];
+    int sector = n.sector_bytes();
+    int lo = s * sector;
+    int hi = (s + 1) * sector;
+    int blocks[$];
+    bit [127:0] clean_tuple = c.tuples[s];
+    bit [10:0] want = `SMB_ST_SUCCESS;
+    bit [63:0] line;
+    bit [63:0] data_line = 0;
+    int x = -1;
+
+    // Blocks that hold bytes of the sector
+    foreach (c.exts[k])
+      if (c.exts[k].length != 0 && c.exts[k].offset < hi && c.exts[k].offset + c.exts[k].length > lo)
+        blocks.push_back(k);
+
+    if (kind >= BLOCK_FLIP) begin
+      int k = (place == FIRST_BLOCK) ? blocks[0] :
+          (place == LAST_BLOCK) ? blocks[$] : blocks[tb_urand_range(1, blocks.size() - 2)];
+      tb_extent e = c.exts[k];
+      int from = (e.offset > lo) ? e.offset : lo;
+      int to = (e.offset + e.length < hi) ? e.offset + e.length : hi;
+      bit [63:0] a;
+      x = tb_urand_range(from, to - 1);
+      a = c.host_addr(x);
+      line = {a[63:6], 6'd0};
+      data_line = line;
+      if (kind == BLOCK_FLIP) begin
+        if (!twice) heal.good[line] = env.hmem.read_line(line);
+        env.hmem.write_byte(a, env.hmem.read_byte(a) ^ 8'(1 << ($urandom % 8)));
+        want = `SMB_ST_GUARD_ERROR;
+      end else begin
+        rules.push_back(env.host.add_rd_rule(line, line + 63, kind - BLOCK_POISON, twice ? 2 : 1));
+        rule_counts.push_back(twice ? 2 : 1);
+      end
+      c.shape = $sformatf("%s, %s at offset %0d in %s block of sector %0d (block %0d of %0d at offset %0d, %0d bytes)",
+                          c.shape, kind_name(kind), x, place_name(place), s, k - blocks[0] + 1, blocks.size(),
+                          e.offset, e.length);
+    end else begin
+      bit [63:0] ea = c.meta_addr + 64'(n.meta_bytes() * s);
+      bit [63:0] ea_end = ea + 64'(n.meta_bytes() - 1);
+      model.write_host_tuples(c);
+      line = {ea[63:6], 6'd0};
+      if (!twice) begin
+        entry_heal.add(ea, line);
+        if (ea_end[63:6] != ea[63:6]) entry_heal.add(ea, {ea_end[63:6], 6'd0});
+      end
+      c.tuples[s] = faulty(n, c.tuples[s], kind - 1);
+      want = (kind == TUPLE_GUARD) ? `SMB_ST_GUARD_ERROR :
+          (kind == TUPLE_APP) ? `SMB_ST_APPTAG_ERROR : `SMB_ST_REFTAG_ERROR;
+      c.shape = $sformatf("%s, %s of sector %0d, entry at %h", c.shape, kind_name(kind), s, ea);
+    end
+    model.predict(c);
+    if (c.exp_status[0] != want)
+      tb_log::error($sformatf("%s: model predicts %03h for a fault in sector %0d, expected %03h", c.name(),
+                              c.exp_status[0], s, want));
+
+    // Expect success after a clean refetch, else the model's stop at the sector or, for a
+    // read error, at the failing page
+    if (!twice) begin
+      c.exp_status.delete();
+      c.exp_status.push_back(`SMB_ST_SUCCESS);
+      c.stop = c.bytes;
+      c.tuples[s] = clean_tuple;
+    end else if (kind >= BLOCK_POISON) begin
+      c.exp_status.delete();
+      c.exp_status.push_back(`SMB_ST_DATA_XFER_ERROR);
+      c.stop = model.page_stop(c, first_offset(c, line));
+    end
+    spread.push_back(pieces(c, s));
+    c.shape = $sformatf("%s, sector bytes %0d to %0d over %0d page requests, %s", c.shape, lo, hi - 1, spread[$],
+                        twice ? "twice" : "once");
+    watch.watch(c, s, twice, data_line);
+    bad.push_back(c);
+    bad_sector.push_back(s);
+    fault_line.push_back(line);
+    twice_of.push_back(twice);
+    read_error.push_back(kind >= BLOCK_POISON);
   endfunction
 
   // Data-done of each broken Write against the blocks the rule allows
@@ -220,7 +481,7 @@ class test_pif_split_sector extends tb_pif_review_test;
       tb_ns_cfg n = env.be.ns[c.nsid-1];
       int s = bad_sector[i];
       int full = c.bytes / 64 + (c.sectors() * n.meta_bytes() + 63) / 64;
-      int most = s * n.sector_bytes() / 64 + (s * n.meta_bytes() + 63) / 64;
+      int most = c.stop / 64 + (c.stop / n.sector_bytes() * n.meta_bytes() + 63) / 64;
       if (!c.dd_seen) begin
         tb_log::error($sformatf("%s: no data-done", c.name()));
         continue;
@@ -231,15 +492,48 @@ class test_pif_split_sector extends tb_pif_review_test;
         tb_log::error($sformatf("%s: data-done with %0d blocks after a refetch, expected %0d", c.name(), c.dd_blocks,
                                 full));
       if (twice_of[i] && c.dd_blocks > most)
-        tb_log::error($sformatf("%s: data-done with %0d blocks, but only %0d lie before the failing sector %0d",
-                                c.name(), c.dd_blocks, most, s));
+        tb_log::error($sformatf("%s: data-done with %0d blocks, but the data stops at offset %0d for sector %0d, which leaves at most %0d",
+                                c.name(), c.dd_blocks, c.stop, s, most));
       if (!twice_of[i] && watch.written[i] == 0)
         tb_log::error($sformatf("%s: sector %0d never written to DRAM", c.name(), s));
     end
   endfunction
 
+  // Faults of every kind and place in Writes over short or quarter-sector Data Blocks
+  task block_cases(bit short_blocks);
+    for (int f = 0; f < 3; f++)
+      for (int lba4k = 0; lba4k < 2; lba4k++) begin
+        int sent = 0;
+        tb_log::info($sformatf("%s, %0d-byte sectors: faults in sectors over %s Data Blocks", tb_pi::name(f),
+                               lba4k ? 4096 : 512, short_blocks ? "short" : "quarter-sector"));
+        for (int kind = TUPLE_GUARD; kind <= BLOCK_DECERR; kind++)
+          for (int place = 0; place < 3; place++)
+            for (int twice = 0; twice < 2; twice++) begin
+              int nsid = 1 + 2 * f + lba4k;
+              tb_data_cmd c;
+              if (kind < BLOCK_FLIP && place != LAST_BLOCK) continue;
+              if (kind == TUPLE_REF) nsid += 6;
+              c = block_write(nsid, 1 + (kind + place) % 3, short_blocks);
+              inject_block(c, tb_urand_range(0, c.nlb), kind, place, twice);
+              if (short_blocks && spread[$] <= 4)
+                tb_log::error($sformatf("%s: broken sector spans only %0d page requests", c.name(), spread[$]));
+              tb_log::info($sformatf("%s: %s", c.name(), c.shape));
+              send_tracked(c, 12);
+              sent++;
+
+              // A clean Write beside it on another stream
+              if (twice) send_tracked(block_write(nsid, 1 + (kind + place + 1) % 3, 0), 12);
+            end
+        tb_log::info($sformatf("%0d broken Writes sent, %0d outstanding", sent, env.outstanding()));
+      end
+  endtask
+
   virtual task body();
     int fails = 0;
+    int read_faults = 0;
+    int read_fails = 0;
+    int pi_faults = 0;
+    int wide = 0;
     start();
 
     // Namespaces 1 to 6 cycle through the PI types, and 7 to 12 hold type 1 or 2 with
@@ -281,31 +575,52 @@ class test_pif_split_sector extends tb_pif_review_test;
             send_tracked(split_write(nsid, 1 + (kind + 1) % 3), 12);
           end
     end
+
+    // Quarter-sector blocks keep every sector within four page requests, and short blocks
+    // spread it over many more
+    block_cases(0);
+    block_cases(1);
     finish();
 
     tb_log::info("refetches, data-done and DRAM writes of the broken sectors");
     foreach (bad[i]) begin
       int reads = line_reads.reads_of(fault_line[i]);
-      if (twice_of[i]) fails++;
+      if (read_error[i]) begin
+        read_faults++;
+        read_fails += twice_of[i];
+      end else begin
+        pi_faults++;
+        fails += twice_of[i];
+      end
+      wide += spread[i] > 4;
       if (reads < 2)
         tb_log::error($sformatf("%s: the line with the fault was read %0d times, expected a refetch", bad[i].name(),
                                 reads));
     end
+    foreach (rules[i])
+      if (rules[i].hits != rule_counts[i])
+        tb_log::error($sformatf("read error at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits,
+                                rule_counts[i]));
     check_data_done();
     if (heal.good.num() != 0) tb_log::error($sformatf("%0d corrupted data lines were never read", heal.good.num()));
-    if (entry_heal.lines.num() != 0)
-      tb_log::error($sformatf("%0d corrupted tuples were never read", entry_heal.lines.num()));
-    tb_log::info($sformatf("%0d broken sectors, %0d of them twice, %0d data lines and %0d tuples restored", bad.size(),
-                           fails, heal.healed, entry_heal.healed));
+    if (entry_heal.pending() != 0)
+      tb_log::error($sformatf("%0d corrupted tuple lines were never read", entry_heal.pending()));
+    tb_log::info($sformatf("%0d broken sectors, %0d of them over more than four page requests, %0d failing twice",
+                           bad.size(), wide, fails + read_fails));
+    tb_log::info($sformatf("%0d data lines and %0d tuple lines restored, %0d read errors injected", heal.healed,
+                           entry_heal.healed, rules.size()));
     begin
       int early_count = 0;
       foreach (watch.early[i]) early_count += watch.early[i] >= 0;
       tb_log::info($sformatf("%0d of %0d broken sectors reached DRAM before they had passed their check", early_count,
                              watch.early.size()));
     end
-    expect_events(`SMB_EVC_H2D_PI_ROLLBACK, bad.size());
+    expect_events(`SMB_EVC_H2D_PI_ROLLBACK, pi_faults);
     expect_events(`SMB_EVC_H2D_PI_FAIL, fails);
-    report_statuses('{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR});
+    expect_events(`SMB_EVC_H2D_ROLLBACK, read_faults);
+    expect_events(`SMB_EVC_H2D_FAIL, read_fails);
+    report_statuses('{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR,
+                      `SMB_ST_DATA_XFER_ERROR});
   endtask
 endclass
 
