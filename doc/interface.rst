@@ -902,12 +902,12 @@ With PRACT clear on a namespace with protection information, a commit covers who
 sectors. The bytes of a sector that lie in earlier pages are held in staging until the
 page that holds the sector's last byte has passed, so no byte of a sector reaches
 buffer DRAM or counts against credit before the sector has passed its checks. When
-that page fails, the stream reads again from the sector's first byte, through every
-page request in between, and the sector is checked over the data of the new reads
-only. This holds however many page requests the sector spans. When it spans more than
-four, the walk of the command is started again at the sector's first byte, and every
-page request from there up to the one that failed is then on its second attempt, so a
-failure of any of them fails the command.
+a page fails, the stream reads again from the first byte of the sector that is held,
+through every page request in between, and the sector is checked over the data of the
+new reads only. Every page request from that byte up to the one that failed is then on
+its second attempt, so a failure of any of them fails the command, and a failed check
+counts against the page that holds the sector's last byte. This holds however many
+page requests the sector spans.
 
 A stream stages at most 4 KiB. When the page that holds a sector's last byte ends more
 than 4 KiB past the sector's first byte, the sector is committed on its own once its

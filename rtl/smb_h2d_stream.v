@@ -327,6 +327,21 @@ module smb_h2d_stream #(
   wire second_failure = fail_hit && fail_retried;
   wire page_commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
 
+  // Put every page from the boundary to the failing one on its second attempt when
+  // sectors are held, because each of them carries part of the sector read again
+  wire [1:0] fail_span = fail_page - page_head_reg[1:0];
+  wire [NPAGE-1:0] retry_mark;
+  integer retry;
+
+  genvar record;
+  generate
+    for (record = 0; record < NPAGE; record = record + 1) begin : g_retry_mark
+      localparam [1:0] INDEX = record;
+      wire [1:0] distance = INDEX - page_head_reg[1:0];
+      assign retry_mark[record] = (INDEX == fail_page) || (sector_reg && (distance <= fail_span));
+    end
+  endgenerate
+
   // Restart the walk at the boundary when its page record is freed
   // Every page up to the walker's confirmation belongs to the old walk, the page in the
   // cycle of the failure included, so all of them are dropped.
@@ -659,19 +674,23 @@ module smb_h2d_stream #(
 
       // Roll back to the boundary and refetch
       if (rollback) begin
-        wr_ptr_reg                  <= boundary_ptr_reg;
-        fill_reg                    <= boundary_fill_reg;
-        mark_ptr_reg                <= boundary_ptr_reg;
-        mark_fill_reg               <= boundary_fill_reg;
-        mark_page_reg               <= page_head_reg;
-        mark_far_reg                <= 1'b0;
-        issue_pos_reg               <= boundary_pos;
-        page_issue_reg              <= page_head_reg;
-        issue_meta_done_reg         <= 1'b0;
-        page_retried_reg[fail_page] <= 1'b1;
-        ev_valid_reg                <= 1'b1;
-        ev_code_reg                 <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
-        ev_info_reg                 <= page_addr_reg[fail_page][31:0];
+        wr_ptr_reg          <= boundary_ptr_reg;
+        fill_reg            <= boundary_fill_reg;
+        mark_ptr_reg        <= boundary_ptr_reg;
+        mark_fill_reg       <= boundary_fill_reg;
+        mark_page_reg       <= page_head_reg;
+        mark_far_reg        <= 1'b0;
+        issue_pos_reg       <= boundary_pos;
+        page_issue_reg      <= page_head_reg;
+        issue_meta_done_reg <= 1'b0;
+        ev_valid_reg        <= 1'b1;
+        ev_code_reg         <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
+        ev_info_reg         <= page_addr_reg[fail_page][31:0];
+        for (retry = 0; retry < NPAGE; retry = retry + 1) begin
+          if (retry_mark[retry]) begin
+            page_retried_reg[retry] <= 1'b1;
+          end
+        end
       end
 
       // Walk again from the boundary, and note where the failed page ends
