@@ -934,7 +934,16 @@ wait in the carry until the sector has committed and drained.
 After a rollback the stream reloads the page at the head from the boundary. It starts
 the read at the page address plus the distance from the page start to the boundary,
 and reads only the entries of the sectors that end past the boundary, which follow
-the boundary every sector length.
+the boundary every sector length. A rollback marks the record of the failing page as
+retried, and with sectors held every record from the head up to it, because each of
+them carries part of the sector that is read again.
+
+The rollback and failure events of the streams reach the error log through the slot
+unit, one a cycle, lowest stream first, ahead of a buffer DRAM write error. An event
+that is not taken in its cycle is held in a register of its stream with the tag and
+queue of its command, so the events of streams that fail in the same cycle are all
+logged. A stream cannot raise a second event before its first is taken, because a
+failure after a rollback waits for the data of the refetch.
 
 Walk restart
 ~~~~~~~~~~~~

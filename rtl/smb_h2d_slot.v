@@ -340,18 +340,6 @@ module smb_h2d_slot (
   end
 
   // Slot bookkeeping
-  reg [2:0] ev_stream;
-  integer e;
-
-  always @(*) begin
-    ev_stream = 3'd0;
-    for (e = 0; e < `SMB_NSTREAM; e = e + 1) begin
-      if (s_ev_valid[e]) begin
-        ev_stream = e[2:0];
-      end
-    end
-  end
-
   wire [4:0] take_slot = {take_stream, drain_ptr_reg[take_stream][1:0]};
 
   // Close three cycles late, once the tuple boundary has settled
@@ -524,15 +512,75 @@ module smb_h2d_slot (
     end
   end
 
-  // Events, a write error waits behind a stream event
-  reg                  dram_ev_reg;
-  reg  [`SMB_EV_W-1:0] dram_ev_data_reg;
-  reg                  ev_valid_reg;
-  reg  [`SMB_EV_W-1:0] ev_data_reg;
-  wire [          4:0] ev_slot = {ev_stream, alloc_ptr_reg[ev_stream][1:0] - 2'd1};
-  wire                 stream_ev = |s_ev_valid;
-  wire [          7:0] dram_code = `SMB_EVC_DRAM_WRITE_ERR;
+  // Events, one a cycle, the write errors behind the streams
+  // A stream event that is not taken in its cycle is held with its command, because
+  // several streams can fail in one cycle and a slot moves on at its stream's next start.
+  reg                     dram_ev_reg;
+  reg  [   `SMB_EV_W-1:0] dram_ev_data_reg;
+  reg  [`SMB_NSTREAM-1:0] ev_pend_reg;
+  reg  [   `SMB_EV_W-1:0] ev_pend_data_reg                    [0:`SMB_NSTREAM-1];
+  reg                     ev_valid_reg;
+  reg  [   `SMB_EV_W-1:0] ev_data_reg;
+  wire [             7:0] dram_code = `SMB_EVC_DRAM_WRITE_ERR;
+  wire [`SMB_NSTREAM-1:0] ev_cand = ev_pend_reg | s_ev_valid;
+  wire                    ev_any = |ev_cand;
 
+  // Tag the new event of each stream with its current slot
+  wire [   `SMB_EV_W-1:0] ev_new                              [0:`SMB_NSTREAM-1];
+  genvar es;
+
+  generate
+    for (es = 0; es < `SMB_NSTREAM; es = es + 1) begin : g_ev_new
+      localparam [2:0] STREAM = es;
+      wire [4:0] ev_slot = {STREAM, alloc_ptr_reg[es][1:0] - 2'd1};
+      assign ev_new[es] = {
+        s_ev_info[es*32+:32], 6'd0, slot_tag_reg[ev_slot], slot_qid_reg[ev_slot], s_ev_code[es*8+:8]
+      };
+    end
+  endgenerate
+
+  // Pick the lowest stream with an event
+  reg [2:0] ev_pick;
+  integer e;
+
+  always @(*) begin
+    ev_pick = 3'd0;
+    for (e = `SMB_NSTREAM - 1; e >= 0; e = e - 1) begin
+      if (ev_cand[e]) begin
+        ev_pick = e[2:0];
+      end
+    end
+  end
+
+  wire [`SMB_EV_W-1:0] ev_pick_data = ev_pend_reg[ev_pick] ? ev_pend_data_reg[ev_pick] :
+      ev_new[ev_pick];
+
+  // Hold the events that are not taken
+  integer w;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      ev_pend_reg <= {`SMB_NSTREAM{1'b0}};
+    end else begin
+      for (w = 0; w < `SMB_NSTREAM; w = w + 1) begin
+        if (ev_any && (ev_pick == w[2:0])) begin
+          ev_pend_reg[w] <= ev_pend_reg[w] && s_ev_valid[w];
+        end else begin
+          ev_pend_reg[w] <= ev_cand[w];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < `SMB_NSTREAM; w = w + 1) begin
+      if (s_ev_valid[w]) begin
+        ev_pend_data_reg[w] <= ev_new[w];
+      end
+    end
+  end
+
+  // Offer a held stream event, or else a write error
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       dram_ev_reg      <= 1'b0;
@@ -540,22 +588,12 @@ module smb_h2d_slot (
       ev_valid_reg     <= 1'b0;
       ev_data_reg      <= {`SMB_EV_W{1'b0}};
     end else begin
-      ev_valid_reg <= stream_ev || dram_ev_reg;
-      if (stream_ev) begin
-        ev_data_reg <= {
-          s_ev_info[{ev_stream, 5'd0}+:32],
-          6'd0,
-          slot_tag_reg[ev_slot],
-          slot_qid_reg[ev_slot],
-          s_ev_code[{ev_stream, 3'd0}+:8]
-        };
-      end else begin
-        ev_data_reg <= dram_ev_data_reg;
-      end
-      if (dram_ev_reg && !stream_ev) begin
+      ev_valid_reg <= ev_any || dram_ev_reg;
+      ev_data_reg  <= ev_any ? ev_pick_data : dram_ev_data_reg;
+      if (dram_ev_reg && !ev_any) begin
         dram_ev_reg <= 1'b0;
       end
-      if (ret_valid && ret_err && !(dram_ev_reg && stream_ev)) begin
+      if (ret_valid && ret_err && !(dram_ev_reg && ev_any)) begin
         dram_ev_reg <= 1'b1;
         dram_ev_data_reg <= {
           32'd0, 6'd0, slot_tag_reg[ret_slot], slot_qid_reg[ret_slot], dram_code
