@@ -41,6 +41,7 @@ class tb_err_rule;
   int count;
   int permille;
   int hits;
+  longint from_ar;
 
   function new(bit [63:0] lo, bit [63:0] hi, int kind, int count, int permille = 1000);
     this.lo = lo;
@@ -226,9 +227,11 @@ class tb_axi_slave;
   endfunction
 
   // Find an injection for one beat
-  function int match_rule(ref tb_err_rule rules[$], bit [63:0] addr);
+  // A read rule skips the beats of reads accepted before its from_ar cycle, so that beats
+  // still in flight from an earlier attempt cannot use it up.
+  function int match_rule(ref tb_err_rule rules[$], input bit [63:0] addr, input longint issued = 0);
     foreach (rules[i]) begin
-      if (rules[i].count != 0 && addr >= rules[i].lo && addr <= rules[i].hi &&
+      if (rules[i].count != 0 && addr >= rules[i].lo && addr <= rules[i].hi && issued >= rules[i].from_ar &&
           int'($urandom % 1000) < rules[i].permille) begin
         if (rules[i].count > 0) rules[i].count--;
         rules[i].hits++;
@@ -403,7 +406,7 @@ class tb_axi_slave;
     data = mem.read_line(line_addr);
     resp = 2'b00;
     poison = 1'b0;
-    kind = match_rule(rd_rules, line_addr);
+    kind = match_rule(rd_rules, line_addr, cur.t_ar);
     if (kind == tb_err_rule::POISON) poison = 1'b1;
     if (kind == tb_err_rule::SLVERR) resp = 2'b10;
     if (kind == tb_err_rule::DECERR) resp = 2'b11;

@@ -131,6 +131,24 @@ class tb_data_cmd extends tb_cmd;
   endfunction
 endclass
 
+// Fault on one pass of a Write's stream: a read error on the page request that holds
+// the byte at offset, or a failed check of the sector that holds it
+class tb_stream_fault;
+  int offset;
+  int pass;
+  bit check;
+  bit [10:0] status;
+endclass
+
+class tb_stream_outcome;
+  bit [10:0] status;
+  int stop;
+  int passes;
+  int rollbacks;
+  int pi_rollbacks;
+  bit failed_check;
+endclass
+
 typedef class tb_data_model;
 
 // Bus rules of metadata slot writes and of list reads
@@ -592,6 +610,66 @@ class tb_data_model;
     int p = c.page_start((s + 1) * sector - 1);
     if (s * sector < p) return s * sector;
     return page_stop(c, (s + 1) * sector - 1);
+  endfunction
+
+  // Replay the stream of a protected Write with PRACT clear over faults tied to passes
+  // A pass is one walk from a restart point. Every read of a page request is an attempt
+  // of it, so the page requests between the restart and the one that failed are on their
+  // second attempt when read again, and a page request first reached after a restart is
+  // on its first. A check fails on the page request that holds the sector's last byte.
+  function tb_stream_outcome stream_replay(tb_data_cmd c, tb_stream_fault faults[$]);
+    tb_stream_outcome o = new();
+    int sector = ns_of(c).sector_bytes();
+    int tries[int];
+    int x = 0;
+    o.status = `SMB_ST_SUCCESS;
+    o.stop = c.bytes;
+    o.passes = 1;
+    while (x < c.bytes) begin
+      int p = c.page_start(x);
+      int e = c.page_end(x);
+      int bad_x = -1;
+      int bad_s = -1;
+      bit [10:0] check = `SMB_ST_SUCCESS;
+      int restart;
+
+      if (e <= x) break;
+      tries[p] = tries.exists(p) ? tries[p] + 1 : 1;
+
+      // Find a read error in the bytes read, else a failed check of a sector ending here
+      foreach (faults[k])
+        if (!faults[k].check && faults[k].pass == o.passes && faults[k].offset >= x && faults[k].offset < e &&
+            (bad_x < 0 || faults[k].offset < bad_x))
+          bad_x = faults[k].offset;
+      if (bad_x < 0)
+        for (int s = x / sector; s * sector < e && check == `SMB_ST_SUCCESS; s++) begin
+          if ((s + 1) * sector - 1 < x || (s + 1) * sector - 1 >= e) continue;
+          foreach (faults[k])
+            if (faults[k].check && faults[k].pass == o.passes && faults[k].offset / sector == s) begin
+              check = faults[k].status;
+              bad_s = s;
+              break;
+            end
+        end
+      if (bad_x < 0 && bad_s < 0) begin
+        x = e;
+        continue;
+      end
+
+      // Fail on a second attempt, else read again from the last commit boundary
+      restart = (bad_x >= 0) ? page_stop(c, bad_x) : sector_stop(c, bad_s, sector);
+      if (tries[p] >= 2) begin
+        o.status = (bad_x >= 0) ? `SMB_ST_DATA_XFER_ERROR : check;
+        o.stop = restart;
+        o.failed_check = bad_x < 0;
+        break;
+      end
+      if (bad_x >= 0) o.rollbacks++;
+      else o.pi_rollbacks++;
+      o.passes++;
+      x = restart;
+    end
+    return o;
   endfunction
 
   // Status and stop point of a command as placed

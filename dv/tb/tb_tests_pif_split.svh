@@ -55,6 +55,7 @@ class tb_split_watch extends tb_axi_observer;
   int beats[bit [63:0]];
   bit [63:0] bad_line[$];
   int bad_reads[$];
+  int need_reads[$];
   longint refetch_at[$];
   bit refetched[$];
   int by_bad_line[bit [63:0]][$];
@@ -64,7 +65,7 @@ class tb_split_watch extends tb_axi_observer;
     this.env = env;
   endfunction
 
-  function void watch(tb_data_cmd c, int s, bit fails, bit [63:0] line = 0);
+  function void watch(tb_data_cmd c, int s, bit fails, bit [63:0] line = 0, int need = 2);
     int sector = env.be.ns[c.nsid-1].sector_bytes();
     bit [63:0] a = c.host_addr((s + 1) * sector - 1);
     cmds.push_back(c);
@@ -76,6 +77,7 @@ class tb_split_watch extends tb_axi_observer;
     early.push_back(-1);
     bad_line.push_back(line);
     bad_reads.push_back(0);
+    need_reads.push_back(need);
     refetch_at.push_back(-1);
     refetched.push_back(0);
     if (line != 0) begin
@@ -97,7 +99,7 @@ class tb_split_watch extends tb_axi_observer;
     return beats_of(end_line[i]) >= 2;
   endfunction
 
-  // Note the second read of each broken line, which starts the refetch
+  // Note the read of each broken line that starts the last refetch, by default its second
   virtual function void on_ar(string name, tb_rd_req r);
     if (name != "host" || r.id < 8 || r.id > 15) return;
     for (int k = 0; k < r.len; k++) begin
@@ -108,7 +110,7 @@ class tb_split_watch extends tb_axi_observer;
       foreach (hits[j]) begin
         int i = hits[j];
         bad_reads[i]++;
-        if (bad_reads[i] == 2) refetch_at[i] = r.t_ar;
+        if (bad_reads[i] == need_reads[i]) refetch_at[i] = r.t_ar;
       end
     end
   endfunction
@@ -156,17 +158,108 @@ class tb_split_watch extends tb_axi_observer;
   endfunction
 endclass
 
+// Faults armed pass by pass. A pass of a watched sector starts with each read of the
+// line that holds the sector's first byte, which a stream reads once per walk.
+class tb_pass_inject extends tb_axi_observer;
+  tb_axi_slave host;
+  tb_mem hmem;
+  bit [63:0] trigger[$];
+  int passes[$];
+  int owner[$];
+  int pass_of[$];
+  bit [63:0] line_of[$];
+  int kind_of[$];
+  bit [63:0] flip_addr[$];
+  bit [7:0] flip_mask[$];
+  tb_err_rule rule_of[$];
+  longint armed_at[$];
+  bit [511:0] good_of[$];
+  int flips_read[$];
+
+  localparam int FLIP = -1;
+
+  function new(tb_axi_slave host, tb_mem hmem);
+    this.host = host;
+    this.hmem = hmem;
+  endfunction
+
+  function int add_sector(bit [63:0] first_line);
+    trigger.push_back(first_line);
+    passes.push_back(0);
+    return trigger.size() - 1;
+  endfunction
+
+  // Read error of a tb_err_rule kind, or a flipped bit at addr when kind is FLIP
+  function void add(int sector, int pass, bit [63:0] addr, int kind);
+    owner.push_back(sector);
+    pass_of.push_back(pass);
+    line_of.push_back({addr[63:6], 6'd0});
+    kind_of.push_back(kind);
+    flip_addr.push_back(addr);
+    flip_mask.push_back(8'(1 << ($urandom % 8)));
+    rule_of.push_back(null);
+    armed_at.push_back(-1);
+    good_of.push_back('0);
+    flips_read.push_back(0);
+  endfunction
+
+  // Times each fault took effect, which must be exactly once
+  function int hits(int j);
+    if (kind_of[j] == FLIP) return flips_read[j];
+    return (rule_of[j] == null) ? 0 : rule_of[j].hits;
+  endfunction
+
+  function void arm(int j, longint t);
+    armed_at[j] = t;
+    if (kind_of[j] != FLIP) begin
+      rule_of[j] = host.add_rd_rule(line_of[j], line_of[j] + 63, kind_of[j], 1);
+      rule_of[j].from_ar = t;
+      return;
+    end
+    good_of[j] = hmem.read_line(line_of[j]);
+    hmem.write_byte(flip_addr[j], hmem.read_byte(flip_addr[j]) ^ flip_mask[j]);
+  endfunction
+
+  virtual function void on_ar(string name, tb_rd_req r);
+    if (name != "host" || r.id < 8 || r.id > 15) return;
+    foreach (trigger[i]) begin
+      bit [63:0] lo = {r.addr[63:6], 6'd0};
+      if (trigger[i] < lo || trigger[i] >= lo + 64'(64 * r.len)) continue;
+      passes[i]++;
+      foreach (owner[j])
+        if (owner[j] == i && pass_of[j] == passes[i]) arm(j, r.t_ar);
+    end
+  endfunction
+
+  // Restore a flipped line once a read of this pass has returned it
+  virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
+    bit [63:0] line;
+    if (name != "host" || r.id < 8 || r.id > 15) return;
+    line = {r.addr[63:6], 6'd0} + 64'(64 * r.beat);
+    foreach (owner[j]) begin
+      if (kind_of[j] != FLIP || armed_at[j] < 0 || flips_read[j] != 0 || line_of[j] != line || r.t_ar < armed_at[j])
+        continue;
+      hmem.write_line(line, good_of[j], '1);
+      flips_read[j]++;
+    end
+  endfunction
+endclass
+
 // Bad guard, application tag or reference tag in a sector that starts in one host page
 // and ends in the next, then bad data or tuples in sectors spread over short SGL Data
-// Blocks, each refetched clean or failing twice
+// Blocks, each refetched clean or failing twice, and faults on chosen passes of such a
+// sector
 class test_pif_split_sector extends tb_pif_review_test;
   tb_entry_heal entry_heal;
   tb_split_watch watch;
+  tb_pass_inject pass_inject;
   tb_data_cmd bad[$];
   int bad_sector[$];
   bit [63:0] fault_line[$];
   bit twice_of[$];
-  bit read_error[$];
+  int rollbacks_of[$];
+  int pi_rollbacks_of[$];
+  bit pi_fail_of[$];
   tb_err_rule rules[$];
   int rule_counts[$];
   int spread[$];
@@ -186,13 +279,19 @@ class test_pif_split_sector extends tb_pif_review_test;
   localparam int MIDDLE_BLOCK = 1;
   localparam int LAST_BLOCK = 2;
 
+  localparam int LEG_EARLIER = 0;
+  localparam int LEG_LATER = 1;
+  int passes_of[$];
+
   function new(tb_env env);
     super.new(env);
     watchdog = 4_000_000;
     entry_heal = new(env.hmem);
     watch = new(env);
+    pass_inject = new(env.host, env.hmem);
     env.host.observers.push_back(entry_heal);
     env.host.observers.push_back(watch);
+    env.host.observers.push_back(pass_inject);
     env.dram.observers.push_back(watch);
   endfunction
 
@@ -297,7 +396,9 @@ class test_pif_split_sector extends tb_pif_review_test;
     bad_sector.push_back(s);
     fault_line.push_back(line);
     twice_of.push_back(twice);
-    read_error.push_back(0);
+    rollbacks_of.push_back(0);
+    pi_rollbacks_of.push_back(1);
+    pi_fail_of.push_back(twice);
     spread.push_back(pieces(c, s));
   endfunction
 
@@ -471,7 +572,123 @@ class test_pif_split_sector extends tb_pif_review_test;
     bad_sector.push_back(s);
     fault_line.push_back(line);
     twice_of.push_back(twice);
-    read_error.push_back(kind >= BLOCK_POISON);
+    rollbacks_of.push_back(kind >= BLOCK_POISON);
+    pi_rollbacks_of.push_back(kind < BLOCK_POISON);
+    pi_fail_of.push_back(kind < BLOCK_POISON && twice);
+  endfunction
+
+  // Page requests wholly inside sector s, by their first offset
+  function void inner_pieces(tb_data_cmd c, int s, ref int starts[$]);
+    int sector = env.be.ns[c.nsid-1].sector_bytes();
+    starts.delete();
+    for (int x = s * sector; x < (s + 1) * sector; x = c.page_end(x))
+      if (c.page_start(x) >= s * sector && c.page_end(x) <= (s + 1) * sector) starts.push_back(x);
+  endfunction
+
+  // Arm a flip or a read error on one pass in the page request that starts at x
+  function tb_stream_fault pass_fault(tb_data_cmd c, int id, int x, int kind, int pass);
+    tb_stream_fault t = new();
+    int y = tb_urand_range(x, c.page_end(x) - 1);
+    bit [63:0] a = c.host_addr(y);
+    bit [63:0] line = {a[63:6], 6'd0};
+    t.pass = pass;
+    t.check = kind == BLOCK_FLIP;
+    if (!t.check) begin
+      t.offset = first_offset(c, line);
+      t.status = `SMB_ST_DATA_XFER_ERROR;
+      pass_inject.add(id, pass, line, kind - BLOCK_POISON);
+      return t;
+    end
+
+    // Take the check status from the model with the bit flipped, then put it back for the
+    // injector, which flips it again when the pass starts
+    t.offset = y;
+    pass_inject.add(id, pass, a, tb_pass_inject::FLIP);
+    env.hmem.write_byte(a, env.hmem.read_byte(a) ^ pass_inject.flip_mask[$]);
+    model.predict(c);
+    t.status = c.exp_status[0];
+    env.hmem.write_byte(a, env.hmem.read_byte(a) ^ pass_inject.flip_mask[$]);
+    if (t.status == `SMB_ST_SUCCESS)
+      tb_log::error($sformatf("%s: model finds no check failure for a flip at offset %0d", c.name(), y));
+    return t;
+  endfunction
+
+  // Fail sector s once on the first pass in one page request and once on the second pass
+  // in an earlier or a later one, and take status, stop and passes from the model's replay.
+  // With early set the first fault lies within the sector's first four page requests,
+  // else past them.
+  function void inject_passes(tb_data_cmd c, int s, int leg, int first_kind, int second_kind, bit early);
+    tb_ns_cfg n = env.be.ns[c.nsid-1];
+    int sector = n.sector_bytes();
+    int starts[$];
+    int id;
+    int b;
+    int other;
+    bit [63:0] a = c.host_addr(s * sector);
+    tb_stream_fault faults[$];
+    tb_stream_outcome o;
+    bit fails = leg == LEG_EARLIER || first_kind == BLOCK_FLIP;
+    bit [63:0] both_line;
+    int lead = (c.page_start(s * sector) < s * sector) ? 1 : 0;
+    int lo;
+    int hi;
+
+    inner_pieces(c, s, starts);
+    if (starts.size() < 2) begin
+      tb_log::error($sformatf("%s: sector %0d holds only %0d whole page requests", c.name(), s, starts.size()));
+      return;
+    end
+
+    // Pick the first fault by its place among the sector's page requests, then the other
+    lo = (leg == LEG_EARLIER) ? 1 : 0;
+    hi = (leg == LEG_EARLIER) ? starts.size() - 1 : starts.size() - 2;
+    if (early) hi = 3 - lead;
+    else lo = 4 - lead;
+    if (lo > hi) begin
+      tb_log::error($sformatf("%s: sector %0d has no page request for the first fault", c.name(), s));
+      return;
+    end
+    b = tb_urand_range(lo, hi);
+    other = (leg == LEG_EARLIER) ? tb_urand_range(0, b - 1) : tb_urand_range(b + 1, starts.size() - 1);
+
+    // Arm both faults on passes counted from the line with the sector's first byte
+    id = pass_inject.add_sector({a[63:6], 6'd0});
+    faults.push_back(pass_fault(c, id, starts[b], first_kind, 1));
+    faults.push_back(pass_fault(c, id, starts[other], second_kind, 2));
+    c.stop = -1;
+    model.predict(c);
+    o = model.stream_replay(c, faults);
+    c.exp_status.delete();
+    c.exp_status.push_back(o.status);
+    c.stop = o.stop;
+
+    // Hold the model to the rule on second attempts
+    if (fails && o.status != faults[1].status)
+      tb_log::error($sformatf("%s: model predicts %03h, expected %03h from the second fault", c.name(), o.status,
+                              faults[1].status));
+    if (!fails && (o.status != `SMB_ST_SUCCESS || o.passes != 3))
+      tb_log::error($sformatf("%s: model predicts %03h after %0d passes, expected success after 3", c.name(),
+                              o.status, o.passes));
+    if (fails && o.stop != s * sector)
+      tb_log::error($sformatf("%s: model stops at %0d, expected the sector start %0d", c.name(), o.stop, s * sector));
+
+    // Expect a refetch of the earlier fault's line, which both passes read
+    both_line = c.host_addr(faults[leg == LEG_EARLIER ? 1 : 0].offset);
+    both_line[5:0] = 0;
+    passes_of.push_back(o.passes);
+    spread.push_back(pieces(c, s));
+    c.shape = $sformatf("%s, %s in page request %0d of sector %0d on the first pass, %s in page request %0d on the second, sector bytes %0d to %0d over %0d page requests, %s after %0d passes",
+                        c.shape, kind_name(first_kind), lead + b + 1, s, kind_name(second_kind), lead + other + 1,
+                        s * sector, (s + 1) * sector - 1, spread[$],
+                        (o.status == `SMB_ST_SUCCESS) ? "success" : "failure", o.passes);
+    watch.watch(c, s, o.status != `SMB_ST_SUCCESS, {a[63:6], 6'd0}, o.passes);
+    bad.push_back(c);
+    bad_sector.push_back(s);
+    fault_line.push_back(both_line);
+    twice_of.push_back(o.status != `SMB_ST_SUCCESS);
+    rollbacks_of.push_back(o.rollbacks);
+    pi_rollbacks_of.push_back(o.pi_rollbacks);
+    pi_fail_of.push_back(o.status != `SMB_ST_SUCCESS && o.failed_check);
   endfunction
 
   // Data-done of each broken Write against the blocks the rule allows
@@ -528,11 +745,41 @@ class test_pif_split_sector extends tb_pif_review_test;
       end
   endtask
 
+  // Faults on the first and second passes of a sector over short Data Blocks. A fault on
+  // the second pass before the first one's page request meets a second attempt and fails
+  // the command, and one past it meets a first attempt and is refetched, unless the first
+  // was a check, which puts the whole sector on its second attempt.
+  task pass_cases();
+    for (int f = 0; f < 3; f++)
+      for (int lba4k = 0; lba4k < 2; lba4k++) begin
+        tb_log::info($sformatf("%s, %0d-byte sectors: faults on two passes of a sector over short Data Blocks",
+                               tb_pi::name(f), lba4k ? 4096 : 512));
+        for (int k = 0; k < 9; k++) begin
+          int nsid = 1 + 2 * f + lba4k;
+          int read_kind = BLOCK_POISON + int'($urandom % 3);
+          int s;
+          tb_data_cmd c = block_write(nsid, 1 + k % 3, 1);
+          s = tb_urand_range(0, c.nlb);
+          case (k)
+            0, 1, 2:
+            inject_passes(c, s, LEG_EARLIER, read_kind, BLOCK_POISON + (k + f + lba4k) % 3, k == 0);
+            3: inject_passes(c, s, LEG_EARLIER, BLOCK_FLIP, BLOCK_FLIP, tb_chance(50));
+            4: inject_passes(c, s, LEG_LATER, BLOCK_FLIP, read_kind, tb_chance(50));
+            default: inject_passes(c, s, LEG_LATER, read_kind, BLOCK_FLIP + k - 5, k % 2);
+          endcase
+          if (spread[$] <= 4)
+            tb_log::error($sformatf("%s: broken sector spans only %0d page requests", c.name(), spread[$]));
+          tb_log::info($sformatf("%s: %s", c.name(), c.shape));
+          send_tracked(c, 12);
+        end
+      end
+  endtask
+
   virtual task body();
     int fails = 0;
-    int read_faults = 0;
+    int rollbacks = 0;
     int read_fails = 0;
-    int pi_faults = 0;
+    int pi_rollbacks = 0;
     int wide = 0;
     start();
 
@@ -580,18 +827,16 @@ class test_pif_split_sector extends tb_pif_review_test;
     // spread it over many more
     block_cases(0);
     block_cases(1);
+    pass_cases();
     finish();
 
     tb_log::info("refetches, data-done and DRAM writes of the broken sectors");
     foreach (bad[i]) begin
       int reads = line_reads.reads_of(fault_line[i]);
-      if (read_error[i]) begin
-        read_faults++;
-        read_fails += twice_of[i];
-      end else begin
-        pi_faults++;
-        fails += twice_of[i];
-      end
+      rollbacks += rollbacks_of[i];
+      pi_rollbacks += pi_rollbacks_of[i];
+      fails += pi_fail_of[i];
+      read_fails += twice_of[i] && !pi_fail_of[i];
       wide += spread[i] > 4;
       if (reads < 2)
         tb_log::error($sformatf("%s: the line with the fault was read %0d times, expected a refetch", bad[i].name(),
@@ -601,6 +846,14 @@ class test_pif_split_sector extends tb_pif_review_test;
       if (rules[i].hits != rule_counts[i])
         tb_log::error($sformatf("read error at %h hit %0d times, expected %0d", rules[i].lo, rules[i].hits,
                                 rule_counts[i]));
+    foreach (pass_inject.owner[j])
+      if (pass_inject.hits(j) != 1)
+        tb_log::error($sformatf("fault %0d at %h on pass %0d took effect %0d times, expected once", j,
+                                pass_inject.line_of[j], pass_inject.pass_of[j], pass_inject.hits(j)));
+    foreach (passes_of[i])
+      if (pass_inject.passes[i] < passes_of[i])
+        tb_log::error($sformatf("sector first line %h read %0d times, expected %0d passes", pass_inject.trigger[i],
+                                pass_inject.passes[i], passes_of[i]));
     check_data_done();
     if (heal.good.num() != 0) tb_log::error($sformatf("%0d corrupted data lines were never read", heal.good.num()));
     if (entry_heal.pending() != 0)
@@ -615,9 +868,9 @@ class test_pif_split_sector extends tb_pif_review_test;
       tb_log::info($sformatf("%0d of %0d broken sectors reached DRAM before they had passed their check", early_count,
                              watch.early.size()));
     end
-    expect_events(`SMB_EVC_H2D_PI_ROLLBACK, pi_faults);
+    expect_events(`SMB_EVC_H2D_PI_ROLLBACK, pi_rollbacks);
     expect_events(`SMB_EVC_H2D_PI_FAIL, fails);
-    expect_events(`SMB_EVC_H2D_ROLLBACK, read_faults);
+    expect_events(`SMB_EVC_H2D_ROLLBACK, rollbacks);
     expect_events(`SMB_EVC_H2D_FAIL, read_fails);
     report_statuses('{`SMB_ST_SUCCESS, `SMB_ST_GUARD_ERROR, `SMB_ST_APPTAG_ERROR, `SMB_ST_REFTAG_ERROR,
                       `SMB_ST_DATA_XFER_ERROR});
