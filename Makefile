@@ -23,7 +23,10 @@ PNR_UNITS ?= smb_be smb_pi smb_arb smb_fetch smb_hif smb_regs smb_cq smb_d2h smb
              smb_dptr smb_qctx smb_h2d smb_ctag
 PNR_CORES ?= 4
 
-.PHONY: all lint elab test coverage soak formal mutants model synth pnr pnr-table gls clean
+# Proofs run at once
+JOBS ?= $(shell nproc)
+
+.PHONY: all lint elab test coverage soak formal formal-seg mutants model synth pnr pnr-table gls clean
 
 all: lint elab test
 
@@ -63,7 +66,11 @@ soak:
 
 # Proofs of the staging rollback, the drain and the tag pool, and their assertions in simulation
 formal:
-	$(MAKE) -j2 -f dv/formal/Makefile SIM_WRAPPER=$(SIM_WRAPPER)
+	$(MAKE) -j$(JOBS) -f dv/formal/Makefile SIM_WRAPPER=$(SIM_WRAPPER)
+
+# The bounded 8-entry staging proof with its full limit, outside CI
+formal-seg:
+	$(MAKE) -f dv/formal/Makefile bmc-stage-seg SEG_TIMEOUT=600
 
 # Deliberate faults applied to copies of the design
 mutants:

@@ -13,8 +13,12 @@ cd "$root"
 . dv/results.sh
 out=build/test
 mkdir -p "$out"
+rm -f "$out"/*.result
 jobs=${JOBS:-$(nproc)}
 sim=${SIM_WRAPPER:-tools/sim.sh}
+
+# Share one compiled design between the runs of each bench
+export SIM_CACHE=${SIM_CACHE:-$root/build/sim_cache}
 
 run_one() {
   local line=$1

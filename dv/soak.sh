@@ -12,6 +12,7 @@ cd "$root"
 out=build/soak
 jobs=${JOBS:-$(nproc)}
 sim=${SIM_WRAPPER:-tools/sim.sh}
+export SIM_CACHE=${SIM_CACHE:-$root/build/sim_cache}
 mkdir -p "$out"
 rm -f "$out"/*.result
 

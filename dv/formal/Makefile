@@ -6,6 +6,10 @@ SMALL_DEFS    := $(OUT)/small/smb_defs.vh
 PROOF_TIMEOUT ?= 600
 SBY           := cd dv/formal && TMPDIR=/tmp timeout -k 10 $(PROOF_TIMEOUT) sby -f
 
+# The 8-entry staging proof is undecided at 600 seconds as well (a known issue), so
+# make formal stops it at 120 seconds. make formal-seg gives it the full limit.
+SEG_TIMEOUT   ?= 120
+
 # Run every proof and bench even when one fails, so that each result is reported
 MAKEFLAGS     += --keep-going
 
@@ -13,10 +17,11 @@ MAKEFLAGS     += --keep-going
 KNOWN         := $(CURDIR)/dv/formal/known_issues.list
 known          = grep -q '^$(1) ' $(KNOWN) && echo "formal: $(1) did not pass, listed as a known issue"
 
-# Longest first, so that make -j2 finishes soonest
-PROOFS := bmc-stage-seg prove-drain bmc-stage bmc-stage-16 prove-stage prove-pool induct-pool
+# Longest first, so that a run on few cores finishes soonest
+PROOFS := bmc-stage bmc-stage-16 bmc-stage-seg prove-drain induct-pool prove-stage prove-pool
+BENCHES := sim-stage sim-drain sim-pool
 
-.PHONY: all $(PROOFS) bmc-drain bmc-pool prove-stage-seg sim cover faults
+.PHONY: all $(PROOFS) bmc-drain bmc-pool prove-stage-seg sim $(BENCHES) cover faults
 
 all: $(PROOFS) sim
 	@echo "formal: every proof passed or is a listed known issue"
@@ -52,7 +57,8 @@ bmc-stage-16:
 
 bmc-stage-seg:
 	@echo "formal: bounded stage, 8-entry segment"
-	$(SBY) stage.sby bmc_seg -d ../../$(OUT)/stage_bmc_seg || { $(call known,$@); }
+	cd dv/formal && TMPDIR=/tmp timeout -k 10 $(SEG_TIMEOUT) sby -f stage.sby bmc_seg -d ../../$(OUT)/stage_bmc_seg || \
+	  { $(call known,$@); }
 
 bmc-drain: $(SMALL_DEFS)
 	@echo "formal: bounded drain"
@@ -74,14 +80,13 @@ cover: $(SMALL_DEFS)
 	$(SBY) pool.sby cover_small -d ../../$(OUT)/pool_cover_small
 
 # The same properties as concurrent assertions in the simulator
-sim:
-	@echo "formal: simulate stage"
-	$(SIM_WRAPPER) $(OUT)/sim_stage.log tb_stage 1 dv/formal/stage.f
-	@echo "formal: simulate drain"
-	$(SIM_WRAPPER) $(OUT)/sim_drain.log tb_drain 1 dv/formal/drain.f
-	@echo "formal: simulate pool"
-	$(SIM_WRAPPER) $(OUT)/sim_pool.log tb_pool 1 dv/formal/pool.f
-	@grep -h "passed, 0 failed" $(OUT)/sim_stage.log $(OUT)/sim_drain.log $(OUT)/sim_pool.log
+sim: $(BENCHES)
+	@for log in $(BENCHES:sim-%=$(OUT)/sim_%.log); do grep -H "passed, 0 failed" $$log || exit 1; done
+
+$(BENCHES): sim-%:
+	@echo "formal: simulate $*"
+	@rm -f $(OUT)/sim_$*.log
+	$(SIM_WRAPPER) $(OUT)/sim_$*.log tb_$* 1 dv/formal/$*.f
 
 # Every property must fail on its planted fault
 faults:

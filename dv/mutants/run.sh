@@ -23,6 +23,27 @@ else
 fi
 export root out
 
+# Compile each copy afresh
+unset SIM_CACHE
+
+# Wait for a run and stop it at the first error of the top-level testbench, whose
+# checks only print and count their errors and run on to the end of the test. The
+# testbench never takes back a printed error, so the test fails either way.
+#   stop_at_first_error PID LOG MARK    returns the exit status of the run
+stop_at_first_error() {
+  local pid=$1 log=$2 mark=$3
+  rm -f "$mark"
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE '^\[cycle [0-9]+\] ERROR ' "$log" 2>/dev/null; then
+      grep -m 1 -E '^\[cycle [0-9]+\] ERROR ' "$log" >"$mark"
+      kill "$pid" 2>/dev/null
+      break
+    fi
+    sleep 1
+  done
+  wait "$pid"
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 test=$7
   local unit work current spec top seed rest rc log
@@ -56,19 +77,22 @@ PY
   read -r _ top seed rest <<<"$spec"
   log="$root/$work/sim.log"
   # shellcheck disable=SC2086
-  (cd "$work" && timeout "${MUTANT_TIMEOUT:-900}" "$SIM_WRAPPER" "$log" "$top" "$seed" $rest)
+  (cd "$work" && exec timeout "${MUTANT_TIMEOUT:-900}" "$SIM_WRAPPER" "$log" "$top" "$seed" $rest) &
+  stop_at_first_error "$!" "$log" "$work/stopped"
   rc=$?
   if grep -qE "^[^ ]+:[0-9]+: error:" "$log" && ! grep -q "starts" "$log"; then
     echo "$id ($unit, $kind): does not build" >"$work/result"
   elif [ $rc -eq 124 ]; then
     echo "$id ($unit, $kind): SURVIVED $test (wall-clock time-out)" >"$work/result"
+  elif [ -f "$work/stopped" ]; then
+    echo "$id ($unit, $kind): killed by $test (stopped at its first error)" >"$work/result"
   elif [ $rc -ne 0 ] || ! grep -Eq '^[[:space:]]*[1-9][0-9]* passed, 0 failed' "$log"; then
     echo "$id ($unit, $kind): killed by $test" >"$work/result"
   else
     echo "$id ($unit, $kind): SURVIVED $test" >"$work/result"
   fi
 }
-export -f run_one
+export -f run_one stop_at_first_error
 
 # Select the rows of the chosen units
 rows=()
@@ -87,6 +111,10 @@ else
   echo "Running ${#rows[@]} mutants of units:$units"
 fi
 
+# Clear old results and run the rows
+for id in "${rows[@]}"; do
+  rm -f "$out/$id/result"
+done
 for id in "${rows[@]}"; do
   grep -P "^$id\t" "$table"
 done | xargs -d '\n' -P "${JOBS:-$(nproc)}" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r a b c d e f g <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f" "$g"' _ {}

@@ -39,10 +39,12 @@ tests=$(awk '{
   print build[key], $0
 }' <<<"$tests")
 
-# Build each one from the file lists of its first test
-for build in $(awk '!seen[$1]++ {print $1}' <<<"$tests"); do
+# Build one simulator from the file lists of its first test
+build_one() {
+  local build=$1 top rest lists start
   read -r _ _ top _ rest < <(awk -v build="$build" '$1 == build' <<<"$tests" | head -n 1)
   lists=${rest%% -- *}
+  rm -f "$out/$build/sim" "$out/$build.done"
 
   # Flatten the lists, keeping the first of any repeated entry
   # shellcheck disable=SC2086
@@ -51,15 +53,40 @@ for build in $(awk '!seen[$1]++ {print $1}' <<<"$tests"); do
 
   echo "build $build"
   start=$SECONDS
-  rm -f "$out/$build/sim"
   if verilator -f dv/verilator/verilator.f -f "$out/$build.f" --top-module "$top" \
-    --Mdir "$out/$build" -o sim -j "$jobs" >"$out/logs/$build.build.log" 2>&1; then
+    --Mdir "$out/$build" -o sim -j "$build_jobs" >"$out/logs/$build.build.log" 2>&1; then
     echo "build $build done ($((SECONDS - start)) s)"
   else
     echo "build $build FAILED (log $out/logs/$build.build.log)"
     grep -E '^%(Error|Warning)' "$out/logs/$build.build.log" | head -n 20 | sed 's/^/    /'
   fi
+  touch "$out/$build.done"
+}
+export -f build_one
+
+# Share the compile jobs between the two build slots
+build_jobs=$(((jobs + 3) / 2))
+export tests build_jobs out
+
+# Build the top-level bench in one slot and the other benches in turn in a second one,
+# then run the tests of the small benches first. Each test waits for its own build.
+builds=$(awk '!seen[$1]++ {print $1}' <<<"$tests")
+first=$(awk '$3 == "tb_top" {print $1; exit}' <<<"$tests")
+order=$({
+  echo "$first"
+  grep -v '^tb_top' <<<"$builds"
+  grep '^tb_top' <<<"$builds" | grep -vx "$first"
+} | grep -v '^$')
+for build in $builds; do
+  rm -f "$out/$build.done" "$out/$build/sim"
 done
+xargs -P 2 -I{} bash -c 'build_one "$1"' _ {} <<<"$order" &
+builder=$!
+export builder
+tests=$({
+  awk -v first="$first" '$1 != first' <<<"$tests"
+  awk -v first="$first" '$1 == first' <<<"$tests"
+} | grep -v '^$')
 
 run_one() {
   local build name seed rest plus
@@ -74,6 +101,11 @@ run_one() {
   case " ${plus[*]:-} " in
     *" +RANDOM_INIT "*) args+=(+verilator+rand+reset+2) ;;
   esac
+
+  # Wait for the bench's build
+  while [ ! -e "$out/$build.done" ] && kill -0 "$builder" 2>/dev/null; do
+    sleep 2
+  done
 
   local log="$out/logs/$name.log"
   local start=$SECONDS
@@ -96,6 +128,7 @@ export out
 # Run the tests
 echo "running $(wc -l <<<"$tests") tests on $jobs jobs"
 xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <<<"$tests"
+wait "$builder"
 
 # Count the results
 # shellcheck disable=SC2046

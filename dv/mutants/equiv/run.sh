@@ -18,8 +18,10 @@ else
   mapfile -t ids < <(grep -E '^M[0-9]+' dv/mutants/equivalent.tsv | cut -f1)
 fi
 
-failed=0
-for id in "${ids[@]}"; do
+export root table out limit
+
+prove_one() {
+  local id=$1 row file line old new work status start=$SECONDS
   row=$(grep -P "^$id\t" "$table")
   IFS=$'\t' read -r _ file line _ old new _ <<<"$row"
   work="$out/$id"
@@ -32,9 +34,8 @@ for id in "${ids[@]}"; do
   cp -r rtl "$work/gate/"
   current=$(sed -n "${line}p" "$file" | sed -E 's/^[[:space:]]+//')
   if [ "$current" != "$old" ]; then
-    echo "$id: line gone"
-    failed=$((failed + 1))
-    continue
+    echo "$id: line gone" >"$work/result"
+    return
   fi
   python3 - "$work/gate/$file" "$line" "$new" <<'PY'
 import sys
@@ -59,12 +60,26 @@ PY
     cp "dv/mutants/equiv/$id.sby" "$work/"
     (cd "$work" && timeout "$limit" sby -f "$id.sby" >proof.log 2>&1)
   fi
-  if [ $? -eq 0 ]; then
-    echo "$id: equivalent"
+  status=$?
+  if [ $status -eq 0 ]; then
+    echo "$id: equivalent" >"$work/result"
   else
-    echo "$id: NOT PROVED (see $work/proof.log)"
-    failed=$((failed + 1))
+    echo "$id: NOT PROVED (see $work/proof.log)" >"$work/result"
   fi
+  echo "$id: proof ended in $((SECONDS - start)) s"
+}
+export -f prove_one
+
+# Run the proofs side by side, then list their results in order
+for id in "${ids[@]}"; do
+  rm -f "$out/$id/result"
+done
+printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'prove_one "$1"' _ {}
+failed=0
+for id in "${ids[@]}"; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "$id: NOT PROVED (no result)")
+  echo "$result"
+  [ "$result" = "$id: equivalent" ] || failed=$((failed + 1))
 done
 
 echo "equivalence: $((${#ids[@]} - failed)) proved, $failed not proved"
