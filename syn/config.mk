@@ -31,8 +31,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Repair hold to a margin before routing, because the routed wires of the fast
-# corner took up to 6 ps from paths that had just met
-export HOLD_SLACK_MARGIN = 20
+# corner took up to 6 ps from paths that had just met. smb_h2d gets 40 ps, because
+# routing took up to 24 ps from its register paths into the tuple memory's macros.
+SMB_WIDE_HOLD_UNITS = smb_h2d
+export HOLD_SLACK_MARGIN = $(if $(filter $(SMB_UNIT),$(SMB_WIDE_HOLD_UNITS)),40,20)
 
 # Floorplan. The units past 40,000 cells carry several 512-bit paths and get a
 # larger core. smb_hif has 3,387 pins, which need 325 um of die edge at the
