@@ -1189,7 +1189,7 @@ module tb_smb_h2d;
         if (!c.move && (c.dd_cnt != 1)) fail("done before data-done");
         by_tag.delete(done_tag);
         free_tags.push_back(c.tag);
-        if (c.mode == MODE_DELETE) sq_deleting[c.qid] <= 1'b0;
+        if (c.mode == MODE_DELETE) deleting_next[c.qid] = 1'b0;
       end
     end
     if (ev_valid) begin
@@ -1266,7 +1266,7 @@ module tb_smb_h2d;
           (drain_held != c.after);
       if ((c.mode == MODE_DELETE) && c.walked && (c.done_cnt == 0) && !wait_hold) begin
         if (c.del_delay == 0) begin
-          sq_deleting[c.qid] <= 1'b1;
+          deleting_next[c.qid] = 1'b1;
           if (c.delete_cycle < 0) begin
             c.delete_cycle = cycle;
             if ((c.after != null) && (c.stream == c.after.stream) && (c.after.done_cnt == 0) &&
@@ -1279,10 +1279,16 @@ module tb_smb_h2d;
     end
   endtask
 
+  // Gather the deleting flags of one cycle and drive them once. In Verilator a
+  // nonblocking write to a bit picked by a class member inside the step tasks was
+  // lost, so an SQ deletion never reached the unit.
+  logic [`SMB_NQ-1:0] deleting_next;
+
   bit models_on = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (models_on && rst_n) begin
+      deleting_next = sq_deleting;
       feed_step();
       walker_step();
       host_step();
@@ -1290,6 +1296,7 @@ module tb_smb_h2d;
       backend_step();
       delete_step();
       stop_step();
+      sq_deleting <= deleting_next;
     end
   end
 
