@@ -37,34 +37,42 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.3
+## Release 1.3.1
 
-This README describes release 1.3 of the block. Release 1.2 added Zone Append of the
-NVMe Zoned Namespace Command Set. Release 1.3 changes three things at the ports:
+This README describes release 1.3.1 of the block, which follows release 1.3 with fixes
+and a faster CI. Release 1.3.1 changes two things at the ports:
 
-- A protected sector that a host page cuts is held in staging until the page that
-  completes it has passed, so no byte of a sector that fails its check reaches buffer
-  DRAM or credit, and a refetch reads again from the sector's first page.
-- An Abort that finds a Zone Append before the back end's completion of it is answered
-  when that completion arrives, found only if the append was not placed, so the
-  answer, the CQE and the zone's write pointer always agree.
-- `smb_ctag` offers its command descriptors and transfer records from registers, which
-  adds one cycle to each, and its layout now meets timing.
+- A protected sector is held in staging until it has passed its checks, however many
+  page requests it spans. In release 1.3 a sector spread over more than four page
+  requests (SGL Data Blocks shorter than a quarter of a sector) committed at every
+  fourth of them, before its check. When the page records of a held sector have been
+  freed, a failure now restarts the command's walk at the sector's first byte, and
+  every page request from that byte up to the failing one is then on its second
+  attempt.
+- The rollback and failure events of write streams that fail in the same cycle all
+  reach the error log. Before, only one of them did.
+
+Inside the block, the drain of `smb_h2d` picks its stream over all requests and over
+skips side by side and lets `qsc_stop` choose afterwards, so `smb_h2d` alone keeps the
+synthesis margin again. A register FIFO whose depth is not a power of two reads its
+head through a multiplexer that stays inside the array, and admission takes its
+reference tag mask from `smb_pi_field`, the module the data units use. CI runs its
+stages in two lanes and no longer repeats work (Running).
 
 On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Passed whole in 84 minutes on 109199b, the commit that holds the RTL, tests and tables of this release (later commits change only the README and the urgent bound's document): lint, elab, `make test`, `make coverage`, `make formal` and `make mutants`. |
-| `make test` | From that run: 170 of 170 simulations passed, every measured target met. |
-| `make coverage` | From that run: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
-| `make formal` | From that run, in about eleven minutes: every proof passes, the new 16-byte staging proof included, except the listed 8-entry staging proof, which stays undecided at its 600-second limit. |
-| `make mutants` | From that run: of the 58 rows, 46 killed, 9 proved equivalent, 2 waived and M59 survived, listed as a known issue. The four checker faults each make their assertion fire. |
-| `make synth` | Every design keeps the 250 ps synthesis margin except `smb_h2d` alone, which misses it by 0.4 ps (known issues). The whole design keeps it by 10.1 ps. |
-| `make pnr` | `smb_ctag` and `smb_h2d`, the two units whose RTL changed, were laid out again. Both route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. The other units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of `smb_ctag` and `smb_h2d` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
+| `.ci/run` in a clean clone with an empty HOME | Passed whole on ffb22f4, the commit that holds the RTL, tests and tables of this release (later commits change only the README), in 29 minutes on six of the eight cores of the machine (`taskset -c 2-7`), against the limit of 45 minutes on eight. A run restricted to the other two cores (`taskset -c 0,1`), against the limit of 120 minutes, had passed `make formal`, `make mutants` and `make test` and was still running `make coverage` when this was written. Each stage's time is in the Running section. |
+| `make test` | From the six-core run: 170 of 170 simulations passed, every measured target met. |
+| `make coverage` | From the six-core run: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
+| `make formal` | From both runs: every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
+| `make mutants` | From both runs: of the 64 rows, 51 killed, 11 proved equivalent (M59 and the new M67 among them) and 2 waived. The four checker faults each make their assertion fire. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 47.7 ps and the whole design by 51.4 ps. |
+| `make pnr` | `smb_ctag`, `smb_dptr` and `smb_h2d`, the units whose RTL changed, were laid out again. All three route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, `smb_h2d` on its second layout. The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of `smb_ctag`, `smb_dptr` and `smb_h2d` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | Not run on this release. |
+| `make soak` | 200 runs of the random top-level tests on fresh seeds, 200 passed. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -86,8 +94,9 @@ None of the known issues below is a data corruption or a hang.
 - Eight host-to-device streams with a 32 KiB cut-through staging SRAM. Poison, SLVERR
   or DECERR on a Write's data or metadata, or a failed tuple check, reloads the
   stream's write pointer in one cycle, the page is read again once, and a second
-  failure fails the command. Credit is reserved for a whole command and consumed
-  only by committed data.
+  failure fails the command. With PRACT clear on a protected namespace, a sector is
+  held in staging until it has passed its checks, over any number of page requests.
+  Credit is reserved for a whole command and consumed only by committed data.
 - Four device-to-host contexts, host bursts split at 4 KiB, CQEs only after every
   data write response.
 - End-to-end protection information of types 1 to 3 on 512-byte and 4 KiB sectors,
@@ -135,6 +144,7 @@ make test      # unit and top-level regression, with the target measurements
 make coverage  # the same benches in Verilator, line and branch coverage of the RTL
 make mutants   # the mutant table of deliberate faults, each on a copy of the design
 make formal    # proofs of the staging rollback, the drain and the tag pool
+make formal-seg  # the 8-entry staging proof with its full 600-second limit
 make synth     # synthesis of the whole design and each unit at the slow corner
 make pnr       # each unit synthesized, placed, routed and proved equal to its RTL
 make gls       # the synthesized netlist in simulation, from unknown state
@@ -142,8 +152,30 @@ make soak      # the random top-level tests on fresh seeds
 make model     # protocol models
 ```
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal` and `make mutants`. The regression prints
+CI runs `.ci/run`, which installs what it needs and runs `make lint`, `make elab`,
+`make test`, `make coverage`, `make formal` and `make mutants` in two lanes side by
+side. The proof lane runs `make formal` and then `make mutants` on half of the cores at
+normal priority, because proofs and mutant runs have wall-clock limits. The regression
+lane runs lint, elab, `make test` and `make coverage` on all cores at a lower
+priority, so it takes what the proof lane leaves idle. Each stage writes its own log
+under `build/ci/`, and `.ci/run` prints each stage's wall time as it ends and every
+log at the close. The simulator compiles each bench once for the regression and
+reuses the build for its other tests and seeds (`tools/README.rst`), and a mutant's
+top-level test stops at its first printed error.
+
+Wall time of each stage in the CI runs of release 1.3.1, in seconds. The two runs went
+at the same time on separate cores of one eight-core machine. A lane's stages follow
+one another, and the two lanes overlap.
+
+| Stage | Lane | Six cores | Two cores |
+|---|---|---|---|
+| `make lint` | regression | 9 | 10 |
+| `make elab` | regression | 2 | 1 |
+| `make test` | regression | 852 | not finished when written |
+| `make coverage` | regression | 874 | not finished when written |
+| `make formal` | proof | 120 | 333 |
+| `make mutants` | proof | 419 | 1,008 |
+| `.ci/run` whole | | 1,737 | not finished when written | The regression prints
 `N passed, N failed` and fails on any failing test that is not listed in
 `dv/known_issues.list`. `make formal` likewise fails on any proof that does not pass
 and is not listed in `dv/formal/known_issues.list`. `make lint` also fails on any RTL
@@ -185,14 +217,14 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 769,358 | 147,724 | 245 | +10.1 |
+| `smb_top` | 776,664 | 148,768 | 245 | +51.4 |
 | `smb_regs` | 14,628 | 3,534 | 14 | +8.4 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 202,941 | 30,484 | 99 | +32.3 |
-| `smb_dptr` | 89,990 | 21,902 | 24 | +24.7 |
-| `smb_h2d` | 187,752 | 40,303 | 36 | -0.4 |
+| `smb_ctag` | 204,660 | 30,484 | 99 | +29.8 |
+| `smb_dptr` | 92,147 | 22,218 | 24 | +29.2 |
+| `smb_h2d` | 188,898 | 40,978 | 36 | +47.7 |
 | `smb_d2h` | 62,393 | 10,335 | 48 | +4.6 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
@@ -200,14 +232,13 @@ where a port path carries the full port delay of 1,000 ps at each end:
 | `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
 | `smb_hif` | 8,145 | 2,084 | 0 | +27.4 |
 
-Every design but `smb_h2d` alone keeps the margin, on the RTL of release 1.3 in one
-run. `smb_h2d` synthesized alone misses it by 0.4 ps, on a path from its `qsc_stop`
-input through the drain's stream pick to the slot unit's drained flags, which grew
-with the sector commit of this release (the known issues list it). In the whole
-design `qsc_stop` comes from a register of `smb_err`, and the layout of `smb_h2d`
-alone meets setup with 127.9 ps to spare (Layout). The worst path of the whole design
-runs inside `smb_ctag`, from the quiesce stop flop to the join's held Event Request
-flag. The thinnest units alone after `smb_h2d` are `smb_be` (+0.4 ps), whose worst
+Every design keeps the margin, on the RTL of release 1.3.1 in one run. `smb_h2d`
+alone, which missed it by 0.4 ps in release 1.3 on a path from its `qsc_stop` input
+through the drain's stream pick, now picks over all requests and over skips side by
+side and lets the stop choose after the pick. Its worst path runs from the
+`m_dram_awready` input into the drain's DRAM write address. The worst path of the
+whole design runs inside `smb_ctag`, from the join's group pick to its LBA output
+register. The thinnest units alone are `smb_be` (+0.4 ps), whose worst
 path runs from its `crd_use_valid` input into the consumed-credit count, `smb_err`
 (+1.8 ps) from its `stop_tag` input, and `smb_d2h` (+4.6 ps) from the record offset
 of `d2hq_xfer` into the DRAM address adder. In the whole design these inputs come from
@@ -246,13 +277,16 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). The two units whose
-RTL changed for release 1.3 (`smb_ctag` and `smb_h2d`) were laid out on the RTL of
-release 1.3. `smb_regs`, `smb_cq` and `smb_be` keep their layouts of release 1.2, the
-other rows are those of release 1.1, and for `smb_arb`, `smb_fetch` and `smb_err`
-those of release 1.0. The RTL of each of these units and the definitions it uses did
-not change since (release 1.3 adds only the command kind constants to the shared
-definitions, which `smb_ctag` alone reads). Cells exclude fillers, area includes the
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). The three units whose
+RTL changed for release 1.3.1 (`smb_ctag`, `smb_dptr` and `smb_h2d`) were laid out on
+the RTL of release 1.3.1. `smb_regs`, `smb_cq` and `smb_be` keep their layouts of
+release 1.2, the other rows are those of release 1.1, and for `smb_arb`, `smb_fetch`
+and `smb_err` those of release 1.0. The RTL of each of these units and the
+definitions it uses did not change since, apart from the register FIFO of release
+1.3.1, whose new read multiplexer serves only FIFOs whose depth is not a power of two,
+and the only such FIFOs are in `smb_ctag` (release 1.3 adds only the command kind
+constants to the shared definitions, which `smb_ctag` alone reads, and release 1.3.1
+only the width of the walk restart offset, which `smb_dptr` and `smb_h2d` read). Cells exclude fillers, area includes the
 macros, and time is the wall time of synthesis, layout and the equivalence check, on
 four cores of a shared machine, so the times compare poorly between rows.
 
@@ -267,10 +301,10 @@ four cores of a shared machine, so the times compare poorly between rows.
 | `smb_cq` | 48,813 | 8,029.9 | 8 | 22.8 | 15.9 | 0 | 0 | proved | 506 | pass |
 | `smb_d2h` | 140,569 | 28,048.0 | 48 | 147.5 | 5.0 | 0 | 0 | proved | 2,128 | pass |
 | `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 727 | pass |
-| `smb_dptr` | 159,164 | 20,884.7 | 24 | 126.3 | 15.9 | 0 | 0 | proved | 626 | pass |
+| `smb_dptr` | 160,317 | 21,120.5 | 24 | 149.7 | 18.3 | 0 | 0 | proved | 312 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
-| `smb_h2d` | 306,360 | 46,843.5 | 36 | 127.9 | 2.3 | 0 | 0 | proved | 2,178 | pass |
-| `smb_ctag` | 349,427 | 65,089.5 | 99 | 39.4 | 12.2 | 0 | 0 | proved | 1,411 | pass |
+| `smb_h2d` | 369,811 | 52,656.0 | 36 | 84.8 | 12.4 | 0 | 0 | proved | 388 | pass |
+| `smb_ctag` | 337,422 | 63,257.0 | 99 | 68.0 | 5.7 | 0 | 0 | proved | 781 | pass |
 
 Every unit routes with no DRC violation, meets setup at WC and hold at BC, and is
 proved equal to its RTL, at full size. In release 1.2 `smb_ctag` missed setup at WC
@@ -281,6 +315,13 @@ the join's per-tag registers, each lengthened by hold repair at the fast corner.
 release 1.3 those outputs come from registers behind 3-entry FIFOs, the Read
 data-done is registered before the join decodes its tag, and the join leaves reset
 from a register, and the unit passes on its first layout.
+
+The first layout of `smb_h2d` on the RTL of release 1.3.1 routed with one cut spacing
+violation on V3 and missed hold at BC by 4.0 ps, on paths from the metadata unit's
+tuple registers into the tuple memory's macros, which lost up to 24 ps of the 20 ps
+hold repair margin in routing (setup +133.6 ps, proved equal). `syn/config.mk` now
+repairs hold to 40 ps before routing in `smb_h2d` alone, and the second layout
+passes. The hold repair adds buffers, so the unit has more cells than in release 1.3.
 
 The virtual port clock takes the earliest arrival of the clock tree at a launching
 port and the latest at a capturing one. A path from an input port straight to an
@@ -321,8 +362,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.3. Synthesis of `smb_top` took 169 s on four threads of a busy
-machine, `prp1_rw` 47 s and the reset bench 3 s.
+RTL of release 1.3.1. Synthesis of `smb_top` took 87 s on four threads of a busy
+machine, `prp1_rw` 24 s and the reset bench 1 s.
 
 ## Verification
 
@@ -368,7 +409,12 @@ Guard (poison in the last beat of a protected 4 KiB page, a PRP list chaining on
 last entry with a nonzero PRP1 offset) have the tests that `doc/design_review.rst`
 names, and `pif_split_sector` breaks sectors that a host page cuts, in every format,
 with the bad byte in either page, and checks that nothing of a failed sector reaches
-DRAM, credit or the data-done and that a good second read heals it. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
+DRAM, credit or the data-done and that a good second read heals it. It does the same
+over SGL Data Blocks of 16 to 64 bytes, which spread a 512-byte or 4 KiB sector over
+up to about a hundred page requests, with the bad byte in the first, a middle and the
+last block, and fails different pages of one such sector on successive passes: an
+earlier page failing after a later one fails the command, and a page past the failed
+one takes a third pass. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
 long Read, and `elog_cqe_reuse` fails a CQE write whose tag is reused before the
 error returns.
 
@@ -392,10 +438,11 @@ A checker on the back-end ports of `smb_top` asserts the back end's rule for Zon
 Append, and two deliberate environment faults make it fire.
 
 Coverage from the Verilator runs of `make test` (one exclusion with its reason in
-`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.3 that the release
+`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.3.1 that the release
 table names: 99.5% of lines and 98.2% of branches, against a goal of 90%, and every
-unit meets the goal on its own. The lowest are `smb_err` (94.3% of branches, the parity paths) and
-`smb_qctx` (95.5%). All 28 cover points of the checkers are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
+unit meets the goal on its own. `smb_h2d` and `smb_dptr`, which carry the walk restart,
+reach 100% of lines and branches. The lowest are `smb_err` (94.3% of branches, the
+parity paths), `smb_qctx` and `smb_regs` (95.5%). All 28 cover points of the checkers are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, and a
 Read stop that withdraws a host write address the host port has not taken.
 
 The testbench also carries covergroups, sampled by its agents and scoreboard, over
@@ -403,7 +450,7 @@ command shapes, injected errors, back-end errors and timeouts by command state, 
 events, doorbell checks, Abort, CC.EN, CC.SHN and reset by traffic phase, and MSI-X
 masking and coalescing. `make coverage` reports their bins over all runs. The first
 measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin with
-its reason and the tests added since for it. On the RTL of release 1.3, 456 of 457
+its reason and the tests added since for it. On the RTL of release 1.3.1, 456 of 457
 bins are hit. The missed bin is unreachable (a DRAM write error after data-done, which
 waits for every DRAM write response). The protection information adds bins of format by PI type by PRACT by
 direction by sector size, and of each check failure per format.
@@ -417,7 +464,8 @@ mastering fell and the host had held. The reference model then counted a request
 from its acceptance, and now counts it from the cycle its address was first shown,
 after which that seed passes. After that change, 200 runs (seeds 1797900000 to
 1797900199) gave 200 passed and 0 failed. `make soak` was not run on the RTL of
-release 1.1.
+release 1.1. On the RTL of release 1.3.1, 200 runs on two jobs (seeds 1798000000 to
+1798000199) gave 200 passed and 0 failed.
 
 `make formal` runs SymbiYosys on three harnesses: the staging stream at full size, with
 8-byte and with 16-byte host metadata entries, and with an 8-entry segment, the drain with 16-bit data, and the tag pool with 8 tags and
@@ -438,9 +486,11 @@ and a drop count in flight, does not decide its step 14 within 600 seconds, and 
 inductive form with a stronger invariant set stays undecided, as does PDR, so it is
 the one listed known issue of `make formal`. Every property and invariant is also a
 concurrent assertion in a random simulation bench. Each proof runs under a 600-second
-limit, and a time-out or an undecided result fails the target unless the proof is
-listed in `dv/formal/known_issues.list`. `make formal` takes about ten minutes on two
-jobs, most of it the 8-entry proof's time limit. The 16-byte proof (`bmc-stage-16`)
+limit, except that `make formal` stops the 8-entry proof at 120 seconds (`make
+formal-seg` gives it 600), and a time-out or an undecided result fails the target
+unless the proof is listed in `dv/formal/known_issues.list`. The 8-entry proof stays
+undecided at either limit, so CI spends 120 seconds on it. `make formal` took 120
+seconds on three jobs and 333 seconds on one in the CI runs of release 1.3.1. The 16-byte proof (`bmc-stage-16`)
 lets the entry size of each command be chosen freely and is bounded at 14 cycles. The
 staging harness ties the sector commit of protected streams low, so that commit rule
 is checked by the write unit bench, `pif_split_sector` and the commit model only.
@@ -459,14 +509,17 @@ boundary cuts and credit. All three finish with no error, each in under a minute
 `make -C dv/model faults` applies eight deliberate faults to copies of the commit
 model and requires each copy to fail with its expected error.
 
-`make mutants` applies the 58 deliberate faults of `dv/mutants/mutants.tsv`, each to
+`make mutants` applies the 64 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
 drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
 three of them in control logic, six over the lines changed for release 1.2, three of
 them in control logic, and sixteen for release 1.3: ten drawn over the changed lines
 of `smb_ctag`, two chosen by hand in its Abort hold (the answer of a held Zone Append
-and the completion it waits for), and four drawn over the changed lines of `smb_h2d`.
-The runner runs the test named for each fault, and repeats the equivalence proof of
+and the completion it waits for), and four drawn over the changed lines of `smb_h2d`,
+and six for release 1.3.1, drawn over the changed lines of `smb_dptr` and `smb_h2d`,
+three of them in control logic. The runner runs the test named for each fault and
+stops a top-level test at its first printed error, which the testbench never takes
+back, and repeats the equivalence proof of
 every survivor listed in `dv/mutants/equivalent.tsv` (proofs in `dv/mutants/equiv/`).
 When the large modules were split, each row followed its line, with the same text,
 into the module that now holds it, and no row left the table, and for each later
@@ -480,8 +533,15 @@ the rows of release 1.3, M50 and M55 (the registered Read data-done and Read pus
 cleared by a reset alone) first survived, and the tag unit bench now sends both events
 in the first cycle of a reset and checks that the unit reads idle from the second. M49
 (the reset value of the device-to-host offer flag, read only with its valid flag) is
-proved equivalent, and M59 (the reset value of the metadata unit's start flag) survives
-without a finished proof and is listed in `dv/mutants/open.tsv` and the known issues.
+proved equivalent. M59 (the reset value of the metadata unit's start flag) survived
+release 1.3 without a finished proof and is now proved equivalent in two steps: a
+proof on the whole write unit that it writes, commits and discards a stream only
+after that stream's own start, and a miter of the metadata unit and its mutated copy
+that assumes that guarantee (both by induction). Of the rows of release 1.3.1, five
+are killed by `dptr_unit` and `h2d_unit`, and M67 (the force-chain flag of a walker
+set at its restart) is proved equivalent: the restart also sets the walker's setup
+flag, and a walker in setup asks for no list line until the setup reloads the force
+flag.
 M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
 which the mutant sets early, agrees with the design's value whenever the lookup reads
 it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
@@ -505,16 +565,6 @@ request held until taken, is checked by the h2d and d2h checkers.
 
 Work on the block may land with known issues. These are the ones open now:
 
-- Mutant M59 (the reset value of the start flag of the write unit's metadata unit)
-  survives `h2d_unit` and has no finished equivalence proof. Its fake stream start is
-  overwritten by the next real start before any read, as far as the RTL was read, but
-  the proof needs the write unit's own guarantees and did not finish at full width.
-- `smb_h2d` synthesized alone in `make synth` misses the 250 ps setup margin by 0.4 ps,
-  on the path from its `qsc_stop` input through the drain's stream pick to the slot
-  unit's drained flags (Measured results). The whole design keeps the margin by
-  10.1 ps, and the unit's layout meets setup at WC by 127.9 ps. Gating the drain's
-  takes with the stop after the pick, rather than its requests before it, would take
-  the input off that path, and was not tried in this release.
 - Zone Management Send and Zone Management Receive are not built. They complete with
   Invalid Command Opcode, so a host cannot reset zones or read a zone report through
   the block, and a zoned namespace whose zones have filled takes no more appends.
@@ -528,9 +578,10 @@ Work on the block may land with known issues. These are the ones open now:
 - The staging pointer order, occupancy, reload and drop properties, and the commit of
   only fresh entries, are proved only to 16 cycles at full size. The proof with an
   8-entry segment, whose bound of 20 cycles covers a full turn of the segment with a
-  rollback and a drop count in flight, does not decide step 14 within its 600-second
-  limit, and its inductive form and PDR stay undecided after two attempts
-  (`dv/formal/known_issues.list`).
+  rollback and a drop count in flight, does not decide step 14 within 600 seconds
+  (`make formal-seg`), and its inductive form and PDR stay undecided after two
+  attempts (`dv/formal/known_issues.list`). `make formal`, which CI runs, stops it at
+  120 seconds, because it stays undecided either way.
 - The protocol model of the two-cycle commit takes one command with one metadata
   block on a protected namespace with PRACT clear. It leaves out the byte carry of a
   page that ends inside a beat, PRACT set, plain metadata and the credit limit (which
@@ -543,14 +594,21 @@ Work on the block may land with known issues. These are the ones open now:
 - The CQ and MSI-X writes of `smb_cq` leave at most one every two cycles, because a
   write address is confirmed against the vector's mask in the cycle after the host
   port takes it. The completion targets are still met (Measured results).
-- A protected sector spread over more than four page requests (SGL Data Blocks
-  shorter than a sector) is not held in staging as a whole. It commits at every fourth
-  of its page requests, so part of it can reach buffer DRAM and credit before its
-  check, and a failure refetches only from there. The Write's status still reports
-  the failure (interface specification, Limitations).
 - The staging proof with 16-byte host metadata entries (`bmc-stage-16`) is bounded at
   14 cycles, two fewer than the 8-byte proof, to finish within its limit, and the
   bound on a page's host metadata is checked in that proof only.
 - The staging proofs tie the sector commit of protected streams low, so the rule that
-  a cut sector commits only after its check is checked by the write unit bench,
-  `pif_split_sector` and the commit model, and not by a proof of the RTL.
+  a cut sector commits only after its check, and the walk restart of a sector whose
+  page records were freed, are checked by the write unit bench, the walker bench,
+  `pif_split_sector` and the commit model, and not by a proof of the RTL. The commit
+  model does not carry the walk restart.
+- `make formal` accepts any failure of a proof listed in
+  `dv/formal/known_issues.list`, a counterexample as well as a time-out, so a new
+  counterexample of the 8-entry staging proof would not fail it.
+- A buffer DRAM write error of `smb_h2d` that arrives while an earlier one still waits
+  behind stream events for the error log is not logged and not counted as lost (found
+  by reading the RTL, no test shows it). The command's status still reports it.
+- `dv/formal/faults.list`, which `make -f dv/formal/Makefile faults` applies outside
+  CI, has rows whose line is no longer found exactly once in the staging stream (two
+  boundary pointer loads, two commit definitions and one fill reload), so that target
+  fails until those rows follow their lines.
