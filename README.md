@@ -161,7 +161,12 @@ priority, so it takes what the proof lane leaves idle. Each stage writes its own
 under `build/ci/`, and `.ci/run` prints each stage's wall time as it ends and every
 log at the close. The simulator compiles each bench once for the regression and
 reuses the build for its other tests and seeds (`tools/README.rst`), and a mutant's
-top-level test stops at its first printed error.
+top-level test stops at its first printed error. The regression prints
+`N passed, N failed` and fails on any failing test that is not listed in
+`dv/known_issues.list`. `make formal` likewise fails on any proof that does not pass
+and is not listed in `dv/formal/known_issues.list`. `make lint` also fails on any RTL
+file that the formatter (Verible, default settings) would change. `make synth`,
+`make pnr`, `make gls`, `make soak` and `make model` run outside CI.
 
 Wall time of each stage in the CI runs of release 1.3.1, in seconds. The two runs went
 at the same time on separate cores of one eight-core machine. A lane's stages follow
@@ -175,12 +180,7 @@ one another, and the two lanes overlap.
 | `make coverage` | regression | 874 | not finished when written |
 | `make formal` | proof | 120 | 333 |
 | `make mutants` | proof | 419 | 1,008 |
-| `.ci/run` whole | | 1,737 | not finished when written | The regression prints
-`N passed, N failed` and fails on any failing test that is not listed in
-`dv/known_issues.list`. `make formal` likewise fails on any proof that does not pass
-and is not listed in `dv/formal/known_issues.list`. `make lint` also fails on any RTL
-file that the formatter (Verible, default settings) would change. `make synth`,
-`make pnr`, `make gls`, `make soak` and `make model` run outside CI.
+| `.ci/run` whole | | 1,737 | not finished when written |
 
 ## Measured results
 
