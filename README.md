@@ -63,9 +63,9 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Passed whole on ffb22f4, the commit that holds the RTL, tests and tables of this release (later commits change only the README), in 29 minutes on six of the eight cores of the machine (`taskset -c 2-7`), against the limit of 45 minutes on eight. A run restricted to the other two cores (`taskset -c 0,1`), against the limit of 120 minutes, had passed `make formal`, `make mutants` and `make test` and was still running `make coverage` when this was written. Each stage's time is in the Running section. |
-| `make test` | From the six-core run: 170 of 170 simulations passed, every measured target met. |
-| `make coverage` | From the six-core run: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
+| `.ci/run` in a clean clone with an empty HOME | Passed whole on ffb22f4, the commit that holds the RTL, tests and tables of this release (later commits change only the README), in two runs at the same time on one eight-core machine: in 70 minutes on two cores (`taskset -c 0,1`), against the limit of 120 minutes on two, and in 29 minutes on the other six cores (`taskset -c 2-7`), against the limit of 45 minutes on eight. No run on all eight cores alone was made. Each stage's time is in the Running section. |
+| `make test` | From both runs: 170 of 170 simulations passed, every measured target met. |
+| `make coverage` | From both runs: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 28 of 28 cover points, 456 of 457 covergroup bins (the one missed is listed as unreachable). |
 | `make formal` | From both runs: every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
 | `make mutants` | From both runs: of the 64 rows, 51 killed, 11 proved equivalent (M59 and the new M67 among them) and 2 waived. The four checker faults each make their assertion fire. |
 | `make synth` | Every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 47.7 ps and the whole design by 51.4 ps. |
@@ -176,11 +176,11 @@ one another, and the two lanes overlap.
 |---|---|---|---|
 | `make lint` | regression | 9 | 10 |
 | `make elab` | regression | 2 | 1 |
-| `make test` | regression | 852 | not finished when written |
-| `make coverage` | regression | 874 | not finished when written |
+| `make test` | regression | 852 | 1,959 |
+| `make coverage` | regression | 874 | 2,253 |
 | `make formal` | proof | 120 | 333 |
 | `make mutants` | proof | 419 | 1,008 |
-| `.ci/run` whole | | 1,737 | not finished when written |
+| `.ci/run` whole | | 1,737 | 4,223 |
 
 ## Measured results
 
