@@ -671,7 +671,9 @@ Work on the block may land with known issues. These are the ones open now:
 - A buffer DRAM write error of `smb_h2d` that arrives while an earlier one still waits
   behind stream events for the error log is not logged and not counted as lost (found
   by reading the RTL, no test shows it). The command's status still reports it.
-- `dv/formal/faults.list`, which `make -f dv/formal/Makefile faults` applies outside
-  CI, has rows whose line is no longer found exactly once in the staging stream (two
-  boundary pointer loads, two commit definitions and one fill reload), so that target
-  fails until those rows follow their lines.
+- In `dv/formal/faults.list`, which `make -f dv/formal/Makefile faults` applies outside
+  CI, the fault for `p_reload_fill` removes the fill reload of a stop. The rollback's
+  fill reload has no planted fault of its own, because its line is also part of another
+  line of the staging stream and cannot be matched alone. Only the five rows that were
+  rewritten to follow their lines, and three unchanged rows, were run after the change;
+  each made its property fail.
