@@ -440,6 +440,16 @@ Registers reset to 0 unless the table says otherwise.
    * - 0x0530 + 4k
      - COAL_DISABLE
      - Bit j disables coalescing of vector 32k + j, k = 0 to 3
+   * - 0x0540
+     - COPY_CTRL
+     - Copy enabled [0], descriptor format 0 enabled [1], descriptor format 1 enabled
+       [2]
+   * - 0x0C00 + 8n
+     - Copy table
+     - Copy limits of namespace n+1 (n = 0 to 15): MSSRL [15:0] and MSRC [23:16] (+0),
+       and MCL (+4). MSSRL and MCL count LBAs, and MSRC is 0-based. A write of MCL
+       above 256 keeps 256, and MCL reads, and acts, as the lower of the value kept
+       and one data slot of sectors (256 with 512-byte LBAs, 32 with 4 KiB LBAs).
    * - 0x0600
      - MOVE_TAG
      - Tag of the admin command whose data is moved [9:0]
@@ -578,7 +588,8 @@ device-to-host context.
 I/O commands
 ------------
 
-Read (02h), Write (01h) and Flush (00h) are supported on every namespace, and Zone
+Read (02h), Write (01h) and Flush (00h) are supported on every namespace, Copy (19h)
+on every namespace while COPY_CTRL enables it, and Zone
 Append (7Dh), Zone Management Send (79h) and Zone Management Receive (7Ah) on a zoned
 namespace while CC.CSS is 110b. Each fetched I/O command is checked in the order
 below, and the first failing check completes it at once with the status shown and no
@@ -592,7 +603,8 @@ data.
 
    * - Check
      - Status (SCT/SC)
-   * - Opcode is not Read, Write, Flush, Zone Append, Send or Receive
+   * - Opcode is not Read, Write, Flush, Zone Append, Send or Receive, or is Copy and
+       COPY_CTRL does not enable Copy
      - 0/01h Invalid Command Opcode
    * - FUSE is not 0
      - 0/02h Invalid Field in Command
@@ -612,8 +624,11 @@ data.
        Descriptor Extension; Set Zone Descriptor Extension with Select All set or on
        a namespace whose ZDES is 0. Receive: Zone Receive Action not 00h Report Zones
        or 01h Extended Report Zones, or Extended Report Zones on a namespace whose
-       ZDES is 0.
+       ZDES is 0. Copy: the descriptor format is not 0 or 1, does not suit the
+       namespace, or is not enabled in COPY_CTRL.
      - 0/02h Invalid Field in Command
+   * - Copy: NR exceeds the namespace's MSRC
+     - 1/83h Command Size Limit Exceeded
    * - PSDT is 00b, and PRP1 bits 1:0 are not 0, or PRP2 is needed and is a page
        pointer with bits 11:0 not 0 or a list pointer with bits 1:0 not 0. A Send
        other than Set Zone Descriptor Extension is not checked.
@@ -624,6 +639,9 @@ data.
    * - Read, Write or Zone Append: the namespace has PI type 1 to 3 and PRINFO or STC
        breaks a rule of the admission table in Protection information
      - 1/81h Invalid Protection Information
+   * - Copy: the namespace has PI type 1 to 3 and a rule of the admission table of a
+       Copy (see Copy) is broken
+     - Status of that rule
 
 A command that passes sends a command descriptor to the back end at once, before any
 data moves. The command's data occupies byte offsets 0 to (NLB+1) times the LBA size
@@ -701,6 +719,194 @@ the same zone. The back end orders them: a Reset Zone and Zone Appends to that z
 or a Set Zone Descriptor Extension and a Zone Append to the same empty zone, take
 effect in the order in which the back end carries them out, and their CQEs may come
 in either order.
+
+Copy
+~~~~
+
+Copy (19h) copies up to 256 source ranges of a namespace to one destination range of
+the same namespace, starting at SDLBA. The data pointer describes a host buffer that
+holds the source range entries, and no user data crosses the host port. The block
+reads and checks the entries, has the back end read the ranges into the command's
+data and metadata slots, checks and rebuilds the protection information in buffer
+DRAM, and then has the back end write the slots to the destination. Firmware enables
+Copy and each entry format in COPY_CTRL, and gives each namespace its limits in the
+Copy table (see Firmware registers).
+
+.. list-table:: Copy fields of the SQE
+   :header-rows: 1
+
+   * - Field
+     - Where
+   * - SDLBA, the first destination LBA
+     - CDW10 and CDW11
+   * - NR, the number of ranges, 0-based
+     - CDW12 [7:0]
+   * - Descriptor format (0 or 1)
+     - CDW12 [11:8]
+   * - PRINFOR: PRACT [3] and PRCHK [2:0] of the source
+     - CDW12 [15:12]
+   * - STCR, the storage tag check of the source
+     - CDW12 [24]
+   * - STCW, the storage tag check of the destination
+     - CDW12 [25]
+   * - PRINFOW: PRACT [3] and PRCHK [2:0] of the destination
+     - CDW12 [29:26]
+   * - FUA
+     - CDW12 [30]
+   * - Destination LBST and ILBRT, LBAT and LBATM
+     - As for a Write (see Protection information)
+
+The block ignores Limited Retry (CDW12 [31]) and every other field of Command Dwords
+12 to 15. The range entries are (NR + 1) x 32 bytes in format 0 and (NR + 1) x 40
+bytes in format 1, with no gap between entries, read through PRPs or SGLs as PSDT
+says. Multi-byte fields are little endian, except the storage and reference field of
+format 1, which is big endian (byte 26 holds its most significant byte).
+
+.. list-table:: Source range entry, format 0 (32 bytes) and format 1 (40 bytes)
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 15:8
+     - SLBA, the first LBA of the range
+   * - 17:16
+     - NLB, 0-based
+   * - 27:24
+     - Format 0: expected storage and reference field (32 bits, as for 16b Guard)
+   * - 29:28, 31:30
+     - Format 0: expected application tag ELBAT and its mask ELBATM
+   * - 35:26
+     - Format 1: expected storage and reference field (80 bits with 32b Guard, bits
+       47:0 with 64b Guard)
+   * - 37:36, 39:38
+     - Format 1: ELBAT and ELBATM
+
+Other bytes are ignored. The expected storage tag of a range is the upper STS bits of
+its storage and reference field, and its expected initial reference tag EILBRT is the
+rest.
+
+Format 0 is used on a namespace without protection information or with 16b Guard, and
+format 1 on a namespace with 32b or 64b Guard. Admission checks a Copy in the order of
+the admission table, with these rows in the places shown there: the opcode is
+refused unless COPY_CTRL enables Copy (0/01h); the descriptor format must be 0 or 1,
+must suit the namespace as above and must be enabled in COPY_CTRL (0/02h); NR must not
+exceed the namespace's MSRC (1/83h Command Size Limit Exceeded); and the pointer
+checks take the entries' length as the transfer. On a namespace with PI type 1 to 3
+these checks follow, in order:
+
+.. list-table:: Admission of protection information of a Copy
+   :header-rows: 1
+
+   * - Case
+     - Status
+   * - PRACT of PRINFOR differs from PRACT of PRINFOW
+     - 0/02h Invalid Field in Command
+   * - STCR set and STS is 0
+     - 1/81h Invalid Protection Information
+   * - STCW set and STS is 0
+     - 1/81h Invalid Protection Information
+   * - PI type 1, PRINFOW PRCHK [0] set, and ILBRT is not SDLBA modulo 2^w
+     - 1/81h Invalid Protection Information
+
+A namespace with PI type 0 ignores PRINFOR, PRINFOW, STCR and STCW.
+
+A Copy that passes admission sends no descriptor yet. The block serves Copies in
+admission order, two at a time, and a later Copy waits for one of them to finish.
+A Copy then goes through four steps: list, source, verify and destination.
+
+In the list step the block reads the entries and checks each one in list order. The
+first failing check completes the Copy with its status and no descriptor:
+
+.. list-table:: Checks of a range entry, in order
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - NLB + 1 exceeds the namespace's MSSRL
+     - 1/83h Command Size Limit Exceeded
+   * - SLBA + NLB + 1 exceeds the namespace size
+     - 0/80h LBA Out of Range
+   * - PI type 1, PRINFOR PRCHK [0] set, and EILBRT is not SLBA modulo 2^w
+     - 1/81h Invalid Protection Information
+   * - The sum of NLB + 1 over this and every earlier entry exceeds the namespace's
+       MCL
+     - 1/83h Command Size Limit Exceeded
+
+After the last entry, SDLBA plus that sum must not exceed the namespace size (0/80h).
+The entries are read with reads of up to 512 bytes on ``m_axi`` ID 21, paced as every
+other read. A read that returns SLVERR, DECERR or poison, or a list line of the
+pointers that fails, restarts the list step once from its first byte. A second
+failure completes the Copy with 0/04h Data Transfer Error. A data pointer error
+found while walking the pointers completes it with the status that the pointer
+checks give a Read.
+
+In the source step the block sends one range descriptor per entry, in list order, and
+then the Copy's source command descriptor (see Descriptors under Back end). The back
+end reads the ranges in order into the tag's slots, so that sector k of the Copy (k
+counted from 0 across the ranges in list order) lies at data offset k times the LBA
+size and at metadata offset k times the metadata entry size (8 or 16 bytes). It
+answers with one completion. An error status completes the Copy with that status.
+
+The verify step runs only on a namespace with PI type 1 to 3, after a successful
+source completion. The block reads the data and metadata slots over ``m_dram`` and
+checks sector k of range r, its j-th sector, as PRINFOR asks, against range r's
+fields: the reference tag against EILBRT + j modulo 2^w (types 1 and 2) or EILBRT
+(type 3), the application tag against ELBAT in the bits set in ELBATM, and with
+STCR set the storage tag against the range's expected storage tag. It then builds the
+destination tuple of sector k:
+
+* With PRINFOW PRACT set, the tuple is generated from the guard over the sector's
+  data, LBAT, LBST and the reference tag ILBRT + k modulo 2^w (types 1 and 2) or
+  ILBRT (type 3).
+* With PRINFOW PRACT clear, the source tuple is kept, and it is checked as PRINFOW
+  asks against the command's fields: the guard, the application tag against LBAT in
+  the bits set in LBATM, the reference tag against ILBRT + k modulo 2^w (types 1 and
+  2) or ILBRT (type 3), and with STCW set the storage tag against LBST.
+
+Each check has the enable, the escapes and the status of the table of checks of one
+sector in Protection information. The first failing sector decides, and within a
+sector the source checks come first. The destination tuples are written over the
+metadata slot, and the step ends only when every tuple write has its write response.
+A failing check completes the Copy with the check's status, and a DRAM read or write
+that returns SLVERR or DECERR with 0/04h Data Transfer Error, in both cases once
+every DRAM read and write of the step has its response. On a namespace with PI type 0
+the step reads nothing, and plain metadata is copied by the back end unchanged.
+
+In the destination step the block sends the destination command descriptor. The back
+end writes the slots to SDLBA onward, data and metadata, and its completion's status
+is the Copy's. Dwords 0 and 1 of a Copy's CQE are 0.
+
+A Copy's descriptors leave in the order above. A Copy neither reserves nor consumes
+credit. Its command timeout counts only while one of its two command descriptors is
+at the back end, from the cycle the descriptor is taken to its completion, so a Copy
+that waits for its turn, or is in its list or verify step, cannot time out.
+
+Abort, timeout and SQ deletion stop a Copy at the step it is in, and it completes with
+the stop's status (see Abort, and SQ deletion under Admin commands):
+
+.. list-table:: Stops of a Copy
+   :header-rows: 1
+
+   * - Step
+     - What follows the stop
+   * - Waiting for its turn
+     - Completes without entering the list step
+   * - List
+     - No new read starts. Completes once every read it issued has returned.
+   * - Source, before the source command descriptor
+     - The range descriptors and the source command descriptor are sent as a group
+       that a stop does not split. The Copy then waits as below.
+   * - Source or destination, command descriptor sent
+     - An Abort or a timeout sends the abort-tag descriptor. The Copy completes once
+       the back end's completion of that command descriptor has arrived.
+   * - Verify
+     - No new DRAM read or tuple write starts. Completes once every DRAM read and
+       write it issued has its response.
+
+A Copy gets at most one abort-tag descriptor, and never before its source command
+descriptor. An abort-tag that follows the source completion reaches a command that
+the back end has completed, which it ignores. CC.EN clear drops every Copy with the
+rest of the work.
 
 Abort
 -----
@@ -878,6 +1084,8 @@ writes complete in order.
      - Read data and metadata writes, device-to-host contexts 0 to 3
    * - 20
      - CQE writes and MSI-X messages
+   * - 21
+     - Copy range entry reads
    * - 24
      - PRP list, SGL segment and metadata SGL reads
 
@@ -1026,11 +1234,14 @@ tag, data done, command.
      - Field
      - Types
    * - 3:0
-     - Type: 1 command, 2 data done, 3 abort tag, 4 abort SQ, 5 quiesce
+     - Type: 1 command, 2 data done, 3 abort tag, 4 abort SQ, 5 quiesce, 6 range
      - all
    * - 13:4
      - Tag
-     - command, data done, abort tag
+     - command, data done, abort tag, range
+   * - 21:14
+     - Index of the range in the Copy's list, from 0
+     - range
    * - 21:14
      - Opcode
      - command
@@ -1078,6 +1289,15 @@ tag, data done, command.
    * - 127:111
      - Zone Management only: Command Dword 13 bits 16:0
      - command
+   * - 124
+     - Copy only: step, 0 source and 1 destination
+     - command
+   * - 39:32
+     - Copy source only: NR, in place of the SLBA
+     - command
+   * - 95:32, 111:96
+     - SLBA and NLB (0-based) of the range
+     - range
    * - 43:32
      - 64-byte blocks consumed
      - data done
@@ -1094,7 +1314,11 @@ tag, data done, command.
 Bits not listed for a type are 0. A Zone Management command's descriptor carries its
 transfer length and Command Dword 13 in bits 127:96 in place of the NLB, metadata, PI
 format, STS and PI remap fields, which it does not send; its FUA is 0, and its 4 KiB
-LBA and PI type bits describe the namespace as for every command. The descriptor is
+LBA and PI type bits describe the namespace as for every command. A Copy's command
+descriptors carry opcode 19h and the namespace's fields as a Write does. Its source
+descriptor has NR in bits 39:32, 0 in bits 95:40, the total NLB of its ranges
+(0-based) in bits 111:96, FUA 0 and step 0. Its destination descriptor has SDLBA, the
+same NLB, the Copy's FUA and step 1. The descriptor is
 128 bits wide for every opcode. Every Write and every Set Zone Descriptor Extension
 gets exactly one data-done descriptor.
 
@@ -1144,6 +1368,10 @@ whenever the block is out of reset. The back end must keep these rules:
   from ILBRT for the ZSLBA. The back end adds (assigned LBA - ZSLBA) to each
   reference tag, modulo 2^w, and leaves the guard, application tag and storage tag
   as they are.
+* A Copy's range descriptors belong to the next command descriptor of their tag,
+  which is its source descriptor. The source's successful completion means that every
+  range is in the tag's slots as Copy describes, and the destination's that the slots
+  are written to the destination. Either may end with an error status.
 * After a quiesce descriptor it answers with a completion whose quiesce flag is set.
   No completion of an earlier tag follows it.
 
@@ -1177,6 +1405,12 @@ or 16) of its metadata slot. No burst on ``m_dram`` crosses a 4 KiB boundary.
    * - Read tuples from the metadata slot
      - 4 + c
      - The command's whole metadata in one burst, before its data
+   * - Copy verify: read data and tuples, in sector order
+     - 8
+     - One beat of tuples, then up to 64 beats of the data of its sectors
+   * - Copy verify: write tuples to the metadata slot
+     - 2
+     - One beat per 64-byte block, strobes as for Write tuples
 
 A DRAM write that returns SLVERR or DECERR fails its Write with Data Transfer Error,
 and a DRAM read that does so fails its Read with Data Transfer Error.
@@ -1445,6 +1679,16 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - 0/04h Data Transfer Error
      - 12h, 13h
      - Low 32 bits of the list line address
+   * - Copy range entry read error or poison, first time
+     - List step restarted
+     - None
+     - 14h
+     - Low 32 bits of the read's host address
+   * - Copy range entry read error or poison, second time
+     - Command fails
+     - 0/04h Data Transfer Error
+     - 15h
+     - As for 14h
    * - Write data read error or poison, first time
      - Page rolled back and read again
      - None
@@ -1484,6 +1728,11 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - Command fails, data still sent
      - 2/82h, 2/83h, 2/84h or 2/88h
      - 25h
+     - Status
+   * - PI check failure in a Copy's verify step
+     - Command fails
+     - 2/82h, 2/83h, 2/84h or 2/88h
+     - 28h
      - Status
    * - CQE write error
      - CSTS.CFS set

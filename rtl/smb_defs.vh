@@ -89,12 +89,15 @@
 `define SMB_ID_D2H0         5'd16
 `define SMB_ID_CQ           5'd20
 `define SMB_ID_LIST         5'd24
+`define SMB_ID_COPY         5'd21
 
 // m_dram ID map
 `define SMB_DID_WRITE       4'd0
 `define SMB_DID_META_WRITE  4'd1
 `define SMB_DID_READ0       4'd0
 `define SMB_DID_META_READ0  4'd4
+`define SMB_DID_COPY_WRITE  4'd2
+`define SMB_DID_COPY_READ   4'd8
 
 // AXI responses
 `define SMB_RESP_OKAY       2'b00
@@ -169,6 +172,22 @@
 `define SMB_SQE_ZACT        423:416
 `define SMB_SQE_ZSALL       424
 `define SMB_SQE_ZCDW13      432:416
+
+// Copy fields
+`define SMB_SQE_SDLBA       383:320
+`define SMB_SQE_NR          391:384
+`define SMB_SQE_DESFMT      395:392
+`define SMB_SQE_PRINFOR     399:396
+`define SMB_SQE_STCR        408
+`define SMB_SQE_STCW        409
+`define SMB_SQE_PRINFOW     413:410
+`define SMB_DESFMT_0        4'd0
+`define SMB_DESFMT_1        4'd1
+`define SMB_CPE0_W          32
+`define SMB_CPE1_W          40
+`define SMB_CP_MAX_RANGES   256
+`define SMB_CP_IDX_W        8
+`define SMB_CP_NBANK        2
 `define SMB_ZSA_CLOSE       8'h01
 `define SMB_ZSA_FINISH      8'h02
 `define SMB_ZSA_OPEN        8'h03
@@ -191,6 +210,7 @@
 `define SMB_OPC_ZONE_APPEND 8'h7D
 `define SMB_OPC_ZONE_SEND   8'h79
 `define SMB_OPC_ZONE_RECV   8'h7A
+`define SMB_OPC_COPY        8'h19
 
 // CQE fields (bit positions in the 128-bit entry)
 `define SMB_CQE_DW0         31:0
@@ -230,6 +250,7 @@
 `define SMB_ST_REFTAG_ERROR     11'h284
 `define SMB_ST_STORTAG_ERROR    11'h288
 `define SMB_ST_INVALID_PI       11'h181
+`define SMB_ST_CMD_SIZE_LIMIT   11'h183
 
 // Transfer record from smb_ctag to smb_h2d, smb_d2h and smb_dptr
 `define SMB_XF_TAG          9:0
@@ -259,6 +280,24 @@
 `define SMB_XF_RLEN         417:400
 `define SMB_XF_W            418
 
+// Copy record from smb_ctag to smb_copy, beside its transfer record
+`define SMB_CP_SDLBA        63:0
+`define SMB_CP_NR           71:64
+`define SMB_CP_NSIDX        75:72
+`define SMB_CP_PRINFOR      79:76
+`define SMB_CP_STCR         80
+`define SMB_CP_FMT1         81
+`define SMB_CP_FUA          82
+`define SMB_CP_W            83
+
+// Range entry as kept in the range RAM
+`define SMB_RG_SLBA         63:0
+`define SMB_RG_NLB          79:64
+`define SMB_RG_SRT          159:80
+`define SMB_RG_APPTAG       175:160
+`define SMB_RG_APPMASK      191:176
+`define SMB_RG_W            192
+
 // Page request from smb_dptr
 `define SMB_PG_ADDR         63:0
 `define SMB_PG_LEN          76:64
@@ -286,6 +325,9 @@
 `define SMB_DESC_PIF        115:114
 `define SMB_DESC_STS        122:116
 `define SMB_DESC_PIREMAP    123
+`define SMB_DESC_COPY_STEP  124
+`define SMB_DESC_COPY_NR    39:32
+`define SMB_DESC_RANGE_IDX  21:14
 `define SMB_DESC_ZDW        110:96
 `define SMB_DESC_ZCDW13     127:111
 `define SMB_DESC_BLOCKS     43:32
@@ -297,6 +339,7 @@
 `define SMB_DT_ABORT_TAG    4'd3
 `define SMB_DT_ABORT_SQ     4'd4
 `define SMB_DT_QUIESCE      4'd5
+`define SMB_DT_RANGE        4'd6
 
 // Completion from the back end (s_cpl_data)
 `define SMB_CPL_TAG         9:0
@@ -317,6 +360,8 @@
 `define SMB_EVC_SQE_FATAL         8'h11
 `define SMB_EVC_LIST_RETRY        8'h12
 `define SMB_EVC_LIST_FAIL         8'h13
+`define SMB_EVC_COPY_LIST_RETRY    8'h14
+`define SMB_EVC_COPY_LIST_FAIL     8'h15
 `define SMB_EVC_H2D_ROLLBACK      8'h20
 `define SMB_EVC_H2D_FAIL          8'h21
 `define SMB_EVC_HOST_WRITE_ERR    8'h22
@@ -325,6 +370,7 @@
 `define SMB_EVC_PI_READ_ERR       8'h25
 `define SMB_EVC_H2D_PI_ROLLBACK   8'h26
 `define SMB_EVC_H2D_PI_FAIL       8'h27
+`define SMB_EVC_COPY_PI_FAIL      8'h28
 `define SMB_EVC_CQE_WRITE_ERR     8'h30
 `define SMB_EVC_MSIX_WRITE_ERR    8'h31
 `define SMB_EVC_BE_TIMEOUT        8'h40
@@ -360,6 +406,13 @@
 `define SMB_NS_ZSZE         85:80
 `define SMB_NS_ZDES         93:86
 `define SMB_NS_W            94
+
+// Copy limits per namespace
+`define SMB_CPT_MSSRL       15:0
+`define SMB_CPT_MSRC        23:16
+`define SMB_CPT_MCL         32:24
+`define SMB_CPT_W           33
+`define SMB_MCL_W           9
 
 // NS table format word (APB, offset +8 of an entry)
 `define SMB_NSF_VALID       0
@@ -455,6 +508,8 @@
 `define SMB_APB_COAL            16'h0520
 `define SMB_APB_ARB             16'h0524
 `define SMB_APB_COAL_DISABLE    16'h0530
+`define SMB_APB_COPY_CTRL       16'h0540
+`define SMB_APB_COPY_BASE       16'h0C00
 `define SMB_APB_MOVE_TAG        16'h0600
 `define SMB_APB_MOVE_OFFSET     16'h0604
 `define SMB_APB_MOVE_LEN        16'h0608
@@ -480,8 +535,13 @@
 `define SMB_IRQ_CC_CHANGE   5
 `define SMB_IRQ_W           6
 
+// COPY_CTRL fields
+`define SMB_COPYC_EN        0
+`define SMB_COPYC_FMT0      1
+`define SMB_COPYC_FMT1      2
+
 // Event and idle source indexes at smb_err
-`define SMB_NSRC            9
+`define SMB_NSRC            10
 `define SMB_SRC_QCTX        0
 `define SMB_SRC_FETCH       1
 `define SMB_SRC_CTAG        2
@@ -491,6 +551,7 @@
 `define SMB_SRC_CQ          6
 `define SMB_SRC_BE          7
 `define SMB_SRC_HIF         8
+`define SMB_SRC_COPY        9
 
 // Reset values of firmware settings
 `define SMB_PACE_DEPTH_RESET    16'd32
