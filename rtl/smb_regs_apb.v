@@ -45,20 +45,22 @@ module smb_regs_apb (
     input  wire [  `SMB_QOP_W-1:0] qop_done_status,
 
     // Settings
-    output wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
-    output wire [      `SMB_DADDR_W-1:0] data_base,
-    output wire [      `SMB_DADDR_W-1:0] meta_base,
-    output wire [                  15:0] pace_depth,
-    output wire [                  31:0] cmd_timeout,
-    output wire [                  15:0] sweep_interval,
-    output wire [       `SMB_ZASL_W-1:0] zasl,
-    output wire [                   7:0] coal_threshold,
-    output wire [                   7:0] coal_time,
-    output wire [         `SMB_NVEC-1:0] coal_disable,
-    output wire [                   2:0] arb_burst,
-    output wire [                   7:0] arb_lpw,
-    output wire [                   7:0] arb_mpw,
-    output wire [                   7:0] arb_hpw,
+    output wire [ `SMB_NNS*`SMB_NS_W-1:0] ns_table,
+    output wire [       `SMB_DADDR_W-1:0] data_base,
+    output wire [       `SMB_DADDR_W-1:0] meta_base,
+    output wire [                   15:0] pace_depth,
+    output wire [                   31:0] cmd_timeout,
+    output wire [                   15:0] sweep_interval,
+    output wire [        `SMB_ZASL_W-1:0] zasl,
+    output wire [                    7:0] coal_threshold,
+    output wire [                    7:0] coal_time,
+    output wire [          `SMB_NVEC-1:0] coal_disable,
+    output wire [                    2:0] arb_burst,
+    output wire [                    7:0] arb_lpw,
+    output wire [                    7:0] arb_mpw,
+    output wire [                    7:0] arb_hpw,
+    output wire [                    2:0] copy_ctrl,
+    output wire [`SMB_NNS*`SMB_CPT_W-1:0] copy_table,
 
     // Admin mailbox
     input  wire                  mbx_valid,
@@ -247,6 +249,21 @@ module smb_regs_apb (
       .arb_hpw       (arb_hpw)
   );
 
+  // Copy control and limits
+  wire [31:0] copy_read_value;
+
+  smb_regs_copy u_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_done(write_done),
+      .apb_word  (apb_word),
+      .wdata     (wdata),
+      .read_value(copy_read_value),
+      .ns_table  (ns_table),
+      .copy_ctrl (copy_ctrl),
+      .copy_table(copy_table)
+  );
+
   // Moves, completions and Abort requests
   wire move_cancel;
   wire abort_cancel;
@@ -401,7 +418,8 @@ module smb_regs_apb (
     if (!rst_n) begin
       read_data_reg <= 32'd0;
     end else if (setup_read) begin
-      read_data_reg <= read_value | qop_read_value | cfg_read_value | req_read_value;
+      read_data_reg <= read_value | qop_read_value | cfg_read_value | req_read_value |
+          copy_read_value;
     end
   end
 

@@ -165,6 +165,7 @@
 #define SMB_APB_COAL             0x0520u
 #define SMB_APB_ARB              0x0524u
 #define SMB_APB_COAL_DISABLE(k)  (0x0530u + 4u * (uint32_t)(k))
+#define SMB_APB_COPY_CTRL        0x0540u
 #define SMB_APB_MOVE_TAG         0x0600u
 #define SMB_APB_MOVE_OFFSET      0x0604u
 #define SMB_APB_MOVE_LEN         0x0608u
@@ -180,6 +181,9 @@
 #define SMB_APB_ELOG_DATA0       0x0904u
 #define SMB_APB_ELOG_DATA1       0x0908u
 #define SMB_APB_ELOG_POP         0x090Cu
+#define SMB_APB_COPY_BASE        0x0C00u
+#define SMB_APB_COPY_LIMITS(n)   (SMB_APB_COPY_BASE + 8u * (uint32_t)(n))
+#define SMB_APB_COPY_MCL(n)      (SMB_APB_COPY_BASE + 8u * (uint32_t)(n) + 4u)
 
 #define SMB_NNS                  16u
 #define SMB_MBX_DEPTH            16u
@@ -356,6 +360,24 @@
 #define SMB_ARB_HPW_MASK         0xFF000000u
 #define SMB_ARB_RESET            0x00000000u
 
+/* Copy, enabled with its entry formats, and the limits of each namespace */
+#define SMB_COPY_CTRL_EN_SHIFT   0
+#define SMB_COPY_CTRL_EN_MASK    0x00000001u
+#define SMB_COPY_CTRL_FMT0_SHIFT 1
+#define SMB_COPY_CTRL_FMT0_MASK  0x00000002u
+#define SMB_COPY_CTRL_FMT1_SHIFT 2
+#define SMB_COPY_CTRL_FMT1_MASK  0x00000004u
+#define SMB_COPY_CTRL_RESET      0x00000000u
+#define SMB_COPY_MSSRL_SHIFT     0
+#define SMB_COPY_MSSRL_MASK      0x0000FFFFu
+#define SMB_COPY_MSRC_SHIFT      16
+#define SMB_COPY_MSRC_MASK       0x00FF0000u
+#define SMB_COPY_MCL_SHIFT       0
+#define SMB_COPY_MCL_MASK        0x000001FFu
+#define SMB_COPY_MCL_MAX         256u
+#define SMB_COPY_MCL_MAX_4K      32u
+#define SMB_COPY_RESET           0x00000000u
+
 /* Firmware data moves */
 #define SMB_MOVE_TAG_SHIFT       0
 #define SMB_MOVE_TAG_MASK        0x000003FFu
@@ -418,12 +440,17 @@
 #define SMB_EVC_SQE_FATAL        0x11u
 #define SMB_EVC_LIST_RETRY       0x12u
 #define SMB_EVC_LIST_FAIL        0x13u
+#define SMB_EVC_COPY_LIST_RETRY  0x14u
+#define SMB_EVC_COPY_LIST_FAIL   0x15u
 #define SMB_EVC_H2D_ROLLBACK     0x20u
 #define SMB_EVC_H2D_FAIL         0x21u
 #define SMB_EVC_HOST_WRITE_ERR   0x22u
 #define SMB_EVC_DRAM_WRITE_ERR   0x23u
 #define SMB_EVC_DRAM_READ_ERR    0x24u
 #define SMB_EVC_PI_READ_ERR      0x25u
+#define SMB_EVC_H2D_PI_ROLLBACK  0x26u
+#define SMB_EVC_H2D_PI_FAIL      0x27u
+#define SMB_EVC_COPY_PI_FAIL     0x28u
 #define SMB_EVC_CQE_WRITE_ERR    0x30u
 #define SMB_EVC_MSIX_WRITE_ERR   0x31u
 #define SMB_EVC_BE_TIMEOUT       0x40u

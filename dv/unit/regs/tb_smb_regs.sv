@@ -22,6 +22,14 @@ module tb_smb_regs;
   localparam int NNS = 16;
   localparam int ZASL_WRITES = 32;
   localparam int ZONE_WRITES = 96;
+  localparam logic [15:0] APB_COPY_CTRL = 16'h0540;
+  localparam logic [15:0] APB_COPY_BASE = 16'h0C00;
+  localparam logic [31:0] COPY_CTRL_MASK = 32'h0000_0007;
+  localparam logic [31:0] COPY_LIMITS_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] NS_FMT_LBA4K = 32'h0000_0002;
+  localparam int MCL_MAX = 256;
+  localparam int MCL_MAX_4K = 32;
+  localparam int COPY_WRITES = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -65,6 +73,8 @@ module tb_smb_regs;
   logic                          zoned_set;
   logic [`SMB_NNS*`SMB_NS_W-1:0] ns_table;
   logic [       `SMB_ZASL_W-1:0] zasl;
+  logic [                   2:0] copy_ctrl;
+  logic [`SMB_NNS*`SMB_CPT_W-1:0] copy_table;
 
   smb_regs dut (
       .clk(clk),
@@ -150,6 +160,8 @@ module tb_smb_regs;
       .arb_lpw(),
       .arb_mpw(),
       .arb_hpw(),
+      .copy_ctrl(copy_ctrl),
+      .copy_table(copy_table),
       .mbx_valid('0),
       .mbx_tag('0),
       .mbx_sqe('0),
@@ -301,6 +313,113 @@ module tb_smb_regs;
     return entry;
   endfunction
 
+  function automatic logic [15:0] copy_addr(input int index, input int word);
+    return APB_COPY_BASE + 16'(8 * index) + 16'(4 * word);
+  endfunction
+
+  // MCL as firmware reads it and the block uses it: the value kept, at most 256, and at
+  // most 32 on a namespace of 4 KiB LBAs
+  function automatic int mcl_effective(input logic [31:0] written, input bit lba4k);
+    int kept;
+    kept = (written > MCL_MAX) ? MCL_MAX : int'(written);
+    return (lba4k && kept > MCL_MAX_4K) ? MCL_MAX_4K : kept;
+  endfunction
+
+  // Slice one Copy table entry of the bus, as the three fields
+  function automatic logic [`SMB_CPT_W-1:0] copy_entry(input int index);
+    return copy_table[index*`SMB_CPT_W+:`SMB_CPT_W];
+  endfunction
+
+  task automatic check_copy_entry(input int index, input logic [31:0] limits, input int mcl);
+    logic [31:0] data;
+    logic [`SMB_CPT_W-1:0] entry;
+    apb_read(copy_addr(index, 0), data);
+    check($sformatf("Copy limits %0d read", index), 64'(data), 64'(limits & COPY_LIMITS_MASK));
+    apb_read(copy_addr(index, 1), data);
+    check($sformatf("MCL %0d read", index), 64'(data), 64'(mcl));
+    entry = copy_entry(index);
+    check($sformatf("MSSRL %0d bus", index), 64'(entry[`SMB_CPT_MSSRL]), 64'(limits[15:0]));
+    check($sformatf("MSRC %0d bus", index), 64'(entry[`SMB_CPT_MSRC]), 64'(limits[23:16]));
+    check($sformatf("MCL %0d bus", index), 64'(entry[`SMB_CPT_MCL]), 64'(mcl));
+  endtask
+
+  // COPY_CTRL, and the Copy table with MCL cut at 256 and by the LBA size
+  task automatic check_copy();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] limits[NNS];
+    logic [31:0] mcl[NNS];
+    bit lba4k[NNS];
+    logic [31:0] edges[10] = '{0, 1, 31, 32, 33, 255, 256, 257, 511, 32'hFFFF_FFFF};
+    int index;
+    $display("[%0t] COPY_CTRL and the Copy table, %0d writes", $time, COPY_WRITES);
+    for (int round = 0; round < 8; round++) begin
+      value = $urandom;
+      apb_write(APB_COPY_CTRL, value);
+      apb_read(APB_COPY_CTRL, data);
+      check("COPY_CTRL read", 64'(data), 64'(value & COPY_CTRL_MASK));
+      check("copy_ctrl port", 64'(copy_ctrl), 64'(value & COPY_CTRL_MASK));
+    end
+    for (index = 0; index < NNS; index++) begin
+      lba4k[index]  = index[0];
+      limits[index] = $urandom;
+      mcl[index]    = $urandom_range(300);
+      apb_write(APB_NS_BASE + 16'(16 * index) + 16'h8, lba4k[index] ? NS_FMT_LBA4K : 32'd0);
+      apb_write(copy_addr(index, 0), limits[index]);
+      apb_write(copy_addr(index, 1), mcl[index]);
+    end
+    for (index = 0; index < NNS; index++) begin
+      check_copy_entry(index, limits[index], mcl_effective(mcl[index], lba4k[index]));
+    end
+
+    // Walk MCL across its edges on both LBA sizes
+    for (int k = 0; k < 10; k++) begin
+      index = k % NNS;
+      for (int size = 0; size < 2; size++) begin
+        apb_write(APB_NS_BASE + 16'(16 * index) + 16'h8, size ? NS_FMT_LBA4K : 32'd0);
+        apb_write(copy_addr(index, 1), edges[k]);
+        apb_read(copy_addr(index, 1), data);
+        check($sformatf("MCL write %0h read, 4 KiB %0d", edges[k], size), 64'(data),
+              64'(mcl_effective(edges[k], size)));
+        mcl[index] = edges[k];
+        lba4k[index] = size[0];
+      end
+    end
+
+    // The kept value returns when the format changes back to 512-byte LBAs
+    index = 3;
+    apb_write(APB_NS_BASE + 16'(16 * index) + 16'h8, NS_FMT_LBA4K);
+    apb_write(copy_addr(index, 1), 200);
+    check_copy_entry(index, limits[index], MCL_MAX_4K);
+    apb_write(APB_NS_BASE + 16'(16 * index) + 16'h8, 32'd0);
+    check_copy_entry(index, limits[index], 200);
+    mcl[index] = 200;
+    lba4k[index] = 1'b0;
+
+    // Random writes, every entry compared after each
+    for (int round = 0; round < COPY_WRITES; round++) begin
+      index = $urandom_range(NNS - 1);
+      value = $urandom;
+      if (round % 2 == 0) begin
+        apb_write(copy_addr(index, 0), value);
+        limits[index] = value;
+      end else begin
+        if (round % 4 == 1) value = $urandom_range(400);
+        apb_write(copy_addr(index, 1), value);
+        mcl[index] = value;
+      end
+      for (int other = 0; other < NNS; other++) begin
+        check_copy_entry(other, limits[other], mcl_effective(mcl[other], lba4k[other]));
+      end
+    end
+
+    // Neighbours of the table read 0
+    apb_read(APB_COPY_BASE + 16'h80, data);
+    check("word past the Copy table", 64'(data), 64'd0);
+    apb_read(APB_COPY_CTRL + 16'h4, data);
+    check("word past COPY_CTRL", 64'(data), 64'd0);
+  endtask
+
   // Check reset values
   task automatic check_reset();
     logic [31:0] data;
@@ -316,6 +435,10 @@ module tb_smb_regs;
       check($sformatf("zone word %0d read", index), 64'(data), 64'd0);
       check($sformatf("zone word %0d bus", index), 64'(zone_of_bus(index)), 64'd0);
     end
+    apb_read(APB_COPY_CTRL, data);
+    check("COPY_CTRL read", 64'(data), 64'd0);
+    check("copy_ctrl port", 64'(copy_ctrl), 64'd0);
+    for (int index = 0; index < NNS; index++) check_copy_entry(index, 32'd0, 0);
   endtask
 
   // Write and read back ZASL
@@ -429,6 +552,7 @@ module tb_smb_regs;
     check_zones();
     check_zdes();
     check_css();
+    check_copy();
 
     // Reset again after every register has been written
     @(negedge clk);
