@@ -9,10 +9,12 @@ module smb_ctag (
     input wire qsc_clear,
 
     // Settings
-    input wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
-    input wire                          zoned_set,
-    input wire [       `SMB_ZASL_W-1:0] zasl,
-    input wire [           `SMB_NQ-1:0] sq_deleting,
+    input wire [ `SMB_NNS*`SMB_NS_W-1:0] ns_table,
+    input wire                           zoned_set,
+    input wire [        `SMB_ZASL_W-1:0] zasl,
+    input wire [            `SMB_NQ-1:0] sq_deleting,
+    input wire [                    2:0] copy_ctrl,
+    input wire [`SMB_NNS*`SMB_CPT_W-1:0] copy_table,
 
     // Tag reservation
     output wire [`SMB_TAGCNT_W-1:0] tag_avail,
@@ -57,6 +59,12 @@ module smb_ctag (
     output wire                 d2hq_valid,
     input  wire                 d2hq_ready,
     output wire [`SMB_XF_W-1:0] d2hq_xfer,
+
+    // Copies
+    output wire                 cpq_valid,
+    input  wire                 cpq_ready,
+    output wire [`SMB_XF_W-1:0] cpq_xfer,
+    output wire [`SMB_CP_W-1:0] cpq_copy,
 
     // Firmware moves and completions
     input  wire                     fwm_valid,
@@ -105,6 +113,9 @@ module smb_ctag (
     input wire [   `SMB_TAG_W-1:0] d2h_done_tag,
     input wire [`SMB_STATUS_W-1:0] d2h_done_status,
     input wire                     d2h_done_move,
+    input wire                     cpe_valid,
+    input wire [   `SMB_TAG_W-1:0] cpe_tag,
+    input wire [`SMB_STATUS_W-1:0] cpe_status,
 
     // Completions to smb_cq
     output wire                     cpl_valid,
@@ -188,6 +199,7 @@ module smb_ctag (
   wire                    adm_append;
   wire                    adm_place;
   wire                    adm_zone;
+  wire                    adm_copy;
   wire [            14:0] adm_zdw;
   wire [`SMB_BYTES_W-1:0] adm_bytes;
   wire                    adm_piremap;
@@ -215,6 +227,8 @@ module smb_ctag (
       .ns_table   (ns_table),
       .zoned_set  (zoned_set),
       .zasl       (zasl),
+      .copy_ctrl  (copy_ctrl),
+      .copy_table (copy_table),
       .sqe_valid  (sqe_valid),
       .sqe_ready  (sqe_ready),
       .sqe_data   (sqe_data),
@@ -233,6 +247,7 @@ module smb_ctag (
       .adm_append (adm_append),
       .adm_place  (adm_place),
       .adm_zone   (adm_zone),
+      .adm_copy   (adm_copy),
       .adm_zdw    (adm_zdw),
       .adm_bytes  (adm_bytes),
       .adm_piremap(adm_piremap),
@@ -316,7 +331,7 @@ module smb_ctag (
   // and the output register hold four descriptors. The Write
   // kind travels beside the descriptor, so that the host-to-device push follows the kind
   // and not the opcode value.
-  wire send_cmd = admit && !adm_admin && !adm_error;
+  wire send_cmd = admit && !adm_admin && !adm_error && !adm_copy;
   wire cmd_fifo_valid;
   wire cmd_fifo_ready;
   wire [`SMB_DESC_W:0] cmd_fifo_data;
@@ -444,6 +459,25 @@ module smb_ctag (
       .count     (d2h_normal_count)
   );
 
+  // Queue Copies in admission order. A Copy sends no descriptor, so its tag goes on the
+  // queue at admission.
+  wire [CNT_W-1:0] copy_count;
+  wire             copy_head_valid;
+  wire             copy_head_ready;
+  wire [TAG_W-1:0] copy_head_tag;
+
+  smb_ctag_tagq u_copy_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (qsc_clear),
+      .push_valid(admit && adm_copy && !adm_error),
+      .push_tag  (new_tag),
+      .out_valid (copy_head_valid),
+      .out_ready (copy_head_ready),
+      .out_tag   (copy_head_tag),
+      .count     (copy_count)
+  );
+
   // Register Reads passed on by the join before they enter their lane
   // The join decides from bec_tag, so the lane's RAM and count stay off that port path.
   // A stop mark in the cycle between is caught when the record reaches the port.
@@ -512,6 +546,10 @@ module smb_ctag (
   wire [    TAG_W-1:0] parity_tag;
   wire [    QID_W-1:0] parity_qid;
   wire                 xfer_busy;
+  wire                 copy_room;
+  wire                 copy_record_valid;
+  wire [`SMB_XF_W-1:0] copy_record_xfer;
+  wire [`SMB_CP_W-1:0] copy_record_copy;
 
   smb_ctag_xfer u_xfer (
       .clk             (clk),
@@ -535,6 +573,8 @@ module smb_ctag (
       .ctx_wr_zone     (adm_zone),
       .ctx_wr_zfill    (adm_receive),
       .ctx_wr_bytes    (adm_bytes),
+      .ctx_wr_copy     (adm_copy),
+      .ctx_wr_nsidx    (adm_nsidx),
       .bec_valid       (bec_valid),
       .bec_tag         (bec_tag),
       .bec_lba         (bec_lba),
@@ -562,12 +602,19 @@ module smb_ctag (
       .d2h_normal_valid(d2h_normal_valid),
       .d2h_normal_ready(d2h_normal_ready),
       .d2h_normal_tag  (d2h_normal_tag),
+      .cp_head_valid   (copy_head_valid),
+      .cp_head_ready   (copy_head_ready),
+      .cp_head_tag     (copy_head_tag),
+      .cp_room         (copy_room),
       .h2dq_valid      (xfer_h2dq_valid),
       .h2dq_ready      (xfer_h2dq_ready),
       .h2dq_xfer       (xfer_h2dq_xfer),
       .d2hq_valid      (xfer_d2hq_valid),
       .d2hq_ready      (xfer_d2hq_ready),
       .d2hq_xfer       (xfer_d2hq_xfer),
+      .cpr_valid       (copy_record_valid),
+      .cpr_xfer        (copy_record_xfer),
+      .cpr_copy        (copy_record_copy),
       .parity_error    (parity_error),
       .parity_tag      (parity_tag),
       .parity_qid      (parity_qid),
@@ -628,6 +675,33 @@ module smb_ctag (
       .stop_status     (stop_status)
   );
 
+  // Offer Copies to smb_copy, and complete here those stopped while queued
+  wire             copy_skip_valid;
+  wire [TAG_W-1:0] copy_skip_tag;
+
+  smb_ctag_copy u_copy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (qsc_clear),
+      .stop_seen  (stop_seen_reg),
+      .halted     (halted),
+      .sq_deleting(sq_deleting),
+      .mark_valid (mark_valid),
+      .mark_tag   (mark_tag),
+      .tmo_valid  (tmo_valid),
+      .tmo_tag    (tmo_tag),
+      .in_valid   (copy_record_valid),
+      .in_xfer    (copy_record_xfer),
+      .in_copy    (copy_record_copy),
+      .room       (copy_room),
+      .cpq_valid  (cpq_valid),
+      .cpq_ready  (cpq_ready),
+      .cpq_xfer   (cpq_xfer),
+      .cpq_copy   (cpq_copy),
+      .skip_valid (copy_skip_valid),
+      .skip_tag   (copy_skip_tag)
+  );
+
   // Register Read data-done events before the join decodes their tag
   // A Read's data-done comes after its back-end completion and is its last event, so one
   // cycle of delay only moves its completion. Write data-done is not delayed, because its
@@ -666,67 +740,73 @@ module smb_ctag (
   assign fwc_ready     = run_reg;
 
   smb_ctag_join u_join (
-      .clk          (clk),
-      .rst_n        (join_rst_n_reg),
-      .clear        (qsc_clear),
-      .stop_seen    (stop_seen_reg),
-      .sq_deleting  (sq_deleting),
-      .adm_valid    (admit),
-      .adm_tag      (new_tag),
-      .adm_kind     (adm_kind),
-      .adm_append   (adm_append),
-      .adm_place    (adm_place),
-      .adm_urgent   (adm_urgent),
-      .adm_error    (adm_error),
-      .adm_status   (adm_status),
-      .adm_sqid     (adm_qid),
-      .adm_cqid     (adm_cqid),
-      .adm_cid      (adm_sqe[`SMB_SQE_CID]),
-      .adm_stop     (adm_match),
-      .adm_aer      (adm_aer),
-      .mark_valid   (mark_valid),
-      .mark_tag     (mark_tag),
-      .mark_ok      (mark_ok),
-      .mark_place   (mark_place),
-      .hold_tag     (hold_tag),
-      .hold_done    (hold_done),
-      .hold_placed  (hold_placed),
-      .tmo_valid    (tmo_valid && !stop),
-      .tmo_tag      (tmo_tag),
-      .tmo_ok       (tmo_ok),
-      .skip_valid   (skip_valid),
-      .skip_tag     (skip_tag),
-      .halted       (halted),
-      .stopped      (stopped),
-      .aer          (aer_tags),
-      .bec_valid    (bec_valid),
-      .bec_tag      (bec_tag),
-      .bec_status   (bec_status),
-      .h2d_valid    (h2d_done_valid && !h2d_done_move),
-      .h2d_tag      (h2d_done_tag),
-      .h2d_status   (h2d_done_status),
-      .d2h_valid    (d2h_done_valid_reg),
-      .d2h_tag      (d2h_done_tag_reg),
-      .d2h_status   (d2h_done_status_reg),
-      .fwc_valid    (fwc_valid && fwc_ready),
-      .fwc_tag      (fwc_tag),
-      .fwc_status   (fwc_status),
-      .fwc_dw0      (fwc_dw0),
-      .rdq_valid    (rdq_valid),
-      .rdq_tag      (rdq_tag),
-      .rdq_urgent   (rdq_urgent),
-      .cpl_valid    (join_cpl_valid),
-      .cpl_ready    (cpl_ready && run_reg),
-      .cpl_tag      (cpl_tag),
-      .cpl_sqid     (cpl_sqid),
-      .cpl_cqid     (cpl_cqid),
-      .cpl_cid      (cpl_cid),
-      .cpl_status   (cpl_status),
-      .cpl_dw0      (cpl_dw0),
-      .cpl_lba      (cpl_lba),
-      .aer_rsv_valid(join_aer_rsv_valid),
-      .aer_rsv_grant(aer_rsv_grant),
-      .busy         (join_busy)
+      .clk            (clk),
+      .rst_n          (join_rst_n_reg),
+      .clear          (qsc_clear),
+      .stop_seen      (stop_seen_reg),
+      .sq_deleting    (sq_deleting),
+      .adm_valid      (admit),
+      .adm_tag        (new_tag),
+      .adm_kind       (adm_kind),
+      .adm_append     (adm_append),
+      .adm_place      (adm_place),
+      .adm_copy       (adm_copy),
+      .adm_urgent     (adm_urgent),
+      .adm_error      (adm_error),
+      .adm_status     (adm_status),
+      .adm_sqid       (adm_qid),
+      .adm_cqid       (adm_cqid),
+      .adm_cid        (adm_sqe[`SMB_SQE_CID]),
+      .adm_stop       (adm_match),
+      .adm_aer        (adm_aer),
+      .mark_valid     (mark_valid),
+      .mark_tag       (mark_tag),
+      .mark_ok        (mark_ok),
+      .mark_place     (mark_place),
+      .hold_tag       (hold_tag),
+      .hold_done      (hold_done),
+      .hold_placed    (hold_placed),
+      .tmo_valid      (tmo_valid && !stop),
+      .tmo_tag        (tmo_tag),
+      .tmo_ok         (tmo_ok),
+      .skip_valid     (skip_valid),
+      .skip_tag       (skip_tag),
+      .copy_skip_valid(copy_skip_valid),
+      .copy_skip_tag  (copy_skip_tag),
+      .halted         (halted),
+      .stopped        (stopped),
+      .aer            (aer_tags),
+      .bec_valid      (bec_valid),
+      .bec_tag        (bec_tag),
+      .bec_status     (bec_status),
+      .h2d_valid      (h2d_done_valid && !h2d_done_move),
+      .h2d_tag        (h2d_done_tag),
+      .h2d_status     (h2d_done_status),
+      .d2h_valid      (d2h_done_valid_reg),
+      .d2h_tag        (d2h_done_tag_reg),
+      .d2h_status     (d2h_done_status_reg),
+      .fwc_valid      (fwc_valid && fwc_ready),
+      .fwc_tag        (fwc_tag),
+      .fwc_status     (fwc_status),
+      .fwc_dw0        (fwc_dw0),
+      .cpe_valid      (cpe_valid),
+      .cpe_tag        (cpe_tag),
+      .cpe_status     (cpe_status),
+      .rdq_valid      (rdq_valid),
+      .rdq_tag        (rdq_tag),
+      .rdq_urgent     (rdq_urgent),
+      .cpl_valid      (join_cpl_valid),
+      .cpl_ready      (cpl_ready && run_reg),
+      .cpl_tag        (cpl_tag),
+      .cpl_sqid       (cpl_sqid),
+      .cpl_cqid       (cpl_cqid),
+      .cpl_cid        (cpl_cid),
+      .cpl_status     (cpl_status),
+      .cpl_dw0        (cpl_dw0),
+      .cpl_lba        (cpl_lba),
+      .aer_rsv_valid  (join_aer_rsv_valid),
+      .aer_rsv_grant  (aer_rsv_grant),
+      .busy           (join_busy)
   );
 
   // Look up CIDs for Abort
@@ -805,7 +885,8 @@ module smb_ctag (
     h2d_urgent_count,
     h2d_normal_count,
     d2h_urgent_count,
-    d2h_normal_count
+    d2h_normal_count,
+    copy_count
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -9,9 +9,11 @@ module smb_ctag_admit (
     input wire run,
     input wire stop_seen,
 
-    input wire [`SMB_NNS*`SMB_NS_W-1:0] ns_table,
-    input wire                          zoned_set,
-    input wire [       `SMB_ZASL_W-1:0] zasl,
+    input wire [ `SMB_NNS*`SMB_NS_W-1:0] ns_table,
+    input wire                           zoned_set,
+    input wire [        `SMB_ZASL_W-1:0] zasl,
+    input wire [                    2:0] copy_ctrl,
+    input wire [`SMB_NNS*`SMB_CPT_W-1:0] copy_table,
 
     // Entries from fetch
     input  wire                  sqe_valid,
@@ -36,6 +38,7 @@ module smb_ctag_admit (
     output wire                     adm_append,
     output wire                     adm_place,
     output wire                     adm_zone,
+    output wire                     adm_copy,
     output wire [             14:0] adm_zdw,
     output wire [ `SMB_BYTES_W-1:0] adm_bytes,
     output wire                     adm_piremap,
@@ -78,7 +81,9 @@ module smb_ctag_admit (
   wire s1_send = (s1_opc == `SMB_OPC_ZONE_SEND);
   wire s1_recv = (s1_opc == `SMB_OPC_ZONE_RECV);
   wire s1_zone = s1_send || s1_recv;
-  wire s1_opc_ok = s1_rw || s1_zone || (s1_opc == `SMB_OPC_FLUSH);
+  wire s1_copy = (s1_opc == `SMB_OPC_COPY);
+  wire s1_opc_ok = s1_rw || s1_zone || (s1_opc == `SMB_OPC_FLUSH) ||
+      (s1_copy && copy_ctrl[`SMB_COPYC_EN]);
   wire [31:0] s1_nsid = s1_sqe_reg[`SMB_SQE_NSID];
   wire s1_nsid_in_range = (s1_nsid != 32'd0) && (s1_nsid <= `SMB_NNS);
   wire [`SMB_NSIDX_W-1:0] s1_nsidx = s1_nsid[`SMB_NSIDX_W-1:0] - 1'b1;
@@ -154,7 +159,7 @@ module smb_ctag_admit (
 
   // Leave the pointers of a Send that moves no data unchecked
   wire s1_pointers_on = !s1_send || s1_set_ext;
-  wire s1_range_on = !(s1_send && s1_select_all);
+  wire s1_range_on = !(s1_send && s1_select_all) && !s1_copy;
 
   wire [1:0] s1_psdt = s1_sqe_reg[`SMB_SQE_PSDT];
   wire s1_mptr_dword_bad = (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[129:128] != 2'd0);
@@ -177,6 +182,40 @@ module smb_ctag_admit (
   wire [2:0] s1_prchk = s1_sqe_reg[`SMB_SQE_PRCHK];
   /* verilator lint_on UNUSEDSIGNAL */
   wire s1_ref_check = (s1_pitype == 2'd1) && !s1_zone && s1_prchk[`SMB_PRCHK_REF];
+
+  // Check the Copy's entry format against the namespace and COPY_CTRL
+  wire [3:0] s1_desfmt = s1_sqe_reg[`SMB_SQE_DESFMT];
+  wire s1_fmt1 = (s1_desfmt == `SMB_DESFMT_1);
+  wire s1_wide_guard = s1_pi && ((s1_pif == `SMB_PIF_32) || (s1_pif == `SMB_PIF_64));
+  wire s1_fmt0_ok = (s1_desfmt == `SMB_DESFMT_0) && !s1_wide_guard && copy_ctrl[`SMB_COPYC_FMT0];
+  wire s1_fmt1_ok = s1_fmt1 && s1_wide_guard && copy_ctrl[`SMB_COPYC_FMT1];
+  wire s1_format_bad = s1_copy && !(s1_fmt0_ok || s1_fmt1_ok);
+
+  // Compare NR with the namespace's MSRC
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`SMB_CPT_W-1:0] s1_copy_limits = copy_table[s1_nsidx*`SMB_CPT_W+:`SMB_CPT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] s1_nr = s1_sqe_reg[`SMB_SQE_NR];
+  wire s1_ranges_bad = s1_copy && (s1_nr > s1_copy_limits[`SMB_CPT_MSRC]);
+
+  // Size the range entries, 32 or 40 bytes each
+  wire [8:0] s1_ranges = {1'b0, s1_nr} + 9'd1;
+  wire [`SMB_BYTES_W-1:0] s1_copy_bytes = {4'd0, s1_ranges, 5'd0} +
+      ({6'd0, s1_ranges, 3'd0} & {`SMB_BYTES_W{s1_fmt1}});
+
+  // Give the size limit the row of the length checks, to keep the status chain as it is.
+  // A Copy meets only PSDT and its format among the 0/02h checks of that row, and both
+  // come before the limit.
+  wire s1_psdt_bad = (s1_psdt == 2'b11);
+  wire s1_limit_first = s1_ranges_bad && !s1_psdt_bad && !s1_format_bad;
+  wire [ST_W-1:0] s1_limit_status = s1_limit_first ? `SMB_ST_CMD_SIZE_LIMIT : `SMB_ST_INVALID_FIELD;
+
+  // Check the Copy's protection fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] s1_prinfor = s1_sqe_reg[`SMB_SQE_PRINFOR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s1_pract_bad = s1_copy && s1_pi && (s1_prinfor[3] != s1_sqe_reg[`SMB_SQE_PRACT]);
+  wire s1_stcw_bad = s1_copy && s1_pi && s1_sqe_reg[`SMB_SQE_STCW] && (s1_sts == {STS_W{1'b0}});
 
   reg [SRT_W-1:0] s1_srt;
 
@@ -251,6 +290,12 @@ module smb_ctag_admit (
   reg s2_append_reg;
   reg s2_place_reg;
   reg s2_zone_reg;
+  reg s2_copy_reg;
+  reg s2_io_reg;
+  reg s2_copy_bad_reg;
+  reg [ST_W-1:0] s2_limit_status_reg;
+  reg s2_pract_bad_reg;
+  reg s2_stcw_bad_reg;
   reg [14:0] s2_zone_dwords_reg;
   reg s2_action_bad_reg;
   reg s2_range_on_reg;
@@ -294,19 +339,19 @@ module smb_ctag_admit (
   // Check range, length and pointers
   always @(*) begin
     s2_status = s2_early_status_reg;
-    if ((s2_rw_reg || s2_zone_reg) && (s2_early_status_reg == `SMB_ST_SUCCESS)) begin
+    if (s2_io_reg && (s2_early_status_reg == `SMB_ST_SUCCESS)) begin
       if (s2_zone_cmd_bad_reg) begin
         s2_status = `SMB_ST_INVALID_OPCODE;
       end else if (s2_lba_bad) begin
         s2_status = `SMB_ST_LBA_RANGE;
       end else if (s2_mdts_bad_reg || s2_psdt_bad_reg || s2_zslba_bad_reg || s2_zasl_bad_reg ||
-                   s2_action_bad_reg) begin
-        s2_status = `SMB_ST_INVALID_FIELD;
+                   s2_action_bad_reg || s2_copy_bad_reg) begin
+        s2_status = s2_limit_status_reg;
       end else if (s2_prp1_bad_reg || s2_prp2_bad) begin
         s2_status = `SMB_ST_PRP_OFFSET;
-      end else if (s2_mptr_bad_reg) begin
+      end else if (s2_mptr_bad_reg || s2_pract_bad_reg) begin
         s2_status = `SMB_ST_INVALID_FIELD;
-      end else if (s2_ilbrt_bad || s2_stc_bad || s2_remap_bad_reg) begin
+      end else if (s2_ilbrt_bad || s2_stc_bad || s2_remap_bad_reg || s2_stcw_bad_reg) begin
         s2_status = `SMB_ST_INVALID_PI;
       end
     end
@@ -354,6 +399,12 @@ module smb_ctag_admit (
       s2_append_reg <= s1_append && !s1_admin;
       s2_place_reg <= (s1_append || s1_send) && !s1_admin;
       s2_zone_reg <= s1_zone && !s1_admin;
+      s2_copy_reg <= s1_copy && !s1_admin;
+      s2_io_reg <= (s1_rw || s1_zone || s1_copy) && !s1_admin;
+      s2_copy_bad_reg <= s1_format_bad || s1_ranges_bad;
+      s2_limit_status_reg <= s1_limit_status;
+      s2_pract_bad_reg <= s1_pract_bad;
+      s2_stcw_bad_reg <= s1_stcw_bad;
       s2_zone_dwords_reg <= s1_zone_dwords;
       s2_action_bad_reg <= s1_action_bad;
       s2_range_on_reg <= s1_range_on;
@@ -363,12 +414,12 @@ module smb_ctag_admit (
       s2_zasl_bad_reg <= s1_zasl_bad;
       s2_remap_bad_reg <= s1_remap_bad;
       s2_early_status_reg <= s1_status;
-      s2_mdts_bad_reg <= s1_zone ? s1_numd_bad : (s1_bytes > `SMB_MDTS_BYTES);
-      s2_psdt_bad_reg <= (s1_psdt == 2'b11);
+      s2_mdts_bad_reg <= s1_zone ? s1_numd_bad : (!s1_copy && (s1_bytes > `SMB_MDTS_BYTES));
+      s2_psdt_bad_reg <= s1_psdt_bad;
       s2_prp_reg <= (s1_psdt == `SMB_PSDT_PRP) && s1_pointers_on;
       s2_prp1_bad_reg <= (s1_psdt == `SMB_PSDT_PRP) && (s1_sqe_reg[193:192] != 2'd0) &&
           s1_pointers_on;
-      s2_mptr_bad_reg <= s1_ns[`SMB_NS_META] && !s1_zone &&
+      s2_mptr_bad_reg <= s1_ns[`SMB_NS_META] && !s1_zone && !s1_copy &&
           (s1_mptr_dword_bad || s1_mptr_qword_bad);
       s2_meta_reg <= s1_ns[`SMB_NS_META];
       s2_tuple16_reg <= s1_ns[`SMB_NS_TUPLE16];
@@ -383,7 +434,13 @@ module smb_ctag_admit (
       s2_nsidx_reg <= s1_nsidx;
       s2_lba4k_reg <= s1_lba4k;
       s2_pitype_reg <= s1_pitype;
-      s2_bytes_reg <= s1_zone ? s1_zone_bytes : s1_bytes[`SMB_BYTES_W-1:0];
+      if (s1_zone) begin
+        s2_bytes_reg <= s1_zone_bytes;
+      end else if (s1_copy) begin
+        s2_bytes_reg <= s1_copy_bytes;
+      end else begin
+        s2_bytes_reg <= s1_bytes[`SMB_BYTES_W-1:0];
+      end
     end
   end
 
@@ -416,6 +473,7 @@ module smb_ctag_admit (
   // Zone Management and placement
   assign adm_place   = s2_place_reg;
   assign adm_zone    = s2_zone_reg;
+  assign adm_copy    = s2_copy_reg;
   assign adm_zdw     = s2_zone_dwords_reg;
   assign adm_bytes   = s2_bytes_reg;
 

@@ -17,6 +17,7 @@ module smb_ctag_join (
     input wire [              1:0] adm_kind,
     input wire                     adm_append,
     input wire                     adm_place,
+    input wire                     adm_copy,
     input wire                     adm_urgent,
     input wire                     adm_error,
     input wire [`SMB_STATUS_W-1:0] adm_status,
@@ -45,6 +46,8 @@ module smb_ctag_join (
     // Stopped Reads taken off the device-to-host queue
     input  wire                  skip_valid,
     input  wire [`SMB_TAG_W-1:0] skip_tag,
+    input  wire                  copy_skip_valid,
+    input  wire [`SMB_TAG_W-1:0] copy_skip_tag,
     output wire [ `SMB_NTAG-1:0] halted,
     output wire [ `SMB_NTAG-1:0] stopped,
     output wire [ `SMB_NTAG-1:0] aer,
@@ -63,6 +66,9 @@ module smb_ctag_join (
     input wire [   `SMB_TAG_W-1:0] fwc_tag,
     input wire [`SMB_STATUS_W-1:0] fwc_status,
     input wire [             31:0] fwc_dw0,
+    input wire                     cpe_valid,
+    input wire [   `SMB_TAG_W-1:0] cpe_tag,
+    input wire [`SMB_STATUS_W-1:0] cpe_status,
 
     // Reads whose data is in the slot
     output wire                  rdq_valid,
@@ -104,6 +110,7 @@ module smb_ctag_join (
   localparam [2:0] SRC_D2H = 3'd3;
   localparam [2:0] SRC_FWC = 3'd4;
   localparam [2:0] SRC_ADMIT = 3'd5;
+  localparam [2:0] SRC_COPY = 3'd6;
 
   // Per-tag join state
   reg [2*NTAG-1:0] kind_reg;
@@ -118,6 +125,7 @@ module smb_ctag_join (
   reg [NTAG-1:0] done_reg;
   reg [NTAG-1:0] place_reg;
   reg [NTAG-1:0] placed_reg;
+  reg [NTAG-1:0] copy_reg;
 
   wire bec_error = (bec_status != `SMB_ST_SUCCESS);
 
@@ -128,6 +136,7 @@ module smb_ctag_join (
 
   wire h2d_error = (h2d_status != `SMB_ST_SUCCESS);
   wire d2h_error = (d2h_status != `SMB_ST_SUCCESS);
+  wire cpe_error = (cpe_status != `SMB_ST_SUCCESS);
 
   // Pick one pending tag per cycle. Picking stops from the second cycle of a quiesce,
   // because the stop reaches every tag through the pick. A completion picked in the first
@@ -205,6 +214,7 @@ module smb_ctag_join (
       done_reg      <= {NTAG{1'b1}};
       place_reg     <= {NTAG{1'b0}};
       placed_reg    <= {NTAG{1'b0}};
+      copy_reg      <= {NTAG{1'b0}};
     end else begin
       for (i = 0; i < NTAG; i = i + 1) begin
         if (adm_valid && adm_tag == i[TAG_W-1:0]) begin
@@ -220,6 +230,7 @@ module smb_ctag_join (
           done_reg[i]      <= 1'b0;
           place_reg[i]     <= adm_place;
           placed_reg[i]    <= 1'b0;
+          copy_reg[i]      <= adm_copy;
         end else begin
           if (pick && pick_tag == i[TAG_W-1:0]) begin
             pending_reg[i] <= 1'b0;
@@ -274,7 +285,17 @@ module smb_ctag_join (
               end
             end
             `SMB_KIND_FLUSH: begin
-              if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
+              // A Copy is held as a Flush. It completes on the event of smb_copy alone,
+              // which takes its back-end completions, or when it is stopped while queued.
+              if (copy_reg[i]) begin
+                if (cpe_valid && cpe_tag == i[TAG_W-1:0]) begin
+                  src_reg[3*i+:3] <= cpe_error ? SRC_COPY : SRC_NONE;
+                  pending_reg[i]  <= 1'b1;
+                end
+                if (copy_skip_valid && copy_skip_tag == i[TAG_W-1:0]) begin
+                  pending_reg[i] <= 1'b1;
+                end
+              end else if (bec_valid && bec_tag == i[TAG_W-1:0]) begin
                 src_reg[3*i+:3] <= bec_error ? SRC_BEC : SRC_NONE;
                 pending_reg[i]  <= 1'b1;
               end
@@ -323,6 +344,7 @@ module smb_ctag_join (
   wire [   ST_W-1:0] h2d_rd;
   wire [   ST_W-1:0] d2h_rd;
   wire [ST_W+32-1:0] fwc_rd;
+  wire [   ST_W-1:0] cpe_rd;
 
   smb_ram_1r1w #(
       .DEPTH (NTAG),
@@ -394,6 +416,20 @@ module smb_ctag_join (
       .rd_data(fwc_rd)
   );
 
+  smb_ram_1r1w #(
+      .DEPTH (NTAG),
+      .WIDTH (ST_W),
+      .ADDR_W(TAG_W)
+  ) u_cpe_status (
+      .clk    (clk),
+      .wr_en  (cpe_valid),
+      .wr_addr(cpe_tag),
+      .wr_data(cpe_status),
+      .rd_en  (pick),
+      .rd_addr(pick_tag),
+      .rd_data(cpe_rd)
+  );
+
   // Select the final status a cycle after the pick
   reg [TAG_W-1:0] out_tag_reg;
   reg [      1:0] out_kind_reg;
@@ -447,6 +483,7 @@ module smb_ctag_join (
       SRC_H2D:   final_status = h2d_rd;
       SRC_D2H:   final_status = d2h_rd;
       SRC_FWC:   final_status = fwc_rd[32+:ST_W];
+      SRC_COPY:  final_status = cpe_rd;
       SRC_ADMIT: final_status = info_rd[INFO_W-2-:ST_W];
       default:   final_status = out_tmo_reg ? `SMB_ST_INTERNAL_ERROR : `SMB_ST_SUCCESS;
     endcase

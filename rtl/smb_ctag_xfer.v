@@ -28,6 +28,8 @@ module smb_ctag_xfer (
     input wire                    ctx_wr_zone,
     input wire                    ctx_wr_zfill,
     input wire [`SMB_BYTES_W-1:0] ctx_wr_bytes,
+    input wire                    ctx_wr_copy,
+    input wire [`SMB_NSIDX_W-1:0] ctx_wr_nsidx,
 
     // Report length of a Receive from its back-end completion
     input wire                  bec_valid,
@@ -62,6 +64,12 @@ module smb_ctag_xfer (
     output wire                    d2h_normal_ready,
     input  wire [  `SMB_TAG_W-1:0] d2h_normal_tag,
 
+    // Copies
+    input  wire                  cp_head_valid,
+    output wire                  cp_head_ready,
+    input  wire [`SMB_TAG_W-1:0] cp_head_tag,
+    input  wire                  cp_room,
+
     // Records out
     output wire                 h2dq_valid,
     input  wire                 h2dq_ready,
@@ -69,6 +77,9 @@ module smb_ctag_xfer (
     output wire                 d2hq_valid,
     input  wire                 d2hq_ready,
     output wire [`SMB_XF_W-1:0] d2hq_xfer,
+    output wire                 cpr_valid,
+    output wire [`SMB_XF_W-1:0] cpr_xfer,
+    output wire [`SMB_CP_W-1:0] cpr_copy,
 
     // Parity
     output wire                  parity_error,
@@ -97,7 +108,13 @@ module smb_ctag_xfer (
   localparam C_PIF_LO = 343;
   localparam C_STS_LO = 345;
   localparam C_ZFILL = 352;
-  localparam CTX_W = 354;
+  localparam C_NR_LO = 353;
+  localparam C_NSIDX_LO = 361;
+  localparam C_PRINFOR_LO = 365;
+  localparam C_STCR = 369;
+  localparam C_FMT1 = 370;
+  localparam C_FUA = 371;
+  localparam CTX_W = 373;
   localparam BYTES_W = `SMB_BYTES_W;
   localparam SRT_W = `SMB_SRT_W;
   localparam MOVE_W = 3 * `SMB_BYTES_W;
@@ -106,12 +123,24 @@ module smb_ctag_xfer (
   // Clear the format fields of Zone Management, which moves plain dwords
   wire wr_format = !ctx_wr_zone;
 
+  // Keep SDLBA in place of MPTR, which a Copy does not use. Its STC field is STCW, and
+  // STCR goes with the Copy fields.
+  wire [63:0] wr_mptr = ctx_wr_copy ? ctx_wr_sqe[`SMB_SQE_SDLBA] :
+      (ctx_wr_sqe[`SMB_SQE_MPTR] & {64{wr_format}});
+  wire wr_stc = ctx_wr_copy ? (ctx_wr_sqe[`SMB_SQE_STCW] && (ctx_wr_pitype != 2'd0)) : ctx_wr_stc;
+
   // Pack the context word, with only the fields that the records carry
   wire [CTX_W-2:0] wr_body = {
+    ctx_wr_sqe[`SMB_SQE_FUA],
+    ctx_wr_sqe[`SMB_SQE_DESFMT] == `SMB_DESFMT_1,
+    ctx_wr_sqe[`SMB_SQE_STCR],
+    ctx_wr_sqe[`SMB_SQE_PRINFOR],
+    ctx_wr_nsidx,
+    ctx_wr_sqe[`SMB_SQE_NR],
     ctx_wr_zfill,
     ctx_wr_sts & {`SMB_STS_W{wr_format}},
     ctx_wr_pif & {`SMB_PIF_W{wr_format}},
-    ctx_wr_stc && wr_format,
+    wr_stc && wr_format,
     ctx_wr_tuple16 && wr_format,
     ctx_wr_meta && wr_format,
     ctx_wr_sqe[`SMB_SQE_PSDT],
@@ -124,7 +153,7 @@ module smb_ctag_xfer (
     ctx_wr_sqe[`SMB_SQE_ELBAT] & {16{wr_format}},
     ctx_wr_srt & {SRT_W{wr_format}},
     ctx_wr_bytes,
-    ctx_wr_sqe[`SMB_SQE_MPTR] & {64{wr_format}},
+    wr_mptr,
     ctx_wr_sqe[`SMB_SQE_PRP2],
     ctx_wr_sqe[`SMB_SQE_PRP1]
   };
@@ -147,22 +176,32 @@ module smb_ctag_xfer (
   // ahead of a newer urgent one.
   reg pend_valid_reg;
   reg pend_d2h_reg;
+  reg pend_copy_reg;
   reg pend_move_reg;
   reg [`SMB_TAG_W-1:0] pend_tag_reg;
   reg [MOVE_W-1:0] pend_move_info_reg;
   reg turn_d2h_reg;
+  reg turn_copy_reg;
   wire [2:0] h2d_count;
   wire [2:0] d2h_count;
 
-  wire h2d_room = ({1'b0, h2d_count} + {3'b000, pend_valid_reg && !pend_d2h_reg}) < OUT_DEPTH;
-  wire d2h_room = ({1'b0, d2h_count} + {3'b000, pend_valid_reg && pend_d2h_reg}) < OUT_DEPTH;
+  wire pend_h2d = pend_valid_reg && !pend_d2h_reg && !pend_copy_reg;
+  wire pend_d2h = pend_valid_reg && pend_d2h_reg;
+  wire h2d_room = ({1'b0, h2d_count} + {3'b000, pend_h2d}) < OUT_DEPTH;
+  wire d2h_room = ({1'b0, d2h_count} + {3'b000, pend_d2h}) < OUT_DEPTH;
   wire h2d_want = !stop && h2d_room && (h2d_urgent_valid || h2d_move_valid || h2d_normal_valid);
   wire d2h_want = !stop && d2h_room && (d2h_urgent_valid || d2h_move_valid || d2h_normal_valid);
 
-  // Alternate directions when both have work
-  wire pick_d2h = d2h_want && (!h2d_want || turn_d2h_reg);
-  wire pick_h2d = h2d_want && !pick_d2h;
-  wire issue = pick_d2h || pick_h2d;
+  // Take a Copy only when its port register is free and none is on its way there, so the
+  // record needs no FIFO
+  wire copy_want = !stop && cp_room && !(pend_valid_reg && pend_copy_reg) && cp_head_valid;
+
+  // Alternate directions when both have work. A Copy goes first in the cycle after it
+  // asks, which keeps the wants of the two directions off its pick.
+  wire pick_copy = copy_want && turn_copy_reg;
+  wire pick_d2h = !pick_copy && d2h_want && (!h2d_want || turn_d2h_reg);
+  wire pick_h2d = !pick_copy && h2d_want && !pick_d2h;
+  wire issue = pick_d2h || pick_h2d || pick_copy;
 
   // Serve the urgent lane first, then firmware moves, then the normal lane
   assign h2d_urgent_ready = pick_h2d && h2d_urgent_valid;
@@ -171,6 +210,7 @@ module smb_ctag_xfer (
   assign d2h_urgent_ready = pick_d2h && d2h_urgent_valid;
   assign d2h_move_ready   = pick_d2h && !d2h_urgent_valid && d2h_move_valid;
   assign d2h_normal_ready = pick_d2h && !d2h_urgent_valid && !d2h_move_valid;
+  assign cp_head_ready    = pick_copy;
 
   reg [`SMB_TAG_W-1:0] issue_tag;
   reg                  issue_move;
@@ -179,7 +219,9 @@ module smb_ctag_xfer (
   always @(*) begin
     issue_move      = 1'b0;
     issue_move_info = {d2h_move_offset, d2h_move_len, d2h_move_total};
-    if (pick_d2h) begin
+    if (pick_copy) begin
+      issue_tag = cp_head_tag;
+    end else if (pick_d2h) begin
       issue_move_info = {d2h_move_offset, d2h_move_len, d2h_move_total};
       if (d2h_urgent_valid) begin
         issue_tag = d2h_urgent_tag;
@@ -261,17 +303,20 @@ module smb_ctag_xfer (
     if (!rst_n || clear) begin
       pend_valid_reg <= 1'b0;
       turn_d2h_reg   <= 1'b0;
+      turn_copy_reg  <= 1'b0;
     end else begin
       pend_valid_reg <= issue;
-      if (h2d_want && d2h_want) begin
+      if (h2d_want && d2h_want && !pick_copy) begin
         turn_d2h_reg <= !turn_d2h_reg;
       end
+      turn_copy_reg <= copy_want && !pick_copy;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
       pend_d2h_reg       <= pick_d2h;
+      pend_copy_reg      <= pick_copy;
       pend_move_reg      <= issue_move;
       pend_tag_reg       <= issue_tag;
       pend_move_info_reg <= issue_move_info;
@@ -311,7 +356,7 @@ module smb_ctag_xfer (
       record[`SMB_XF_TOTAL]   = rd_bytes;
       record[`SMB_XF_META]    = rd_word[C_META];
       record[`SMB_XF_TUPLE16] = rd_word[C_TUPLE16];
-      record[`SMB_XF_MPTR]    = rd_word[C_MPTR_LO+:64];
+      record[`SMB_XF_MPTR]    = pend_copy_reg ? 64'd0 : rd_word[C_MPTR_LO+:64];
       record[`SMB_XF_SRT]     = rd_word[C_SRT_LO+:`SMB_SRT_W];
       record[`SMB_XF_APPTAG]  = rd_word[C_LBAT_LO+:16];
       record[`SMB_XF_APPMASK] = rd_word[C_LBATM_LO+:16];
@@ -320,8 +365,29 @@ module smb_ctag_xfer (
       record[`SMB_XF_STC]     = rd_word[C_STC];
       record[`SMB_XF_ZFILL]   = rd_zfill;
       record[`SMB_XF_RLEN]    = rd_zfill ? rd_rlen : {BYTES_W{1'b0}};
+      if (pend_copy_reg) begin
+        record[`SMB_XF_RLEN] = rd_bytes;
+      end
     end
   end
+
+  // Add the Copy's own fields, PRINFOR and STCR counting only with PI
+  reg [`SMB_CP_W-1:0] copy_record;
+
+  always @(*) begin
+    copy_record                  = {`SMB_CP_W{1'b0}};
+    copy_record[`SMB_CP_SDLBA]   = rd_word[C_MPTR_LO+:64];
+    copy_record[`SMB_CP_NR]      = rd_word[C_NR_LO+:`SMB_CP_IDX_W];
+    copy_record[`SMB_CP_NSIDX]   = rd_word[C_NSIDX_LO+:`SMB_NSIDX_W];
+    copy_record[`SMB_CP_PRINFOR] = rd_word[C_PRINFOR_LO+:4] & {4{rd_pi}};
+    copy_record[`SMB_CP_STCR]    = rd_word[C_STCR] && rd_pi;
+    copy_record[`SMB_CP_FMT1]    = rd_word[C_FMT1];
+    copy_record[`SMB_CP_FUA]     = rd_word[C_FUA];
+  end
+
+  assign cpr_valid = pend_valid_reg && pend_copy_reg && !stop_seen;
+  assign cpr_xfer  = record;
+  assign cpr_copy  = copy_record;
 
   // Hold records back during a quiesce
   // The stop unit registers them again at the port, and it skips stopped Reads there.
@@ -342,7 +408,7 @@ module smb_ctag_xfer (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (pend_valid_reg && !pend_d2h_reg),
+      .in_valid (pend_h2d),
       .in_ready (h2d_in_ready),
       .in_data  (record),
       .out_valid(h2d_out_valid),
@@ -359,7 +425,7 @@ module smb_ctag_xfer (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (pend_valid_reg && pend_d2h_reg),
+      .in_valid (pend_d2h),
       .in_ready (d2h_in_ready),
       .in_data  (record),
       .out_valid(d2h_out_valid),

@@ -40,7 +40,8 @@ module tb_smb_ctag;
   localparam int EV_D2H = 2;
   localparam int EV_FWC = 3;
   localparam int EV_FWM = 4;
-  localparam int EV_TYPES = 5;
+  localparam int EV_CPE = 5;
+  localparam int EV_TYPES = 6;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -138,6 +139,15 @@ module tb_smb_ctag;
   logic                              ev_valid;
   logic [          `SMB_EV_W-1:0]    ev_data;
   logic                              idle;
+  logic [                       2:0] copy_ctrl = '0;
+  logic [`SMB_NNS*`SMB_CPT_W-1:0]    copy_table = '0;
+  logic                              cpq_valid;
+  logic                              cpq_ready = 1'b0;
+  logic [          `SMB_XF_W-1:0]    cpq_xfer;
+  logic [          `SMB_CP_W-1:0]    cpq_copy;
+  logic                              cpe_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    cpe_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    cpe_status = '0;
 
   smb_ctag dut (.*);
 
@@ -334,6 +344,9 @@ module tb_smb_ctag;
     bit         placed;
     bit [63:0]  lba;
     bit [31:0]  exp_dw1;
+    bit         copy;
+    bit         copy_taken;
+    bit         copy_skip;
   } cmd_t;
 
   typedef struct {
@@ -404,6 +417,7 @@ module tb_smb_ctag;
   int     za_pct = 0;
   int     zm_pct = 0;
   int     zm_placed = 0;
+  int     copy_pct = 0;
   int     xfer_ready_pct = -1;
   int     err_pct = 10;
   int     max_delay = 30;
@@ -484,6 +498,17 @@ module tb_smb_ctag;
   bit        cpl_hold = 1'b0;
   item_t     direct_q[$];
 
+  // Copy: the queue order, and the part of smb_copy that the bench plays
+  int        exp_copy_q[$];
+  bit        copy_hold = 1'b0;
+  bit [10:0] copy_cpe_status[int];
+  bit        copy_cpe_held[int];
+  bit        copy_seen[int];
+  int        copy_bec_left[int];
+  int        copies_taken = 0;
+  int        copies_skipped = 0;
+  int        copy_bec_ignored = 0;
+
   task automatic fail(input string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
@@ -514,6 +539,7 @@ module tb_smb_ctag;
     opc = sqe[7:0];
     za  = (opc == 8'h7D);
     zm  = (opc == 8'h79) || (opc == 8'h7A);
+    if (opc == 8'h19 && copy_ctrl[0]) return expect_copy_admit(sqe);
     if (opc != 8'h00 && opc != 8'h01 && opc != 8'h02 && !za && !zm) return `SMB_ST_INVALID_OPCODE;
     if (sqe[9:8] != 2'd0) return `SMB_ST_INVALID_FIELD;
     nsid = sqe[63:32];
@@ -553,6 +579,66 @@ module tb_smb_ctag;
     if (sqe[408] && n.sts == 0) return `SMB_ST_INVALID_PI;
     if (za && n.pitype == 1 && !sqe[409]) return `SMB_ST_INVALID_PI;
     if (za && n.pitype == 3 && sqe[409]) return `SMB_ST_INVALID_PI;
+    return `SMB_ST_SUCCESS;
+  endfunction
+
+  // Copy fields of the SQE and of the Copy table
+  function automatic int copy_nr(input bit [511:0] sqe);
+    return int'(sqe[391:384]);
+  endfunction
+
+  function automatic bit copy_fmt1(input bit [511:0] sqe);
+    return sqe[395:392] == 4'd1;
+  endfunction
+
+  function automatic int copy_bytes(input bit [511:0] sqe);
+    return (copy_nr(sqe) + 1) * (copy_fmt1(sqe) ? 40 : 32);
+  endfunction
+
+  function automatic int copy_msrc(input int nsidx);
+    return int'(copy_table[nsidx*`SMB_CPT_W+16+:8]);
+  endfunction
+
+  // Admission of a Copy while COPY_CTRL enables it, in the order of the admission table
+  function automatic bit [10:0] expect_copy_admit(input bit [511:0] sqe);
+    bit [31:0] nsid;
+    ns_t n;
+    bit wide;
+    bit [3:0] format;
+    longint unsigned prp1;
+    longint unsigned prp2;
+    longint unsigned span;
+    if (sqe[9:8] != 2'd0) return `SMB_ST_INVALID_FIELD;
+    nsid = sqe[63:32];
+    if (nsid == 0 || nsid > 16) return `SMB_ST_INVALID_NS;
+    n = ns[nsid-1];
+    if (!ns_usable(n)) return `SMB_ST_INVALID_NS;
+    // Format 1 goes with 32b or 64b Guard, format 0 with the rest
+    wide   = (n.pitype != 0) && (n.pif == 2'd1 || n.pif == 2'd2);
+    format = sqe[395:392];
+    if (sqe[15:14] == 2'b11) return `SMB_ST_INVALID_FIELD;
+    if (format > 1) return `SMB_ST_INVALID_FIELD;
+    if (format == 0 && (wide || !copy_ctrl[1])) return `SMB_ST_INVALID_FIELD;
+    if (format == 1 && (!wide || !copy_ctrl[2])) return `SMB_ST_INVALID_FIELD;
+    if (copy_nr(sqe) > copy_msrc(int'(nsid) - 1)) return `SMB_ST_CMD_SIZE_LIMIT;
+    prp1 = sqe[255:192];
+    prp2 = sqe[319:256];
+    if (sqe[15:14] == 2'b00) begin
+      if (prp1 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+      span = (prp1 % 4096) + longint'(copy_bytes(sqe));
+      if (span > 4096) begin
+        if (span <= 8192) begin
+          if (prp2 % 4096 != 0) return `SMB_ST_PRP_OFFSET;
+        end else begin
+          if (prp2 % 4 != 0) return `SMB_ST_PRP_OFFSET;
+        end
+      end
+    end
+    if (n.pitype == 0) return `SMB_ST_SUCCESS;
+    if (sqe[399] != sqe[413]) return `SMB_ST_INVALID_FIELD;
+    if (sqe[408] && n.sts == 0) return `SMB_ST_INVALID_PI;
+    if (sqe[409] && n.sts == 0) return `SMB_ST_INVALID_PI;
+    if (n.pitype == 1 && sqe[410] && !ilbrt_matches(sqe, n)) return `SMB_ST_INVALID_PI;
     return `SMB_ST_SUCCESS;
   endfunction
 
@@ -782,6 +868,59 @@ module tb_smb_ctag;
     return x;
   endfunction
 
+  // Records of a Copy for smb_copy: the transfer of its range entries and its own fields
+  function automatic bit [`SMB_XF_W-1:0] expect_copy_xfer(input cmd_t c, input int tag);
+    bit [`SMB_XF_W-1:0] x;
+    ns_t n;
+    bit pi;
+    int bytes;
+    n     = ns[int'(c.sqe[63:32])-1];
+    pi    = (n.pitype != 0);
+    bytes = copy_bytes(c.sqe);
+    x = '0;
+    x[`SMB_XF_TAG]     = tag[9:0];
+    x[`SMB_XF_QID]     = c.qid[7:0];
+    x[`SMB_XF_URGENT]  = c.urgent;
+    x[`SMB_XF_PSDT]    = c.sqe[15:14];
+    x[`SMB_XF_PRP1]    = c.sqe[255:192];
+    x[`SMB_XF_PRP2]    = c.sqe[319:256];
+    x[`SMB_XF_BYTES]   = bytes[17:0];
+    x[`SMB_XF_TOTAL]   = bytes[17:0];
+    x[`SMB_XF_RLEN]    = bytes[17:0];
+    x[`SMB_XF_LBA4K]   = n.lba4k;
+    x[`SMB_XF_META]    = ns_meta(n);
+    x[`SMB_XF_TUPLE16] = ns_tuple16(n);
+    x[`SMB_XF_PITYPE]  = n.pitype;
+    x[`SMB_XF_APPTAG]  = c.sqe[495:480];
+    x[`SMB_XF_APPMASK] = c.sqe[511:496];
+    if (pi) begin
+      x[`SMB_XF_PIF]   = n.pif;
+      x[`SMB_XF_STS]   = n.sts;
+      x[`SMB_XF_PRACT] = c.sqe[413];
+      x[`SMB_XF_PRCHK] = c.sqe[412:410];
+      x[`SMB_XF_STC]   = c.sqe[409];
+      x[`SMB_XF_SRT]   = srt_of(c.sqe, n);
+    end
+    return x;
+  endfunction
+
+  function automatic bit [`SMB_CP_W-1:0] expect_copy_record(input cmd_t c);
+    bit [`SMB_CP_W-1:0] r;
+    bit pi;
+    pi = (ns[int'(c.sqe[63:32])-1].pitype != 0);
+    r = '0;
+    r[`SMB_CP_SDLBA] = c.sqe[383:320];
+    r[`SMB_CP_NR]    = c.sqe[391:384];
+    r[`SMB_CP_NSIDX] = 4'(int'(c.sqe[63:32]) - 1);
+    r[`SMB_CP_FMT1]  = copy_fmt1(c.sqe);
+    r[`SMB_CP_FUA]   = c.sqe[414];
+    if (pi) begin
+      r[`SMB_CP_PRINFOR] = c.sqe[399:396];
+      r[`SMB_CP_STCR]    = c.sqe[408];
+    end
+    return r;
+  endfunction
+
   // Build an entry of the given kind
   function automatic bit [511:0] make_sqe(input int qid, input int gen, input int cid);
     bit [511:0] s;
@@ -923,6 +1062,7 @@ module tb_smb_ctag;
       if (n.pitype == 1 && s[410]) s = put_srt(s, n, srt_matching(s, n));
     end
     if (gen == GEN_VALID && n.zoned && chance(zm_pct)) s = zone_sqe(s, n);
+    if (gen == GEN_VALID && chance(copy_pct)) s = copy_from(s, n, nsidx);
     return s;
   endfunction
 
@@ -949,6 +1089,28 @@ module tb_smb_ctag;
     span = (s[255:192] % 4096) + zone_bytes(s, n);
     if (span <= 8192) s[319:256] = {$urandom, $urandom} & ~64'hFFF;
     else s[319:256] = {$urandom, $urandom} & ~64'h7;
+    return s;
+  endfunction
+
+  // Turn an entry into a Copy, mostly valid, with pointers for its range entries
+  function automatic bit [511:0] copy_from(input bit [511:0] sqe, input ns_t n, input int nsidx);
+    bit [511:0] s;
+    bit wide;
+    int msrc;
+    longint unsigned span;
+    s = sqe;
+    wide = (n.pitype != 0) && (n.pif != 2'd0);
+    msrc = copy_msrc(nsidx);
+    s[7:0] = 8'h19;
+    s[391:384] = chance(90) ? 8'($urandom_range(msrc)) : 8'($urandom);
+    s[395:392] = chance(95) ? (wide ? 4'd1 : 4'd0) : 4'($urandom);
+    s[399:396] = $urandom;
+    if (chance(90)) s[399] = s[413];
+    if (n.sts == 0 && chance(90)) s[409:408] = 2'b00;
+    if (n.pitype == 1 && s[410] && chance(90)) s = put_srt(s, n, srt_matching(s, n));
+    span = (s[255:192] % 4096) + longint'(copy_bytes(s));
+    if (span <= 8192) s[319:256] = {$urandom, $urandom} & ~64'hFFF;
+    else s[319:256] = {$urandom, $urandom} & ~64'h3;
     return s;
   endfunction
 
@@ -1007,6 +1169,7 @@ module tb_smb_ctag;
     tag_cid.delete();
     exp_desc_q.delete();
     exp_mbx_q.delete();
+    exp_copy_q.delete();
     send_q.delete();
     drop_q.delete();
     free_q.delete();
@@ -1075,6 +1238,19 @@ module tb_smb_ctag;
     end
     cid = tag_cid[tag];
     if (typ == EV_BEC) cmds[cid].bec_done = 1'b1;
+    // A Copy completes on the event of smb_copy, and its back-end completions go there
+    if (cmds[cid].copy) begin
+      if (typ == EV_CPE) begin
+        mark_due(cid, read_status(cid, status), 32'd0);
+      end else if (typ == EV_BEC) begin
+        copy_bec_ignored++;
+        copy_bec_left[cid]--;
+        copy_cpe_go(cid);
+      end else begin
+        fail($sformatf("event %0d for Copy cid %0d", typ, cid));
+      end
+      return;
+    end
     case (cmds[cid].kind)
       KIND_WRITE: begin
         if (typ == EV_H2D) cmds[cid].data_done = 1'b1;
@@ -1283,9 +1459,13 @@ module tb_smb_ctag;
       cmds[cid].placed       = 1'b0;
       cmds[cid].lba          = '0;
       cmds[cid].exp_dw1      = '0;
+      cmds[cid].copy         = (sqe_qid != 0) && (sqe_data[7:0] == 8'h19);
+      cmds[cid].copy_taken   = 1'b0;
+      cmds[cid].copy_skip    = 1'b0;
       admit_count++;
       count_pi_case(sqe_data, sqe_qid, cmds[cid].admit_status);
       if (sqe_qid == 0) exp_mbx_q.push_back(cid);
+      else if (cmds[cid].admit_status == 0 && cmds[cid].copy) exp_copy_q.push_back(cid);
       else if (cmds[cid].admit_status == 0) exp_desc_q.push_back(cid);
       else begin
         mark_due(cid, cmds[cid].admit_status, 32'd0);
@@ -1421,6 +1601,7 @@ module tb_smb_ctag;
       x = d2hq_xfer;
       check_xfer(x, 1'b0);
     end
+    if (cpq_valid && cpq_ready) check_copy();
 
     // Join events as the design saw them, the back end first
     if (bec_valid) begin
@@ -1431,6 +1612,7 @@ module tb_smb_ctag;
     if (h2d_done_valid && !h2d_done_move) join_event(EV_H2D, h2d_done_tag, h2d_done_status, 0);
     if (d2h_done_valid && !d2h_done_move) join_event(EV_D2H, d2h_done_tag, d2h_done_status, 0);
     if (fwc_valid && fwc_ready) join_event(EV_FWC, fwc_tag, fwc_status, fwc_dw0);
+    if (cpe_valid) join_event(EV_CPE, cpe_tag, cpe_status, 0);
     if (h2d_done_valid && h2d_done_move) begin
       e.tag    = h2d_done_tag;
       e.status = h2d_done_status;
@@ -1514,6 +1696,7 @@ module tb_smb_ctag;
     tmo_expect_q.push_back(tag);
     tmo_deadline_q.push_back(cycle + 2);
     cmds[cid].timed_out = 1'b1;
+    stop_queued_copy(cid);
     if (cmds[cid].kind == KIND_WRITE) cmds[cid].write_halted = 1'b1;
     halt_read(cid);
   endtask
@@ -1636,6 +1819,62 @@ module tb_smb_ctag;
     schedule(h2d ? EV_H2D : EV_D2H, e);
   endtask
 
+  // A Copy stopped before smb_copy took it completes in the tag unit with its stop status
+  task automatic stop_queued_copy(input int cid);
+    if (!cmds[cid].copy || cmds[cid].copy_taken || cmds[cid].cpl_due) return;
+    cmds[cid].copy_skip = 1'b1;
+    copies_skipped++;
+    mark_due(cid, cmds[cid].exp_abort ? `SMB_ST_ABORT_REQUESTED : read_status(cid, 11'd0), 32'd0);
+  endtask
+
+  // smb_copy takes Copies in admission order, less those stopped while queued. The bench
+  // answers each with two back-end completions, which the tag unit must ignore, and with
+  // its own completion event.
+  task automatic check_copy();
+    int tag;
+    int cid;
+    ev_t e;
+    tag = cpq_xfer[9:0];
+    while (exp_copy_q.size() > 0 &&
+           (!cmds.exists(exp_copy_q[0]) || cmds[exp_copy_q[0]].copy_skip))
+      void'(exp_copy_q.pop_front());
+    if (exp_copy_q.size() == 0) begin
+      fail($sformatf("Copy record for tag %0d with no Copy waiting", tag));
+      return;
+    end
+    cid = exp_copy_q.pop_front();
+    claim_tag(tag, cid);
+    cmds[cid].copy_taken = 1'b1;
+    copy_seen[cid] = 1'b1;
+    copies_taken++;
+    if (cpq_xfer != expect_copy_xfer(cmds[cid], tag))
+      fail($sformatf("Copy record cid %0d: got %h expected %h", cid, cpq_xfer,
+                     expect_copy_xfer(cmds[cid], tag)));
+    if (cpq_copy != expect_copy_record(cmds[cid]))
+      fail($sformatf("Copy fields cid %0d: got %h expected %h", cid, cpq_copy,
+                     expect_copy_record(cmds[cid])));
+    e.tag  = tag;
+    e.move = 1'b0;
+    e.lba  = {$urandom, $urandom};
+    for (int k = 0; k < 2; k++) begin
+      e.due    = cycle + rand_range(1, max_delay);
+      e.status = chance(50) ? `SMB_ST_READ_ERROR : `SMB_ST_SUCCESS;
+      schedule(EV_BEC, e);
+    end
+    e.due    = -1;
+    e.status = copy_cpe_status.exists(cid) ? copy_cpe_status[cid] : random_status(EV_BEC);
+    schedule(EV_CPE, e);
+    copy_bec_left[cid] = 2;
+  endtask
+
+  // smb_copy completes a Copy only after both of its back-end completions
+  task automatic copy_cpe_go(input int cid);
+    if (copy_bec_left[cid] != 0 || copy_cpe_held.exists(cid)) return;
+    foreach (evq[EV_CPE][k]) begin
+      if (evq[EV_CPE][k].tag == cmds[cid].tag) evq[EV_CPE][k].due = cycle + rand_range(1, max_delay);
+    end
+  endtask
+
   // Moves sent but not yet seen as records
   function automatic ev_t pop_move_req(input int tag);
     ev_t e;
@@ -1672,6 +1911,7 @@ module tb_smb_ctag;
       end else begin
         cmds[abort_cid].exp_abort = 1'b1;
         check_stop(abort_cid);
+        stop_queued_copy(abort_cid);
         if (stop_valid) halt_read(abort_cid);
         if (stop_valid && cmds[abort_cid].kind == KIND_WRITE) cmds[abort_cid].write_halted = 1'b1;
       end
@@ -1799,6 +2039,7 @@ module tb_smb_ctag;
     mbx_pop_valid    <= 1'b0;
     aer_rsv_grant    <= 1'b0;
     tmo_valid        <= 1'b0;
+    cpe_valid        <= 1'b0;
   endtask
 
   // Drop every valid while reset is held
@@ -1963,6 +2204,13 @@ module tb_smb_ctag;
       d2h_done_move   <= evq[EV_D2H][k].move;
       evq[EV_D2H].delete(k);
     end
+    k = take_due(EV_CPE);
+    if (k >= 0) begin
+      cpe_valid  <= 1'b1;
+      cpe_tag    <= 10'(evq[EV_CPE][k].tag);
+      cpe_status <= evq[EV_CPE][k].status;
+      evq[EV_CPE].delete(k);
+    end
     k = take_due(EV_FWC);
     if (k >= 0) begin
       fwc_valid  <= 1'b1;
@@ -2011,6 +2259,7 @@ module tb_smb_ctag;
     cmd_ready  <= chance(ready_pct);
     h2dq_ready <= !h2dq_hold && chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
     d2hq_ready <= chance(xfer_ready_pct < 0 ? ready_pct : xfer_ready_pct);
+    cpq_ready  <= !copy_hold && chance(ready_pct);
     cpl_ready  <= !cpl_hold && chance(ready_pct);
   endtask
 
@@ -2021,6 +2270,8 @@ module tb_smb_ctag;
       int c = tag_cid[t];
       if (cmds[c].kind < 0 || cmds[c].kind == KIND_ADMIN || cmds[c].admit_status != 0) continue;
       if (cmds[c].bec_done || cmds[c].cpl_due || cmds[c].timed_out || cmds[c].await_d2hq) continue;
+      // A Copy completed in the queue has no back-end completion but is done all the same
+      if (cmds[c].cpl_seen) continue;
       due_soon = 1'b0;
       foreach (evq[EV_BEC][k]) begin
         if (evq[EV_BEC][k].tag == t && evq[EV_BEC][k].due >= 0 && evq[EV_BEC][k].due <= cycle + 1)
@@ -3755,6 +4006,385 @@ module tb_smb_ctag;
     finish_case("zm_random", e0);
   endtask
 
+
+  // A Copy with pointers that pass and no PI field set. Namespace 1 limits it to four
+  // ranges, and the others take 256.
+  function automatic bit [511:0] copy_sqe(input int nsid, input int nr, input int format,
+                                          input int cid);
+    bit [511:0] s;
+    s = '0;
+    s[7:0]     = 8'h19;
+    s[31:16]   = cid[15:0];
+    s[63:32]   = nsid;
+    s[191:128] = 64'h0000_0000_1234_5003;
+    s[255:192] = 64'h0000_0000_0010_0000;
+    s[319:256] = 64'h0000_0000_0020_0000;
+    s[383:320] = 64'h0000_0000_0000_0040;
+    s[391:384] = nr[7:0];
+    s[395:392] = format[3:0];
+    s[414]     = 1'b1;
+    s[495:480] = 16'hBEEF;
+    s[511:496] = 16'h0FF0;
+    return s;
+  endfunction
+
+  task automatic load_copy_table();
+    copy_table <= '0;
+    for (int k = 0; k < `SMB_NNS; k++) begin
+      copy_table[k*`SMB_CPT_W+16+:8] <= (k == 0) ? 8'd3 : (k == 12) ? 8'd0 : 8'd255;
+      copy_table[k*`SMB_CPT_W+:16]   <= 16'($urandom);
+      copy_table[k*`SMB_CPT_W+24+:9] <= 9'($urandom);
+    end
+  endtask
+
+  // One admission case of Copy, the status written from the specification. A Copy that
+  // passes must reach smb_copy, and one that fails must not.
+  task automatic copy_case(input string name, input bit [2:0] ctrl, input bit [511:0] sqe,
+                           input bit [10:0] want);
+    int cid;
+    copy_ctrl <= ctrl;
+    repeat (2) @(tick);
+    cid = int'(sqe[31:16]);
+    copy_cpe_status[cid] = `SMB_ST_SUCCESS;
+    io_send(5, sqe);
+    wait_cpl(cid);
+    if (seen_status.exists(cid) && seen_status[cid] != want)
+      fail($sformatf("%s: status %h, expected %h", name, seen_status[cid], want));
+    if (want == 0 && !copy_seen.exists(cid)) fail($sformatf("%s: not given to smb_copy", name));
+    if (want != 0 && copy_seen.exists(cid)) fail($sformatf("%s: given to smb_copy", name));
+  endtask
+
+  // Admission of Copy: each status, and each check against the one that follows it.
+  // Namespace 1 has no PI, 2 PI type 1 with 16b Guard and no storage tag, 4 is 1,000 LBAs,
+  // 6 type 3, 7 type 1 with 32b Guard, 8 type 1 with 64b Guard, 9 type 1 with an 8-bit
+  // storage tag, 10 type 2 with 32b Guard and 13 has plain metadata.
+  task automatic test_copy_admission();
+    int e0 = errors;
+    int err0 = err_pct;
+    bit [511:0] s;
+    $display("[%0d] test: Copy admission", cycle);
+    quiet_traffic();
+    err_pct = 0;
+    seen_status.delete();
+    load_copy_table();
+    s = copy_sqe(1, 0, 0, new_cid());
+    copy_case("Copy disabled", 3'b110, s, `SMB_ST_INVALID_OPCODE);
+    s = copy_sqe(1, 0, 0, new_cid());
+    s[9:8] = 2'd1;
+    copy_case("opcode before FUSE", 3'b000, s, `SMB_ST_INVALID_OPCODE);
+    s = copy_sqe(0, 0, 0, new_cid());
+    s[9:8] = 2'd2;
+    copy_case("FUSE before NSID", 3'b111, s, `SMB_ST_INVALID_FIELD);
+    copy_case("NSID 0", 3'b111, copy_sqe(0, 0, 0, new_cid()), `SMB_ST_INVALID_NS);
+    copy_case("NSID 17", 3'b111, copy_sqe(17, 0, 0, new_cid()), `SMB_ST_INVALID_NS);
+    copy_case("namespace not valid", 3'b111, copy_sqe(3, 0, 0, new_cid()), `SMB_ST_INVALID_NS);
+    copy_case("NSID before format", 3'b001, copy_sqe(16, 0, 7, new_cid()), `SMB_ST_INVALID_NS);
+    copy_case("format 0 not enabled", 3'b101, copy_sqe(1, 0, 0, new_cid()), `SMB_ST_INVALID_FIELD);
+    copy_case("format 0 enabled", 3'b011, copy_sqe(1, 0, 0, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format 1 not enabled", 3'b011, copy_sqe(7, 0, 1, new_cid()), `SMB_ST_INVALID_FIELD);
+    copy_case("format 1 enabled", 3'b101, copy_sqe(7, 0, 1, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format 2", 3'b111, copy_sqe(1, 0, 2, new_cid()), `SMB_ST_INVALID_FIELD);
+    copy_case("format 15", 3'b111, copy_sqe(7, 0, 15, new_cid()), `SMB_ST_INVALID_FIELD);
+    copy_case("format 1 without PI", 3'b111, copy_sqe(1, 0, 1, new_cid()), `SMB_ST_INVALID_FIELD);
+    copy_case("format 1 on 16b Guard", 3'b111, copy_sqe(2, 0, 1, new_cid()),
+              `SMB_ST_INVALID_FIELD);
+    copy_case("format 0 on 32b Guard", 3'b111, copy_sqe(7, 0, 0, new_cid()),
+              `SMB_ST_INVALID_FIELD);
+    copy_case("format 0 on 64b Guard", 3'b111, copy_sqe(8, 0, 0, new_cid()),
+              `SMB_ST_INVALID_FIELD);
+    copy_case("format 0 on 16b Guard", 3'b111, copy_sqe(2, 0, 0, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format 0 on type 3", 3'b111, copy_sqe(6, 0, 0, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format 1 on 64b Guard", 3'b111, copy_sqe(8, 0, 1, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format 1 on type 2", 3'b111, copy_sqe(10, 0, 1, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("format before NR", 3'b111, copy_sqe(1, 200, 1, new_cid()), `SMB_ST_INVALID_FIELD);
+    s = copy_sqe(1, 200, 0, new_cid());
+    s[15:14] = 2'b11;
+    copy_case("PSDT 11b before NR", 3'b111, s, `SMB_ST_INVALID_FIELD);
+    copy_case("NR above MSRC", 3'b111, copy_sqe(1, 4, 0, new_cid()), `SMB_ST_CMD_SIZE_LIMIT);
+    copy_case("NR at MSRC", 3'b111, copy_sqe(1, 3, 0, new_cid()), `SMB_ST_SUCCESS);
+    copy_case("MSRC 0", 3'b111, copy_sqe(13, 1, 0, new_cid()), `SMB_ST_CMD_SIZE_LIMIT);
+    copy_case("NR 0 at MSRC 0", 3'b111, copy_sqe(13, 0, 0, new_cid()), `SMB_ST_SUCCESS);
+    s = copy_sqe(1, 4, 0, new_cid());
+    s[193:192] = 2'd1;
+    copy_case("NR before PRP", 3'b111, s, `SMB_ST_CMD_SIZE_LIMIT);
+    s = copy_sqe(1, 0, 0, new_cid());
+    s[193:192] = 2'd2;
+    copy_case("PRP1 offset", 3'b111, s, `SMB_ST_PRP_OFFSET);
+    s = copy_sqe(1, 0, 0, new_cid());
+    s[255:192] = 64'h0010_0FE4;
+    copy_case("PRP1 dword offset", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(2, 127, 0, new_cid());
+    s[319:256] = 64'h0020_0010;
+    copy_case("4 KiB of entries in one page", 3'b111, s, `SMB_ST_SUCCESS);
+    s[31:16] = 16'(new_cid());
+    s[255:192] = 64'h0010_0800;
+    copy_case("PRP2 page offset", 3'b111, s, `SMB_ST_PRP_OFFSET);
+    s = copy_sqe(7, 102, 1, new_cid());
+    s[319:256] = 64'h0020_0008;
+    copy_case("format 1 crosses a page", 3'b111, s, `SMB_ST_PRP_OFFSET);
+    s = copy_sqe(7, 101, 1, new_cid());
+    s[319:256] = 64'h0020_0008;
+    copy_case("format 1 within a page", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(7, 255, 1, new_cid());
+    s[319:256] = 64'h0020_0002;
+    copy_case("PRP2 list offset", 3'b111, s, `SMB_ST_PRP_OFFSET);
+    s[31:16] = 16'(new_cid());
+    s[319:256] = 64'h0020_0004;
+    copy_case("256 ranges of format 1", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[15:14]   = 2'b01;
+    s[193:192] = 2'd3;
+    copy_case("SGL skips PRP checks", 3'b111, s, `SMB_ST_SUCCESS);
+    copy_case("no MPTR check", 3'b111, copy_sqe(13, 0, 0, new_cid()), `SMB_ST_SUCCESS);
+    s = copy_sqe(4, 0, 0, new_cid());
+    s[383:320] = 64'd5000;
+    copy_case("no LBA range check", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[193:192] = 2'd1;
+    s[399]     = 1'b1;
+    copy_case("PRP before PRACT", 3'b111, s, `SMB_ST_PRP_OFFSET);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[399] = 1'b1;
+    s[408] = 1'b1;
+    copy_case("PRACT of PRINFOR only, before STCR", 3'b111, s, `SMB_ST_INVALID_FIELD);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[413] = 1'b1;
+    copy_case("PRACT of PRINFOW only", 3'b111, s, `SMB_ST_INVALID_FIELD);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[399]     = 1'b1;
+    s[413:410] = 4'b1110;
+    s[398:396] = 3'b111;
+    copy_case("PRACT in both", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[408] = 1'b1;
+    copy_case("STCR with STS 0", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[409] = 1'b1;
+    copy_case("STCW with STS 0", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[410]     = 1'b1;
+    s[479:448] = 32'h41;
+    copy_case("ILBRT off SDLBA", 3'b111, s, `SMB_ST_INVALID_PI);
+    s[31:16]   = 16'(new_cid());
+    s[479:448] = 32'h40;
+    copy_case("ILBRT at SDLBA", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(2, 0, 0, new_cid());
+    s[396]     = 1'b1;
+    s[479:448] = 32'h41;
+    copy_case("PRINFOR leaves ILBRT alone", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(9, 0, 0, new_cid());
+    s[409:408] = 2'b11;
+    s[410]     = 1'b1;
+    s[479:448] = 32'h5A00_0040;
+    copy_case("storage tag of 8 bits", 3'b111, s, `SMB_ST_SUCCESS);
+    s[31:16]   = 16'(new_cid());
+    s[479:448] = 32'h5A01_0040;
+    copy_case("reference tag of 24 bits", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(6, 0, 0, new_cid());
+    s[410]     = 1'b1;
+    s[479:448] = 32'h41;
+    copy_case("type 3 has no ILBRT check", 3'b111, s, `SMB_ST_SUCCESS);
+    s[31:16] = 16'(new_cid());
+    s[409]   = 1'b1;
+    copy_case("type 3 STCW", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(10, 0, 1, new_cid());
+    s[410]     = 1'b1;
+    s[479:448] = 32'h41;
+    copy_case("type 2 has no ILBRT check", 3'b111, s, `SMB_ST_SUCCESS);
+    s = copy_sqe(7, 0, 1, new_cid());
+    s[410] = 1'b1;
+    s      = put_srt(s, ns[6], srt_matching(s, ns[6]));
+    copy_case("32b Guard ILBRT at SDLBA", 3'b111, s, `SMB_ST_SUCCESS);
+    s[31:16] = 16'(new_cid());
+    s[127:96] = 32'h1;
+    copy_case("32b Guard ILBRT off in CDW3", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(8, 0, 1, new_cid());
+    s[409] = 1'b1;
+    copy_case("64b Guard STCW with STS 0", 3'b111, s, `SMB_ST_INVALID_PI);
+    s = copy_sqe(1, 0, 0, new_cid());
+    s[399]     = 1'b1;
+    s[410:408] = 3'b111;
+    s[479:448] = 32'h41;
+    copy_case("no PI ignores PI fields", 3'b111, s, `SMB_ST_SUCCESS);
+    copy_ctrl <= '0;
+    drain(20000);
+    err_pct = err0;
+    normal_traffic();
+    finish_case("copy_admission", e0);
+  endtask
+
+  // Let a held Copy complete once its back-end completions are in
+  task automatic release_cpe(input int cid);
+    int found = 0;
+    foreach (evq[EV_CPE][k]) if (evq[EV_CPE][k].tag == cmds[cid].tag) found++;
+    if (found != 1) fail($sformatf("cid %0d has %0d held Copy completions", cid, found));
+    copy_cpe_held.delete(cid);
+    copy_cpe_go(cid);
+  endtask
+
+  task automatic wait_copy_taken(input int cid);
+    int waited = 0;
+    while (!copy_seen.exists(cid) && waited < 2000) begin
+      @(tick);
+      waited++;
+    end
+    if (!copy_seen.exists(cid)) fail($sformatf("Copy cid %0d never taken", cid));
+  endtask
+
+  // Wait until the Copy at the head of the queue is on offer
+  task automatic wait_copy_offer();
+    int waited = 0;
+    while (!cpq_valid && waited < 2000) begin
+      @(tick);
+      waited++;
+    end
+    if (!cpq_valid) fail("no Copy on offer");
+  endtask
+
+  task automatic copy_send(input int qid, input int cid, input bit [10:0] cpe, input bit held);
+    copy_cpe_status[cid] = cpe;
+    if (held) copy_cpe_held[cid] = 1'b1;
+    io_send(qid, copy_sqe(2, 0, 0, cid));
+  endtask
+
+  // The join of a Copy: its own event decides, back-end completions do not count, and the
+  // stops take their usual precedence, in and out of the queue
+  task automatic test_copy_join();
+    int e0 = errors;
+    int c[12];
+    int tag;
+    int waited;
+    $display("[%0d] test: Copy completions and stops", cycle);
+    quiet_traffic();
+    seen_status.delete();
+    load_copy_table();
+    copy_ctrl <= 3'b111;
+    repeat (2) @(tick);
+    for (int k = 0; k < 12; k++) c[k] = new_cid();
+
+    // Own status, whatever the back end reported
+    copy_send(5, c[0], `SMB_ST_SUCCESS, 1'b0);
+    copy_send(5, c[1], `SMB_ST_READ_ERROR, 1'b0);
+    copy_send(5, c[2], `SMB_ST_GUARD_ERROR, 1'b0);
+    for (int k = 0; k < 3; k++) wait_cpl(c[k]);
+    expect_seen("Copy success", c[0], `SMB_ST_SUCCESS, 64'd0);
+    expect_seen("Copy error", c[1], `SMB_ST_READ_ERROR, 64'd0);
+    expect_seen("Copy guard error", c[2], `SMB_ST_GUARD_ERROR, 64'd0);
+
+    // Stops after smb_copy took the Copy: Abort, timeout without and with an error
+    copy_send(7, c[3], `SMB_ST_READ_ERROR, 1'b1);
+    copy_send(7, c[4], `SMB_ST_SUCCESS, 1'b1);
+    copy_send(7, c[5], `SMB_ST_WRITE_FAULT, 1'b1);
+    for (int k = 3; k < 6; k++) wait_copy_taken(c[k]);
+    repeat (2 * max_delay + 4) @(tick);
+    if (seen_status.exists(c[3]) || seen_status.exists(c[4]) || seen_status.exists(c[5]))
+      fail("a Copy completed before its own event");
+    @(tick);
+    send_abort(7, c[3]);
+    wait_answer();
+    if (!abort_last_found) fail("a Copy held by smb_copy was not found");
+    halt_read_directed(cmds[c[4]].tag);
+    halt_read_directed(cmds[c[5]].tag);
+    repeat (8) @(tick);
+    for (int k = 3; k < 6; k++) release_cpe(c[k]);
+    for (int k = 3; k < 6; k++) wait_cpl(c[k]);
+    expect_seen("Abort after the take", c[3], `SMB_ST_ABORT_REQUESTED, 64'd0);
+    expect_seen("timeout after the take", c[4], `SMB_ST_INTERNAL_ERROR, 64'd0);
+    expect_seen("timeout and an error", c[5], `SMB_ST_WRITE_FAULT, 64'd0);
+
+    // SQ deletion after the take
+    copy_send(11, c[6], `SMB_ST_SUCCESS, 1'b1);
+    wait_copy_taken(c[6]);
+    @(tick);
+    cmds[c[6]].exp_delete = 1'b1;
+    sq_deleting[11] <= 1'b1;
+    repeat (4) @(tick);
+    release_cpe(c[6]);
+    wait_cpl(c[6]);
+    expect_seen("SQ deletion after the take", c[6], `SMB_ST_ABORT_SQ_DELETE, 64'd0);
+    sq_deleting[11] <= 1'b0;
+
+    // Stops while queued: smb_copy holds off, three Copies wait, the middle one is aborted
+    // and the head times out while on offer. A Copy of a deleting SQ behind the last one
+    // completes once the queue moves on.
+    copy_hold = 1'b1;
+    copy_send(9, c[7], `SMB_ST_SUCCESS, 1'b0);
+    copy_send(9, c[8], `SMB_ST_SUCCESS, 1'b0);
+    copy_send(9, c[9], `SMB_ST_SUCCESS, 1'b0);
+    wait_copy_offer();
+    waited = 0;
+    while (direct_q.size() > 0 || send_q.size() > 0 || exp_copy_q.size() < 3) @(tick);
+    repeat (8) @(tick);
+    @(tick);
+    send_abort(9, c[8]);
+    wait_answer();
+    if (!abort_last_found) fail("a queued Copy was not found");
+    // The head is the first Copy, whose tag the bench learns from the offer
+    tag = cpq_xfer[9:0];
+    if (exp_copy_q[0] != c[7]) fail("the first queued Copy is not at the head");
+    claim_tag(tag, c[7]);
+    halt_read_directed(tag);
+    repeat (4) @(tick);
+    if (cpq_valid && cpq_xfer[9:0] == tag) fail("a timed-out Copy is still on offer");
+    wait_cpl(c[7]);
+    wait_cpl(c[8]);
+    expect_seen("timeout on offer", c[7], `SMB_ST_INTERNAL_ERROR, 64'd0);
+    expect_seen("Abort while queued", c[8], `SMB_ST_ABORT_REQUESTED, 64'd0);
+    if (copy_seen.exists(c[7]) || copy_seen.exists(c[8])) fail("a stopped Copy reached smb_copy");
+
+    // SQ deletion while queued
+    copy_send(12, c[10], `SMB_ST_SUCCESS, 1'b0);
+    while (direct_q.size() > 0 || send_q.size() > 0 || exp_copy_q.size() < 2) @(tick);
+    @(tick);
+    sq_deleting[12] <= 1'b1;
+    cmds[c[10]].exp_delete = 1'b1;
+    stop_queued_copy(c[10]);
+    repeat (20) @(tick);
+    if (seen_status.exists(c[10])) fail("a queued Copy passed the one on offer");
+    copy_hold = 1'b0;
+    wait_cpl(c[9]);
+    wait_cpl(c[10]);
+    expect_seen("Copy behind stopped ones", c[9], `SMB_ST_SUCCESS, 64'd0);
+    expect_seen("SQ deletion while queued", c[10], `SMB_ST_ABORT_SQ_DELETE, 64'd0);
+    if (copy_seen.exists(c[10])) fail("a Copy of a deleted SQ reached smb_copy");
+    sq_deleting[12] <= 1'b0;
+    copy_send(12, c[11], `SMB_ST_SUCCESS, 1'b0);
+    wait_cpl(c[11]);
+    expect_seen("Copy after the deletion", c[11], `SMB_ST_SUCCESS, 64'd0);
+    $display("[%0d]   %0d Copies taken, %0d stopped while queued, %0d back-end events ignored",
+             cycle, copies_taken, copies_skipped, copy_bec_ignored);
+    copy_ctrl <= '0;
+    drain(20000);
+    normal_traffic();
+    finish_case("copy_join", e0);
+  endtask
+
+  // Copies among the other commands, with Aborts and then with timeouts
+  task automatic test_copy_random();
+    int e0 = errors;
+    int taken0 = copies_taken;
+    int skipped0 = copies_skipped;
+    $display("[%0d] test: Copies in traffic", cycle);
+    load_copy_table();
+    copy_ctrl <= 3'b111;
+    repeat (2) @(tick);
+    copy_pct = 30;
+    abort_check = 1'b1;
+    abort_live_pct = 70;
+    run_traffic(1000, 60000);
+    abort_check = 1'b0;
+    wait_answer();
+    tmo_pct = 2;
+    run_traffic(1000, 60000);
+    tmo_pct = 0;
+    copy_pct = 0;
+    copy_ctrl <= '0;
+    $display("[%0d]   %0d Copies taken, %0d stopped while queued", cycle,
+             copies_taken - taken0, copies_skipped - skipped0);
+    if (copies_taken == taken0) fail("no Copy reached smb_copy");
+    finish_case("copy_random", e0);
+  endtask
+
   initial begin
     model_reset();
     for (int g = 0; g < GEN_KINDS; g++) gen_count[g] = 0;
@@ -3793,6 +4423,9 @@ module tb_smb_ctag;
     test_zm_admission();
     test_zm_placed();
     test_zm_random();
+    test_copy_admission();
+    test_copy_join();
+    test_copy_random();
     tmo_pct = 2;
     aer_pct = 30;
     test_random(3000);
