@@ -26,6 +26,9 @@ module smb_be (
     input  wire                     qsc_desc_valid,
     output wire                     qsc_desc_ready,
     output wire                     qsc_cpl_valid,
+    input  wire                     cp_desc_valid,
+    output wire                     cp_desc_ready,
+    input  wire [  `SMB_DESC_W-1:0] cp_desc_data,
 
     // Back-end streams
     output wire                   m_desc_valid,
@@ -61,7 +64,8 @@ module smb_be (
   localparam SRC_ABT = 2;
   localparam SRC_DD = 3;
   localparam SRC_CMD = 4;
-  localparam NSRC = 5;
+  localparam SRC_COPY = 5;
+  localparam NSRC = 6;
 
   wire rsv_fire;
 
@@ -87,7 +91,9 @@ module smb_be (
   // Offer the ready to one source per cycle, chosen in the cycle before from
   // the sources then waiting, so that no ready follows a valid in the same
   // cycle. A source other than the quiesce taken while stopping is dropped.
-  wire [NSRC-1:0] src_valid = {cmd_valid, dd_valid, abt_valid, sqdel_valid, qsc_desc_valid};
+  wire [NSRC-1:0] src_valid = {
+    cp_desc_valid, cmd_valid, dd_valid, abt_valid, sqdel_valid, qsc_desc_valid
+  };
   wire [NSRC-1:0] taken = src_valid & offer_reg;
   wire take_any = |taken;
   wire push = taken[SRC_QSC] || (take_any && !qsc_stop);
@@ -109,6 +115,8 @@ module smb_be (
       desc_next[`SMB_DESC_TAG]    = dd_tag;
       desc_next[`SMB_DESC_BLOCKS] = dd_blocks;
       desc_next[`SMB_DESC_STATUS] = dd_status;
+    end else if (offer_reg[SRC_COPY]) begin
+      desc_next = cp_desc_data;
     end else begin
       desc_next = cmd_desc;
     end
@@ -150,12 +158,24 @@ module smb_be (
   assign m_desc_valid = rst_n && desc_valid_reg;
   assign m_desc_data  = desc_data_reg;
 
+  // Alternate the command level between smb_ctag and smb_copy
+  // The turn counts the take of this cycle, so a source taken now yields to the other.
+  reg copy_last_reg;
+  wire copy_last = taken[SRC_COPY] || (copy_last_reg && !taken[SRC_CMD]);
+  wire cmd_turn = cmd_valid && (!cp_desc_valid || copy_last);
+
   // Choose the next offer in priority order, while the skid register will be empty
   reg [NSRC-1:0] offer_next;
   integer k;
   always @(*) begin
     offer_next = {NSRC{1'b0}};
-    for (k = NSRC - 1; k >= 0; k = k - 1) begin
+    if (cp_desc_valid && !cmd_turn) begin
+      offer_next[SRC_COPY] = 1'b1;
+    end
+    if (cmd_turn) begin
+      offer_next[SRC_CMD] = 1'b1;
+    end
+    for (k = SRC_DD; k >= 0; k = k - 1) begin
       if (src_valid[k]) begin
         offer_next = {{(NSRC - 1) {1'b0}}, 1'b1} << k;
       end
@@ -167,9 +187,11 @@ module smb_be (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      offer_reg <= {NSRC{1'b0}};
+      offer_reg     <= {NSRC{1'b0}};
+      copy_last_reg <= 1'b0;
     end else begin
-      offer_reg <= offer_next;
+      offer_reg     <= offer_next;
+      copy_last_reg <= copy_last;
     end
   end
 
@@ -178,6 +200,7 @@ module smb_be (
   assign abt_ready      = rst_n && offer_reg[SRC_ABT];
   assign dd_ready       = rst_n && offer_reg[SRC_DD];
   assign cmd_ready      = rst_n && offer_reg[SRC_CMD];
+  assign cp_desc_ready  = rst_n && offer_reg[SRC_COPY];
 
   // Accept completions in every cycle outside reset
   assign s_cpl_ready    = rst_n;

@@ -65,7 +65,7 @@ module smb_err (
   localparam [3:0] ST_FINISH = 4'd8;
   localparam [3:0] ST_STOPPED = 4'd9;
 
-  // Log requesters: the nine sources, the timeout sweep and the lost-entry record
+  // Log requesters: the unit sources, the timeout sweep and the lost-entry record
   localparam NREQ = `SMB_NSRC + 2;
   localparam REQ_W = 4;
   localparam REQ_TIMEOUT = `SMB_NSRC;
@@ -96,7 +96,7 @@ module smb_err (
   reg     [          31:0] lost_reg;
   reg     [          31:0] lost_next;
   reg     [          32:0] lost_sum;
-  reg     [           3:0] lost_count;
+  reg     [           4:0] lost_count;
   wire    [      NREQ-1:0] log_req;
   wire                     log_grant_valid;
   wire    [      NREQ-1:0] log_grant;
@@ -293,13 +293,13 @@ module smb_err (
   // Count lost events, those of the queue context included
   // The count saturates, because a wrap to zero would also drop its own record.
   always @(*) begin
-    lost_count = {1'b0, ev_lost};
+    lost_count = {2'b00, ev_lost};
     for (ls = 0; ls < `SMB_NSRC; ls = ls + 1) begin
       if (ev_valid[ls] && hold_valid_reg[ls] && !(log_push && log_grant[ls])) begin
-        lost_count = lost_count + 4'd1;
+        lost_count = lost_count + 5'd1;
       end
     end
-    lost_sum = {1'b0, ((log_push && log_grant[REQ_LOST]) ? 32'd0 : lost_reg)} + {29'd0, lost_count};
+    lost_sum = {1'b0, ((log_push && log_grant[REQ_LOST]) ? 32'd0 : lost_reg)} + {28'd0, lost_count};
     lost_next = lost_sum[32] ? 32'hFFFF_FFFF : lost_sum[31:0];
   end
 

@@ -36,6 +36,14 @@ module smb_hif (
     input  wire [  `SMB_LEN_W-1:0] h_ar_len,
     output wire                    h_r_valid,
 
+    // Read client: Copy range entries
+    input  wire                    k_ar_valid,
+    output wire                    k_ar_ready,
+    input  wire [  `SMB_MID_W-1:0] k_ar_id,
+    input  wire [`SMB_HADDR_W-1:0] k_ar_addr,
+    input  wire [  `SMB_LEN_W-1:0] k_ar_len,
+    output wire                    k_r_valid,
+
     // Read data shared by the read clients
     output wire [ `SMB_MID_W-1:0] r_id,
     output wire [`SMB_DATA_W-1:0] r_data,
@@ -105,15 +113,76 @@ module smb_hif (
     input  wire                    m_axi_rvalid,
     output wire                    m_axi_rready,
 
-    // Buffer-DRAM handshakes
-    input  wire h2d_dram_awvalid,
-    input  wire h2d_dram_wvalid,
-    input  wire d2h_dram_arvalid,
-    output wire m_dram_awvalid,
-    output wire m_dram_wvalid,
-    output wire m_dram_bready,
-    output wire m_dram_arvalid,
-    output wire m_dram_rready,
+    // Buffer-DRAM client: host-to-device writes
+    input  wire                    h2d_dram_awvalid,
+    output wire                    h2d_dram_awready,
+    input  wire [  `SMB_DID_W-1:0] h2d_dram_awid,
+    input  wire [`SMB_DADDR_W-1:0] h2d_dram_awaddr,
+    input  wire [  `SMB_LEN_W-1:0] h2d_dram_awlen,
+    input  wire [             2:0] h2d_dram_awsize,
+    input  wire [             1:0] h2d_dram_awburst,
+    input  wire                    h2d_dram_wvalid,
+    output wire                    h2d_dram_wready,
+    input  wire [ `SMB_DATA_W-1:0] h2d_dram_wdata,
+    input  wire [ `SMB_STRB_W-1:0] h2d_dram_wstrb,
+    input  wire                    h2d_dram_wlast,
+    output wire                    h2d_dram_bvalid,
+
+    // Buffer-DRAM client: device-to-host reads
+    input  wire                    d2h_dram_arvalid,
+    output wire                    d2h_dram_arready,
+    input  wire [  `SMB_DID_W-1:0] d2h_dram_arid,
+    input  wire [`SMB_DADDR_W-1:0] d2h_dram_araddr,
+    input  wire [  `SMB_LEN_W-1:0] d2h_dram_arlen,
+    input  wire [             2:0] d2h_dram_arsize,
+    input  wire [             1:0] d2h_dram_arburst,
+    output wire                    d2h_dram_rvalid,
+
+    // Buffer-DRAM client: Copy verify
+    input  wire                    cp_dram_arvalid,
+    output wire                    cp_dram_arready,
+    input  wire [  `SMB_DID_W-1:0] cp_dram_arid,
+    input  wire [`SMB_DADDR_W-1:0] cp_dram_araddr,
+    input  wire [  `SMB_LEN_W-1:0] cp_dram_arlen,
+    output wire                    cp_dram_rvalid,
+    input  wire                    cp_dram_awvalid,
+    output wire                    cp_dram_awready,
+    input  wire [  `SMB_DID_W-1:0] cp_dram_awid,
+    input  wire [`SMB_DADDR_W-1:0] cp_dram_awaddr,
+    input  wire [  `SMB_LEN_W-1:0] cp_dram_awlen,
+    input  wire                    cp_dram_wvalid,
+    output wire                    cp_dram_wready,
+    input  wire [ `SMB_DATA_W-1:0] cp_dram_wdata,
+    input  wire [ `SMB_STRB_W-1:0] cp_dram_wstrb,
+    input  wire                    cp_dram_wlast,
+    output wire                    cp_dram_bvalid,
+
+    // Buffer DRAM
+    output wire [  `SMB_DID_W-1:0] m_dram_awid,
+    output wire [`SMB_DADDR_W-1:0] m_dram_awaddr,
+    output wire [  `SMB_LEN_W-1:0] m_dram_awlen,
+    output wire [             2:0] m_dram_awsize,
+    output wire [             1:0] m_dram_awburst,
+    output wire                    m_dram_awvalid,
+    input  wire                    m_dram_awready,
+    output wire [ `SMB_DATA_W-1:0] m_dram_wdata,
+    output wire [ `SMB_STRB_W-1:0] m_dram_wstrb,
+    output wire                    m_dram_wlast,
+    output wire                    m_dram_wvalid,
+    input  wire                    m_dram_wready,
+    input  wire [  `SMB_DID_W-1:0] m_dram_bid,
+    input  wire                    m_dram_bvalid,
+    output wire                    m_dram_bready,
+    output wire [  `SMB_DID_W-1:0] m_dram_arid,
+    output wire [`SMB_DADDR_W-1:0] m_dram_araddr,
+    output wire [  `SMB_LEN_W-1:0] m_dram_arlen,
+    output wire [             2:0] m_dram_arsize,
+    output wire [             1:0] m_dram_arburst,
+    output wire                    m_dram_arvalid,
+    input  wire                    m_dram_arready,
+    input  wire [  `SMB_DID_W-1:0] m_dram_rid,
+    input  wire                    m_dram_rvalid,
+    output wire                    m_dram_rready,
 
     // Status
     output wire idle
@@ -127,15 +196,20 @@ module smb_hif (
   localparam CLIENT_FETCH = 0;
   localparam CLIENT_LIST = 1;
   localparam CLIENT_H2D = 2;
+  localparam CLIENT_COPY = 3;
+  localparam NREAD = 4;
   localparam WCLIENT_D2H = 1'b0;
   localparam WCLIENT_CQ = 1'b1;
   localparam AXI_SIZE_64 = 3'd6;
   localparam AXI_BURST_INCR = 2'b01;
+  localparam OWNER_DEPTH = 8;
+  localparam OWNER_PTR_W = 3;
 
   wire [ 1:0] ar_fifo_count;
   wire [ 1:0] aw_fifo_count;
   wire [ 3:0] order_count;
   wire [ 1:0] w_fifo_count;
+  wire [ 3:0] owner_count;
 
   // ---------------------------------------------------------------------
   // Read pacing
@@ -161,12 +235,14 @@ module smb_hif (
   wire signed [BAL_W-1:0] f_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, f_ar_len}) + 18'sd1;
   wire signed [BAL_W-1:0] l_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, l_ar_len}) + 18'sd1;
   wire signed [BAL_W-1:0] h_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, h_ar_len}) + 18'sd1;
+  wire signed [BAL_W-1:0] k_beats = $signed({{(BAL_W - `SMB_LEN_W) {1'b0}}, k_ar_len}) + 18'sd1;
 
   // A read longer than the whole bucket goes once the bucket is full, to avoid a stall
   wire                    bucket_full = (balance_reg >= depth);
   wire                    f_paced = pace_off || bucket_full || (balance_reg >= f_beats);
   wire                    l_paced = pace_off || bucket_full || (balance_reg >= l_beats);
   wire                    h_paced = pace_off || bucket_full || (balance_reg >= h_beats);
+  wire                    k_paced = pace_off || bucket_full || (balance_reg >= k_beats);
 
   // Refuse even an urgent read once the overdraft nears the end of the counter range
   wire                    urgent_floor_ok = (balance_reg[BAL_W-1:BAL_W-2] != 2'b10);
@@ -183,8 +259,8 @@ module smb_hif (
   // Grant from a register, one cycle after the pick. A granted client holds its request,
   // so the grant is taken in the next cycle unless the client withdrew it. The address
   // FIFO must have room for the granted read in the cycle it is taken.
-  reg         [      2:0] ar_grant_reg;
-  wire        [      2:0] ar_take = ar_grant_reg & {h_ar_valid, l_ar_valid, f_ar_valid};
+  reg         [NREAD-1:0] ar_grant_reg;
+  wire        [NREAD-1:0] ar_take = ar_grant_reg & {k_ar_valid, h_ar_valid, l_ar_valid, f_ar_valid};
   wire        [      1:0] ar_fill_next = ar_fifo_count + {1'b0, |ar_take} - {1'b0, ar_out_ready};
   wire                    ar_open = cfg_bus_master_en && (ar_fill_next < 2'd2);
 
@@ -192,18 +268,19 @@ module smb_hif (
   wire                    f_wait = f_ar_valid && !ar_grant_reg[CLIENT_FETCH];
   wire                    l_wait = l_ar_valid && !ar_grant_reg[CLIENT_LIST];
   wire                    h_wait = h_ar_valid && !ar_grant_reg[CLIENT_H2D];
+  wire                    k_wait = k_ar_valid && !ar_grant_reg[CLIENT_COPY];
   wire                    urgent_grant = ar_open && f_wait && f_ar_urgent && urgent_floor_ok;
-  wire        [      2:0] ar_req = {h_wait, l_wait, f_wait && !f_ar_urgent};
-  wire        [      2:0] ar_paced = {h_paced, l_paced, f_paced};
+  wire        [NREAD-1:0] ar_req = {k_wait, h_wait, l_wait, f_wait && !f_ar_urgent};
+  wire        [NREAD-1:0] ar_paced = {k_paced, h_paced, l_paced, f_paced};
   wire                    rr_valid;
-  wire        [      2:0] rr_grant;
+  wire        [NREAD-1:0] rr_grant;
   wire        [      1:0] rr_idx;
 
   // The round-robin winner waits for its own tokens, so short reads cannot starve long ones
   wire                    rr_take = ar_open && !urgent_grant && rr_valid && |(rr_grant & ar_paced);
 
   smb_rr_pick #(
-      .N    (3),
+      .N    (NREAD),
       .IDX_W(2)
   ) u_ar_pick (
       .clk        (clk),
@@ -215,11 +292,11 @@ module smb_hif (
       .grant_idx  (rr_idx)
   );
 
-  wire [2:0] ar_grant_next = urgent_grant ? 3'b001 : (rr_take ? rr_grant : 3'b000);
+  wire [NREAD-1:0] ar_grant_next = urgent_grant ? 4'b0001 : (rr_take ? rr_grant : 4'b0000);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ar_grant_reg <= 3'b000;
+      ar_grant_reg <= {NREAD{1'b0}};
     end else begin
       ar_grant_reg <= ar_grant_next;
     end
@@ -228,6 +305,7 @@ module smb_hif (
   assign f_ar_ready = rst_n && ar_grant_reg[CLIENT_FETCH];
   assign l_ar_ready = rst_n && ar_grant_reg[CLIENT_LIST];
   assign h_ar_ready = rst_n && ar_grant_reg[CLIENT_H2D];
+  assign k_ar_ready = rst_n && ar_grant_reg[CLIENT_COPY];
 
   // Charge the bucket when the grant is picked, so the next pick sees it
   reg signed [BAL_W-1:0] ar_charge;
@@ -235,6 +313,7 @@ module smb_hif (
     case (1'b1)
       ar_grant_next[CLIENT_LIST]: ar_charge = l_beats;
       ar_grant_next[CLIENT_H2D]: ar_charge = h_beats;
+      ar_grant_next[CLIENT_COPY]: ar_charge = k_beats;
       ar_grant_next[CLIENT_FETCH]: ar_charge = f_beats;
       default: ar_charge = {BAL_W{1'b0}};
     endcase
@@ -245,6 +324,7 @@ module smb_hif (
     case (1'b1)
       ar_take[CLIENT_LIST]: ar_pick_data = {l_ar_id, l_ar_addr, l_ar_len};
       ar_take[CLIENT_H2D]: ar_pick_data = {h_ar_id, h_ar_addr, h_ar_len};
+      ar_take[CLIENT_COPY]: ar_pick_data = {k_ar_id, k_ar_addr, k_ar_len};
       default: ar_pick_data = {f_ar_id, f_ar_addr, f_ar_len};
     endcase
   end
@@ -345,6 +425,7 @@ module smb_hif (
   assign f_r_valid = rst_n && r_valid_reg && (r_id_reg[4:3] == 2'b00);
   assign h_r_valid = rst_n && r_valid_reg && (r_id_reg[4:3] == 2'b01);
   assign l_r_valid = rst_n && r_valid_reg && (r_id_reg == `SMB_ID_LIST);
+  assign k_r_valid = rst_n && r_valid_reg && (r_id_reg == `SMB_ID_COPY);
 
   // ---------------------------------------------------------------------
   // AW arbitration
@@ -560,23 +641,135 @@ module smb_hif (
     end
   end
 
-  // Gate the buffer-DRAM handshakes in reset
-  // The DRAM units drive these from registers alone, so that their own layouts carry no
-  // path from an input to an output. The reset gates sit here, with those of m_axi.
-  assign m_dram_awvalid = rst_n && h2d_dram_awvalid;
-  assign m_dram_wvalid = rst_n && h2d_dram_wvalid;
+  // ---------------------------------------------------------------------
+  // Buffer-DRAM write addresses
+  // ---------------------------------------------------------------------
+
+  wire owner_in_ready;
+  wire owner_out_valid;
+  wire owner_copy;
+
+  // Select the shown client from a register, so that no input reaches a select line
+  // The choice rests on h2d while Copy does not ask, so a lone h2d address passes in the
+  // cycle it is offered. Copy waits one cycle for its turn, and the two alternate while
+  // both ask. Every valid is gated with rst_n here, as those of m_axi are.
+  reg  dram_aw_copy_reg;
+  wire dram_aw_open = rst_n && owner_in_ready;
+
+  assign m_dram_awvalid = dram_aw_open && (dram_aw_copy_reg ? cp_dram_awvalid : h2d_dram_awvalid);
+  assign m_dram_awid = dram_aw_copy_reg ? cp_dram_awid : h2d_dram_awid;
+  assign m_dram_awaddr = dram_aw_copy_reg ? cp_dram_awaddr : h2d_dram_awaddr;
+  assign m_dram_awlen = dram_aw_copy_reg ? cp_dram_awlen : h2d_dram_awlen;
+  assign m_dram_awsize = dram_aw_copy_reg ? AXI_SIZE_64 : h2d_dram_awsize;
+  assign m_dram_awburst = dram_aw_copy_reg ? AXI_BURST_INCR : h2d_dram_awburst;
+  assign h2d_dram_awready = dram_aw_open && m_dram_awready && !dram_aw_copy_reg;
+  assign cp_dram_awready = dram_aw_open && m_dram_awready && dram_aw_copy_reg;
+
+  // Keep a waiting choice, and pass the turn on after a take
+  wire dram_aw_take = m_dram_awvalid && m_dram_awready;
+  wire dram_aw_copy_next = dram_aw_copy_reg ? (cp_dram_awvalid && !dram_aw_take) :
+      (cp_dram_awvalid && (!h2d_dram_awvalid || dram_aw_take));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dram_aw_copy_reg <= 1'b0;
+    end else begin
+      dram_aw_copy_reg <= dram_aw_copy_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Buffer-DRAM write data in address order
+  // ---------------------------------------------------------------------
+
+  // Note the owner of each burst whose address is taken
+  // A client may offer its data before its address. The data then waits until the burst
+  // is at the head, which never stalls the address picks above.
+  wire dram_w_take;
+
+  smb_fifo #(
+      .WIDTH(1),
+      .DEPTH(OWNER_DEPTH),
+      .PTR_W(OWNER_PTR_W)
+  ) u_owner_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (dram_aw_take),
+      .in_ready (owner_in_ready),
+      .in_data  (dram_aw_copy_reg),
+      .out_valid(owner_out_valid),
+      .out_ready(dram_w_take && m_dram_wlast),
+      .out_data (owner_copy),
+      .count    (owner_count)
+  );
+
+  // Pass the beats of the head burst only
+  wire dram_w_open = rst_n && owner_out_valid;
+
+  assign m_dram_wvalid = dram_w_open && (owner_copy ? cp_dram_wvalid : h2d_dram_wvalid);
+  assign m_dram_wdata = owner_copy ? cp_dram_wdata : h2d_dram_wdata;
+  assign m_dram_wstrb = owner_copy ? cp_dram_wstrb : h2d_dram_wstrb;
+  assign m_dram_wlast = owner_copy ? cp_dram_wlast : h2d_dram_wlast;
+  assign h2d_dram_wready = dram_w_open && m_dram_wready && !owner_copy;
+  assign cp_dram_wready = dram_w_open && m_dram_wready && owner_copy;
+  assign dram_w_take = m_dram_wvalid && m_dram_wready;
+
+  // Route write responses by ID
   assign m_dram_bready = rst_n;
-  assign m_dram_arvalid = rst_n && d2h_dram_arvalid;
+  assign h2d_dram_bvalid = rst_n && m_dram_bvalid &&
+      ((m_dram_bid == `SMB_DID_WRITE) || (m_dram_bid == `SMB_DID_META_WRITE));
+  assign cp_dram_bvalid = rst_n && m_dram_bvalid && (m_dram_bid == `SMB_DID_COPY_WRITE);
+
+  // ---------------------------------------------------------------------
+  // Buffer-DRAM reads
+  // ---------------------------------------------------------------------
+
+  // Select the shown client from a register, resting on d2h as for writes
+  reg dram_ar_copy_reg;
+
+  assign m_dram_arvalid = rst_n && (dram_ar_copy_reg ? cp_dram_arvalid : d2h_dram_arvalid);
+  assign m_dram_arid = dram_ar_copy_reg ? cp_dram_arid : d2h_dram_arid;
+  assign m_dram_araddr = dram_ar_copy_reg ? cp_dram_araddr : d2h_dram_araddr;
+  assign m_dram_arlen = dram_ar_copy_reg ? cp_dram_arlen : d2h_dram_arlen;
+  assign m_dram_arsize = dram_ar_copy_reg ? AXI_SIZE_64 : d2h_dram_arsize;
+  assign m_dram_arburst = dram_ar_copy_reg ? AXI_BURST_INCR : d2h_dram_arburst;
+  assign d2h_dram_arready = rst_n && m_dram_arready && !dram_ar_copy_reg;
+  assign cp_dram_arready = rst_n && m_dram_arready && dram_ar_copy_reg;
+
+  // Keep a waiting choice, and pass the turn on after a take
+  wire dram_ar_take = m_dram_arvalid && m_dram_arready;
+  wire dram_ar_copy_next = dram_ar_copy_reg ? (cp_dram_arvalid && !dram_ar_take) :
+      (cp_dram_arvalid && (!d2h_dram_arvalid || dram_ar_take));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dram_ar_copy_reg <= 1'b0;
+    end else begin
+      dram_ar_copy_reg <= dram_ar_copy_next;
+    end
+  end
+
+  // Route read beats by ID, the contexts on IDs 0 to 7
   assign m_dram_rready = rst_n;
+  assign d2h_dram_rvalid = rst_n && m_dram_rvalid && !m_dram_rid[3];
+  assign cp_dram_rvalid = rst_n && m_dram_rvalid && (m_dram_rid == `SMB_DID_COPY_READ);
 
   assign idle = (reads_out_reg == {OUT_W{1'b0}}) && (writes_out_reg == {OUT_W{1'b0}}) &&
-      !r_valid_reg && !b_valid_reg && !w_fifo_out_valid;
+      !r_valid_reg && !b_valid_reg && !w_fifo_out_valid && !owner_out_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The one-hot grants and the FIFO flags are used, so indexes and counts stay unread.
   // Room in the address FIFO is reserved when a read is granted.
   wire unused_index = &{
-    1'b0, rr_idx, aw_rr_idx, ar_fifo_in_ready, aw_fifo_count, order_count, w_fifo_count
+    1'b0,
+    rr_idx,
+    aw_rr_idx,
+    ar_fifo_in_ready,
+    aw_fifo_count,
+    order_count,
+    w_fifo_count,
+    owner_count
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -28,6 +28,9 @@ module smb_be_chk (
     input wire                     qsc_desc_valid,
     input wire                     qsc_desc_ready,
     input wire                     qsc_cpl_valid,
+    input wire                     cp_desc_valid,
+    input wire                     cp_desc_ready,
+    input wire [  `SMB_DESC_W-1:0] cp_desc_data,
 
     input wire                   m_desc_valid,
     input wire                   m_desc_ready,
@@ -54,10 +57,12 @@ module smb_be_chk (
     input wire                 idle,
 
     // Internal signals, connected by name through the bind
-    input wire [4:0] offer_reg,
-    input wire       push,
-    input wire       out_free,
-    input wire       skid_keep
+    input wire [            5:0] offer_reg,
+    input wire                   push,
+    input wire                   out_free,
+    input wire                   skid_keep,
+    input wire [`SMB_DESC_W-1:0] desc_data_reg,
+    input wire [`SMB_DESC_W-1:0] skid_data_reg
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -121,7 +126,7 @@ module smb_be_chk (
   a_desc_type :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       m_desc_valid |-> (m_desc_data[`SMB_DESC_TYPE] >= `SMB_DT_CMD)
-      && (m_desc_data[`SMB_DESC_TYPE] <= `SMB_DT_QUIESCE));
+      && (m_desc_data[`SMB_DESC_TYPE] <= `SMB_DT_RANGE));
 
   logic desc_held;
 
@@ -144,9 +149,39 @@ module smb_be_chk (
         sqdel_valid && sqdel_ready,
         abt_valid && abt_ready,
         dd_valid && dd_ready,
-        cmd_valid && cmd_ready
+        cmd_valid && cmd_ready,
+        cp_desc_valid && cp_desc_ready
       }
   ));
+
+  // The command level takes one descriptor a cycle, so smb_top can merge the two issues
+  a_one_command_taken :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      !(cmd_valid && cmd_ready && cp_desc_valid && cp_desc_ready));
+
+  // smb_ctag and smb_copy take turns while both wait
+  a_command_turns :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cmd_valid && cmd_ready && cp_desc_valid) ##1
+      ((cmd_valid && cmd_ready) || (cp_desc_valid && cp_desc_ready)) [-> 1] |->
+      (cp_desc_valid && cp_desc_ready));
+  a_copy_turns :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_desc_valid && cp_desc_ready && cmd_valid) ##1
+      ((cmd_valid && cmd_ready) || (cp_desc_valid && cp_desc_ready)) [-> 1] |->
+      (cmd_valid && cmd_ready));
+
+  // A Copy descriptor is queued as it was given
+  logic [`SMB_DESC_W-1:0] copy_taken;
+
+  always_ff @(posedge clk) begin
+    if (cp_desc_valid && cp_desc_ready) copy_taken <= cp_desc_data;
+  end
+
+  a_copy_desc_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_desc_valid && cp_desc_ready && !qsc_stop) |=>
+      (desc_data_reg == copy_taken) || (skid_data_reg == copy_taken));
 
   // One source is offered the ready at a time, and a descriptor taken always
   // finds room
@@ -186,7 +221,7 @@ module smb_be_chk (
   a_reset_quiet :
   assert property (@(posedge clk)
       !rst_n |-> !cmd_ready && !dd_ready && !sqdel_ready && !abt_ready && !qsc_desc_ready
-      && !s_cpl_ready && !crd_rsv_ready);
+      && !s_cpl_ready && !crd_rsv_ready && !cp_desc_ready);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

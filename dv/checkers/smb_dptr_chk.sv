@@ -28,6 +28,14 @@ module smb_dptr_chk (
     input wire [`SMB_CTX_W-1:0] d2h_pg_ctx,
     input wire [ `SMB_PG_W-1:0] d2h_pg_data,
 
+    input wire                 cp_walk_valid,
+    input wire                 cp_walk_ready,
+    input wire [`SMB_XF_W-1:0] cp_walk_xfer,
+    input wire                 cp_pg_room,
+    input wire                 cp_pg_valid,
+    input wire                 cp_pg_ready,
+    input wire [`SMB_PG_W-1:0] cp_pg_data,
+
     input wire                    ar_valid,
     input wire                    ar_ready,
     input wire [  `SMB_MID_W-1:0] ar_id,
@@ -66,6 +74,15 @@ module smb_dptr_chk (
       ((d2h_pg_data[`SMB_PG_LEN] != 13'd0) && (d2h_pg_data[`SMB_PG_LEN] <= 13'd4096) &&
       !d2h_pg_data[`SMB_PG_META] && !d2h_pg_data[`SMB_PG_ERR]));
 
+  // A Copy walk reads no metadata, and its pages are as a Read's
+  a_cp_no_meta :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) cp_pg_valid |-> !cp_pg_data[`SMB_PG_META]);
+  a_cp_bucket_len :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_pg_valid && cp_pg_data[`SMB_PG_BUCKET]) |->
+      ((cp_pg_data[`SMB_PG_LEN] != 13'd0) && (cp_pg_data[`SMB_PG_LEN] <= 13'd4096) &&
+      !cp_pg_data[`SMB_PG_ERR]));
+
   // List reads are single aligned beats on the list ID
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
@@ -87,9 +104,10 @@ module smb_dptr_chk (
   // Check from the reset edge on, because the first edge of a run from random state
   // follows no reset.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !(|h2d_walk_ready || |d2h_walk_ready));
+  assert property (@(posedge clk) !rst_n |=> !(|h2d_walk_ready || |d2h_walk_ready || cp_walk_ready));
   a_reset_no_pages :
-  assert property (@(posedge clk) !rst_n |=> !(h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid));
+  assert property (@(posedge clk)
+      !rst_n |=> !(h2d_pg_valid || d2h_pg_valid || cp_pg_valid || ar_valid || ev_valid));
 
   // Clear only when idle
   a_clear_idle :

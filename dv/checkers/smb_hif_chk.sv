@@ -36,6 +36,14 @@ module smb_hif_chk (
     input wire [  `SMB_LEN_W-1:0] h_ar_len,
     input wire                    h_r_valid,
 
+    // Read client: Copy range entries
+    input wire                    k_ar_valid,
+    input wire                    k_ar_ready,
+    input wire [  `SMB_MID_W-1:0] k_ar_id,
+    input wire [`SMB_HADDR_W-1:0] k_ar_addr,
+    input wire [  `SMB_LEN_W-1:0] k_ar_len,
+    input wire                    k_r_valid,
+
     // Read data shared by the read clients
     input wire [ `SMB_MID_W-1:0] r_id,
     input wire [`SMB_DATA_W-1:0] r_data,
@@ -105,15 +113,71 @@ module smb_hif_chk (
     input wire                    m_axi_rvalid,
     input wire                    m_axi_rready,
 
-    // Buffer-DRAM handshakes
-    input wire h2d_dram_awvalid,
-    input wire h2d_dram_wvalid,
-    input wire d2h_dram_arvalid,
-    input wire m_dram_awvalid,
-    input wire m_dram_wvalid,
-    input wire m_dram_bready,
-    input wire m_dram_arvalid,
-    input wire m_dram_rready,
+    // Buffer-DRAM clients
+    input wire                    h2d_dram_awvalid,
+    input wire                    h2d_dram_awready,
+    input wire [  `SMB_DID_W-1:0] h2d_dram_awid,
+    input wire [`SMB_DADDR_W-1:0] h2d_dram_awaddr,
+    input wire [  `SMB_LEN_W-1:0] h2d_dram_awlen,
+    input wire                    h2d_dram_wvalid,
+    input wire                    h2d_dram_wready,
+    input wire [ `SMB_DATA_W-1:0] h2d_dram_wdata,
+    input wire [ `SMB_STRB_W-1:0] h2d_dram_wstrb,
+    input wire                    h2d_dram_wlast,
+    input wire                    h2d_dram_bvalid,
+    input wire                    d2h_dram_arvalid,
+    input wire                    d2h_dram_arready,
+    input wire [  `SMB_DID_W-1:0] d2h_dram_arid,
+    input wire [`SMB_DADDR_W-1:0] d2h_dram_araddr,
+    input wire [  `SMB_LEN_W-1:0] d2h_dram_arlen,
+    input wire                    d2h_dram_rvalid,
+    input wire                    cp_dram_arvalid,
+    input wire                    cp_dram_arready,
+    input wire [  `SMB_DID_W-1:0] cp_dram_arid,
+    input wire [`SMB_DADDR_W-1:0] cp_dram_araddr,
+    input wire [  `SMB_LEN_W-1:0] cp_dram_arlen,
+    input wire                    cp_dram_rvalid,
+    input wire                    cp_dram_awvalid,
+    input wire                    cp_dram_awready,
+    input wire [  `SMB_DID_W-1:0] cp_dram_awid,
+    input wire [`SMB_DADDR_W-1:0] cp_dram_awaddr,
+    input wire [  `SMB_LEN_W-1:0] cp_dram_awlen,
+    input wire                    cp_dram_wvalid,
+    input wire                    cp_dram_wready,
+    input wire [ `SMB_DATA_W-1:0] cp_dram_wdata,
+    input wire [ `SMB_STRB_W-1:0] cp_dram_wstrb,
+    input wire                    cp_dram_wlast,
+    input wire                    cp_dram_bvalid,
+
+    // Buffer DRAM
+    input wire [  `SMB_DID_W-1:0] m_dram_awid,
+    input wire [`SMB_DADDR_W-1:0] m_dram_awaddr,
+    input wire [  `SMB_LEN_W-1:0] m_dram_awlen,
+    input wire [             2:0] m_dram_awsize,
+    input wire [             1:0] m_dram_awburst,
+    input wire                    m_dram_awvalid,
+    input wire                    m_dram_awready,
+    input wire [ `SMB_DATA_W-1:0] m_dram_wdata,
+    input wire [ `SMB_STRB_W-1:0] m_dram_wstrb,
+    input wire                    m_dram_wlast,
+    input wire                    m_dram_wvalid,
+    input wire                    m_dram_wready,
+    input wire [  `SMB_DID_W-1:0] m_dram_bid,
+    input wire                    m_dram_bvalid,
+    input wire                    m_dram_bready,
+    input wire [  `SMB_DID_W-1:0] m_dram_arid,
+    input wire [`SMB_DADDR_W-1:0] m_dram_araddr,
+    input wire [  `SMB_LEN_W-1:0] m_dram_arlen,
+    input wire [             2:0] m_dram_arsize,
+    input wire [             1:0] m_dram_arburst,
+    input wire                    m_dram_arvalid,
+    input wire                    m_dram_arready,
+    input wire [  `SMB_DID_W-1:0] m_dram_rid,
+    input wire                    m_dram_rvalid,
+    input wire                    m_dram_rready,
+
+    // Internal signals, connected by name through the bind
+    input wire owner_in_ready,
 
     // Status
     input wire idle
@@ -179,7 +243,7 @@ module smb_hif_chk (
   a_bme_read_grant :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) !cfg_bus_master_en && !$past(
       cfg_bus_master_en
-  ) |-> !f_ar_ready && !l_ar_ready && !h_ar_ready);
+  ) |-> !f_ar_ready && !l_ar_ready && !h_ar_ready && !k_ar_ready);
 
   // No write burst is granted while quiescing
   a_stop_aw :
@@ -199,7 +263,7 @@ module smb_hif_chk (
   // One grant a cycle, and an urgent fetch goes first
   a_one_ar :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(
-      {f_ar_ready, l_ar_ready, h_ar_ready}
+      {f_ar_ready, l_ar_ready, h_ar_ready, k_ar_ready}
   ));
 
   a_one_aw :
@@ -208,7 +272,7 @@ module smb_hif_chk (
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) f_ar_valid && f_ar_urgent && $past(
       f_ar_valid && f_ar_urgent && !f_ar_ready
-  ) |-> !l_ar_ready && !h_ar_ready);
+  ) |-> !l_ar_ready && !h_ar_ready && !k_ar_ready);
 
   // A read grant comes from a register and goes to a held request
   a_ar_grant_held :
@@ -229,12 +293,97 @@ module smb_hif_chk (
   ) && !$past(
       h_ar_ready
   ));
+  a_ar_copy_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) k_ar_ready |-> $past(
+      k_ar_valid
+  ) && !$past(
+      k_ar_ready
+  ));
 
-  // Buffer-DRAM handshakes pass outside reset only
-  a_dram_gate :
-  assert property (@(posedge clk) (m_dram_awvalid == (rst_n && h2d_dram_awvalid)) &&
-      (m_dram_wvalid == (rst_n && h2d_dram_wvalid)) && (m_dram_arvalid == (rst_n && d2h_dram_arvalid)) &&
-      (m_dram_bready == rst_n) && (m_dram_rready == rst_n));
+  // Buffer-DRAM addresses held until taken, payload stable
+  a_dram_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+      {m_dram_awid, m_dram_awaddr, m_dram_awlen, m_dram_awsize, m_dram_awburst}
+  ));
+  a_dram_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid && $stable(
+      {m_dram_arid, m_dram_araddr, m_dram_arlen, m_dram_arsize, m_dram_arburst}
+  ));
+  a_dram_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
+      {m_dram_wdata, m_dram_wstrb, m_dram_wlast}
+  ));
+
+  // Each DRAM address handshake is exactly one client's, with its payload
+  wire h2d_aw_take = h2d_dram_awvalid && h2d_dram_awready;
+  wire cp_aw_take = cp_dram_awvalid && cp_dram_awready;
+  wire d2h_ar_take = d2h_dram_arvalid && d2h_dram_arready;
+  wire cp_ar_take = cp_dram_arvalid && cp_dram_arready;
+
+  a_dram_aw_client :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(
+      {h2d_aw_take, cp_aw_take}
+  ) && ((m_dram_awvalid && m_dram_awready) == (h2d_aw_take || cp_aw_take)));
+  a_dram_aw_payload :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (h2d_aw_take |-> {m_dram_awid, m_dram_awaddr, m_dram_awlen} ==
+      {h2d_dram_awid, h2d_dram_awaddr, h2d_dram_awlen}) and
+      (cp_aw_take |-> {m_dram_awid, m_dram_awaddr, m_dram_awlen} ==
+      {cp_dram_awid, cp_dram_awaddr, cp_dram_awlen}));
+  a_dram_ar_client :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) $onehot0(
+      {d2h_ar_take, cp_ar_take}
+  ) && ((m_dram_arvalid && m_dram_arready) == (d2h_ar_take || cp_ar_take)));
+  a_dram_ar_payload :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (d2h_ar_take |-> {m_dram_arid, m_dram_araddr, m_dram_arlen} ==
+      {d2h_dram_arid, d2h_dram_araddr, d2h_dram_arlen}) and
+      (cp_ar_take |-> {m_dram_arid, m_dram_araddr, m_dram_arlen} ==
+      {cp_dram_arid, cp_dram_araddr, cp_dram_arlen}));
+  a_dram_copy_shape :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_aw_take |-> m_dram_awsize == 3'd6 && m_dram_awburst == 2'b01) and
+      (cp_ar_take |-> m_dram_arsize == 3'd6 && m_dram_arburst == 2'b01));
+
+  // A lone host-to-device address is shown in the cycle it is offered
+  a_dram_aw_direct :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      h2d_dram_awvalid && !cp_dram_awvalid && owner_in_ready && !$past(
+      m_dram_awvalid && !m_dram_awready
+  ) |-> m_dram_awvalid && (m_dram_awaddr == h2d_dram_awaddr));
+
+  // A client that waits while the other is served is served next
+  a_dram_aw_turns :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (h2d_aw_take && cp_dram_awvalid) ##1 (m_dram_awvalid && m_dram_awready) [-> 1] |->
+      cp_aw_take);
+  a_dram_aw_turns_copy :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_aw_take && h2d_dram_awvalid) ##1 (m_dram_awvalid && m_dram_awready) [-> 1] |->
+      h2d_aw_take);
+  a_dram_ar_turns :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (d2h_ar_take && cp_dram_arvalid) ##1 (m_dram_arvalid && m_dram_arready) [-> 1] |->
+      cp_ar_take);
+  a_dram_ar_turns_copy :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (cp_ar_take && d2h_dram_arvalid) ##1 (m_dram_arvalid && m_dram_arready) [-> 1] |->
+      d2h_ar_take);
+
+  // Responses reach exactly the client of their ID
+  a_dram_b_route :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (h2d_dram_bvalid == (m_dram_bvalid && (m_dram_bid <= 4'd1))) &&
+      (cp_dram_bvalid == (m_dram_bvalid && (m_dram_bid == `SMB_DID_COPY_WRITE))));
+  a_dram_r_route :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      (d2h_dram_rvalid == (m_dram_rvalid && (m_dram_rid <= 4'd7))) &&
+      (cp_dram_rvalid == (m_dram_rvalid && (m_dram_rid == `SMB_DID_COPY_READ))));
+  a_dram_ready :
+  assert property (@(posedge clk) (m_dram_bready == rst_n) && (m_dram_rready == rst_n));
 
   // Readies to the host
   a_r_ready :
@@ -244,7 +393,13 @@ module smb_hif_chk (
     if (!rst_n) begin
       a_reset_ready :
       assert (!m_axi_rready && !m_axi_bready && !f_ar_ready && !l_ar_ready &&
-                              !h_ar_ready && !d_aw_ready && !c_aw_ready && !d_w_ready && !c_w_ready);
+                              !h_ar_ready && !k_ar_ready && !d_aw_ready && !c_aw_ready && !d_w_ready && !c_w_ready);
+      a_reset_dram :
+      assert (!m_dram_awvalid && !m_dram_wvalid && !m_dram_arvalid && !m_dram_bready &&
+                              !m_dram_rready && !h2d_dram_awready && !cp_dram_awready &&
+                              !h2d_dram_wready && !cp_dram_wready && !d2h_dram_arready &&
+                              !cp_dram_arready && !h2d_dram_bvalid && !cp_dram_bvalid &&
+                              !d2h_dram_rvalid && !cp_dram_rvalid);
     end
   end
 
@@ -259,7 +414,9 @@ module smb_hif_chk (
       m_axi_rid
   ) < 5'd16)) && (l_r_valid == ($past(
       m_axi_rid
-  ) == `SMB_ID_LIST)) && (r_id == $past(
+  ) == `SMB_ID_LIST)) && (k_r_valid == ($past(
+      m_axi_rid
+  ) == `SMB_ID_COPY)) && (r_id == $past(
       m_axi_rid
   )) && (r_data == $past(
       m_axi_rdata
@@ -273,7 +430,7 @@ module smb_hif_chk (
 
   a_r_quiet :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid);
+    !m_axi_rvalid |=> !f_r_valid && !h_r_valid && !l_r_valid && !k_r_valid);
 
   a_b_route :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
@@ -302,6 +459,7 @@ module smb_hif_chk (
   int w_count;
   int aw_len_q[$];
   bit c_taken;
+  bit dram_owner_q[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -312,6 +470,7 @@ module smb_hif_chk (
       w_count = 0;
       aw_len_q.delete();
       c_taken = 0;
+      dram_owner_q.delete();
     end else begin
       if (idle) begin
         a_idle_reads : assert (reads_out == 0);
@@ -322,6 +481,7 @@ module smb_hif_chk (
       if (f_ar_valid && f_ar_ready) charge = int'(f_ar_len) + 1;
       if (l_ar_valid && l_ar_ready) charge = int'(l_ar_len) + 1;
       if (h_ar_valid && h_ar_ready) charge = int'(h_ar_len) + 1;
+      if (k_ar_valid && k_ar_ready) charge = int'(k_ar_len) + 1;
       if (depth_seen != 0 && charge != 0 && !(f_ar_valid && f_ar_ready && f_ar_urgent)) begin
         a_paced : assert (balance >= charge || balance >= int'(depth_seen));
       end
@@ -345,6 +505,33 @@ module smb_hif_chk (
       if (m_axi_bvalid && m_axi_bready) writes_out--;
       a_no_read_underflow : assert (reads_out >= 0);
       a_no_write_underflow : assert (writes_out >= 0);
+
+      // DRAM write beats follow the address order, each from the client of its burst
+      if (m_dram_wvalid) begin
+        a_dram_w_has_aw : assert (dram_owner_q.size() > 0);
+        if (dram_owner_q.size() > 0) begin
+          if (dram_owner_q[0]) begin
+            a_dram_w_copy :
+            assert (cp_dram_wvalid && (cp_dram_wready == m_dram_wready) && !h2d_dram_wready &&
+                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ==
+                     {cp_dram_wdata, cp_dram_wstrb, cp_dram_wlast}));
+          end else begin
+            a_dram_w_h2d :
+            assert (h2d_dram_wvalid && (h2d_dram_wready == m_dram_wready) && !cp_dram_wready &&
+                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ==
+                     {h2d_dram_wdata, h2d_dram_wstrb, h2d_dram_wlast}));
+          end
+          if (m_dram_wready && m_dram_wlast) void'(dram_owner_q.pop_front());
+        end
+      end else begin
+        a_dram_w_quiet :
+        assert (!(h2d_dram_wvalid && h2d_dram_wready) && !(cp_dram_wvalid && cp_dram_wready));
+        if (dram_owner_q.size() > 0) begin
+          a_dram_w_passed : assert (!(dram_owner_q[0] ? cp_dram_wvalid : h2d_dram_wvalid));
+        end
+      end
+      if (h2d_aw_take) dram_owner_q.push_back(1'b0);
+      if (cp_aw_take) dram_owner_q.push_back(1'b1);
 
       // W beats per burst follow AWLEN
       if (m_axi_wvalid && m_axi_wready) begin

@@ -7,6 +7,8 @@ module tb_smb_dptr;
   localparam int NumStream = `SMB_NSTREAM;
   localparam int NumCtx = `SMB_NCTX;
   localparam int NumWalker = NumStream + NumCtx;
+  localparam int CopyWalker = NumWalker;
+  localparam int NumAll = NumWalker + 1;
   localparam int PageBytes = 4096;
   localparam int WatchdogCycles = 3_000_000;
   localparam int StallCycles = 20_000;
@@ -40,6 +42,14 @@ module tb_smb_dptr;
   logic d2h_pg_ready = 1'b0;
   wire [`SMB_CTX_W-1:0] d2h_pg_ctx;
   wire [`SMB_PG_W-1:0] d2h_pg_data;
+
+  logic cp_walk_valid = 1'b0;
+  wire cp_walk_ready;
+  logic [`SMB_XF_W-1:0] cp_walk_xfer = '0;
+  logic cp_pg_room = 1'b0;
+  wire cp_pg_valid;
+  logic cp_pg_ready = 1'b0;
+  wire [`SMB_PG_W-1:0] cp_pg_data;
 
   wire ar_valid;
   logic ar_ready = 1'b0;
@@ -82,6 +92,13 @@ module tb_smb_dptr;
       .d2h_pg_ready   ({NumCtx{d2h_pg_ready}}),
       .d2h_pg_ctx     (d2h_pg_ctx),
       .d2h_pg_data    (d2h_pg_data),
+      .cp_walk_valid  (cp_walk_valid),
+      .cp_walk_ready  (cp_walk_ready),
+      .cp_walk_xfer   (cp_walk_xfer),
+      .cp_pg_room     (cp_pg_room),
+      .cp_pg_valid    (cp_pg_valid),
+      .cp_pg_ready    (cp_pg_ready),
+      .cp_pg_data     (cp_pg_data),
       .ar_valid       (ar_valid),
       .ar_ready       (ar_ready),
       .ar_id          (ar_id),
@@ -286,7 +303,7 @@ module tb_smb_dptr;
       `SMB_ST_DATA_XFER_ERROR
   };
   function automatic bit host_meta(transfer_t t);
-    return !t.move && t.meta && (t.pitype == 2'd0 || !t.pract);
+    return !t.move && t.meta && (t.pitype == 2'd0 || !t.pract) && (t.walker != CopyWalker);
   endfunction
 
   function automatic int meta_bytes(transfer_t t);
@@ -373,7 +390,7 @@ module tb_smb_dptr;
     longint left = 0;
     bit in_sgl1 = 1'b1;
     bit last_segment = 1'b1;
-    bit write = (t.walker < NumStream);
+    bit write = (t.walker < NumStream) || (t.walker == CopyWalker);
     if (!model_meta(t)) return;
     if (t.bytes == 0) begin
       push_page(t, '0, 0, t.offset, 1'b1, 1'b0, 1'b0);
@@ -799,9 +816,9 @@ module tb_smb_dptr;
   end
 
   // Walkers, their queued transfers and page credits
-  transfer_t queued[NumWalker][$];
-  transfer_t current[NumWalker];
-  int credit[NumWalker];
+  transfer_t queued[NumAll][$];
+  transfer_t current[NumAll];
+  int credit[NumAll];
   int passed = 0;
   int failed = 0;
   int pg_ready_pct = 80;
@@ -917,10 +934,13 @@ module tb_smb_dptr;
         h2d_walk_xfer   <= queued[0][0].record();
       end
       d2h_walk_valid <= 1'b0;
+      cp_walk_valid <= 1'b0;
       h2d_pg_ready <= 1'b0;
       d2h_pg_ready <= 1'b0;
+      cp_pg_ready <= 1'b0;
       h2d_pg_room <= '0;
       d2h_pg_room <= '0;
+      cp_pg_room <= 1'b0;
     end else begin
       int pick;
       // Replace the walk of a restarted walker by its model from the offset
@@ -976,6 +996,7 @@ module tb_smb_dptr;
         mover[1] -= int'(d2h_pg_data[`SMB_PG_LEN]);
         moved[1] += int'(d2h_pg_data[`SMB_PG_LEN]);
       end
+      if (cp_pg_valid && cp_pg_ready) check_page(CopyWalker, cp_pg_data);
       for (int k = 0; k < 2; k++) begin
         if (mover[k] < MoverDepth) mover[k] += MoverRate;
       end
@@ -986,6 +1007,17 @@ module tb_smb_dptr;
       end
       if (d2h_walk_valid && d2h_walk_ready) begin
         current[NumStream+d2h_walk_ctx] = queued[NumStream+d2h_walk_ctx].pop_front();
+      end
+      if (cp_walk_valid && cp_walk_ready) begin
+        current[CopyWalker] = queued[CopyWalker].pop_front();
+      end
+      if (!(cp_walk_valid && !cp_walk_ready)) begin
+        cp_walk_valid <= 1'b0;
+        if (current[CopyWalker] == null && queued[CopyWalker].size() != 0 &&
+            !(cp_walk_valid && cp_walk_ready)) begin
+          cp_walk_valid <= 1'b1;
+          cp_walk_xfer  <= queued[CopyWalker][0].record();
+        end
       end
       if (!(h2d_walk_valid && !h2d_walk_ready)) begin
         h2d_walk_valid <= 1'b0;
@@ -1017,9 +1049,11 @@ module tb_smb_dptr;
       end
 
       // Grant page credits, at most two per walker
-      for (int w = 0; w < NumWalker; w++) begin
+      for (int w = 0; w < NumAll; w++) begin
         if (credit[w] < 2 && $urandom_range(0, 99) < credit_pct) credit[w]++;
       end
+      cp_pg_room <= (credit[CopyWalker] > 0);
+      cp_pg_ready <= !pages_held && ($urandom_range(0, 99) < pg_ready_pct);
       for (int w = 0; w < NumStream; w++) h2d_pg_room[w] <= (credit[w] > 0);
       for (int c = 0; c < NumCtx; c++) d2h_pg_room[c] <= (credit[NumStream+c] > 0);
       h2d_pg_ready <= !pages_held && ($urandom_range(
@@ -1039,12 +1073,12 @@ module tb_smb_dptr;
       $error("walker offered while it is asked to restart");
       failed++;
     end
-    if (!rst_n_last && ((h2d_walk_free != '0) || (d2h_walk_free != '0))) begin
+    if (!rst_n_last && ((h2d_walk_free != '0) || (d2h_walk_free != '0) || cp_walk_ready)) begin
       $error("walker offered in the cycle after a reset edge");
       failed++;
     end
     if (!rst_n) begin
-      if (!rst_n_last && (h2d_pg_valid || d2h_pg_valid || ar_valid || ev_valid)) begin
+      if (!rst_n_last && (h2d_pg_valid || d2h_pg_valid || cp_pg_valid || ar_valid || ev_valid)) begin
         $error("output valid during reset");
         failed++;
       end
@@ -1079,7 +1113,7 @@ module tb_smb_dptr;
   end
 
   function automatic bit all_done();
-    for (int w = 0; w < NumWalker; w++) begin
+    for (int w = 0; w < NumAll; w++) begin
       if (current[w] != null || queued[w].size() != 0) return 1'b0;
     end
     return 1'b1;
@@ -1401,10 +1435,11 @@ module tb_smb_dptr;
       int w = $urandom_range(0, NumWalker - 1);
       enqueue(($urandom_range(0, 1) == 0) ? random_transfer(w, 5) : random_sgl(w, 5));
     end
+    enqueue(random_copy(5));
     repeat ($urandom_range(20, 600)) @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    for (int w = 0; w < NumWalker; w++) begin
+    for (int w = 0; w < NumAll; w++) begin
       current[w] = null;
       queued[w].delete();
       credit[w] = 0;
@@ -1464,6 +1499,7 @@ module tb_smb_dptr;
       if (w % 2 == 0) enqueue(build(w, 131072, 0, 0, 0, 0));
       else enqueue(build_sgl(w, 131072, 0, 0, 2, 0, 1'b1, 2'b10));
     end
+    enqueue(copy_prp(10240, 4092, 511, 0));
     repeat (30) @(posedge clk);
     qsc_stop <= 1'b1;
     @(posedge clk);
@@ -1478,7 +1514,7 @@ module tb_smb_dptr;
     qsc_clear <= 1'b1;
     @(posedge clk);
     qsc_clear <= 1'b0;
-    for (int w = 0; w < NumWalker; w++) begin
+    for (int w = 0; w < NumAll; w++) begin
       current[w] = null;
       queued[w].delete();
     end
@@ -1489,6 +1525,7 @@ module tb_smb_dptr;
     lat_max = saved_max;
     for (int w = 0; w < NumWalker; w++) enqueue(build(w, 32768, 4 * w, 505, 0, 0));
     for (int w = 0; w < NumWalker; w++) enqueue(build_sgl(w, 32768, 0, 0, 1, 0, 1'b1, 2'b01));
+    enqueue(copy_sgl(10240, 2, 0));
     wait_done();
     passed++;
   endtask
@@ -1628,8 +1665,95 @@ module tb_smb_dptr;
     $display("  fetcher faults: %0d passed, %0d events", passed - start_passed, event_log.size());
   endtask
 
+  // Copy range lists, walked from offset 0 as a Read walks its data. The namespace's
+  // metadata flag rides along in the record and must not bring a metadata page.
+  function automatic transfer_t copy_prp(int bytes, int off1, int slot, int fault);
+    transfer_t t = build(CopyWalker, bytes, off1, slot, 0, fault);
+    t.meta  = $urandom_range(0, 1);
+    t.total = t.bytes;
+    return t;
+  endfunction
+
+  function automatic transfer_t copy_sgl(int bytes, int style, int fault);
+    bit meta = (fault >= 11) || ($urandom_range(0, 1) == 0);
+    logic [1:0] psdt = ((fault >= 11) || ($urandom_range(0, 1) == 0)) ? 2'b10 : 2'b01;
+    transfer_t t = build_sgl(CopyWalker, bytes, 0, 0, style, fault, meta, psdt);
+    t.total = t.bytes;
+    return t;
+  endfunction
+
+  function automatic int copy_bytes();
+    return $urandom_range(1, 256) * (($urandom_range(0, 1) == 0) ? 32 : 40);
+  endfunction
+
+  function automatic transfer_t random_copy(int fault_pct);
+    int bytes = copy_bytes();
+    int off1 = ($urandom_range(0, 3) == 0) ? 0 : 4 * $urandom_range(0, 1023);
+    int entries = (off1 + bytes + PageBytes - 1) / PageBytes - 1;
+    int slot = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 511) : 512 - entries;
+    bit fault = ($urandom_range(0, 99) < fault_pct);
+    if (slot < 0) slot = 0;
+    if ($urandom_range(0, 1) == 0) return copy_prp(bytes, off1, slot, fault ? $urandom_range(2, 11) : 0);
+    return copy_sgl(bytes, $urandom_range(0, 3), fault ? $urandom_range(1, 14) : 0);
+  endfunction
+
+  task automatic copy_walks();
+    int start_passed = passed;
+    int start_retry = retry_events;
+    int start_fail = fail_events;
+
+    // Run PRP layouts: one page, two pages, a list, and a list that chains at once
+    enqueue(copy_prp(32, 0, 0, 0));
+    enqueue(copy_prp(40, 4088, 0, 0));
+    enqueue(copy_prp(8192, 0, 0, 0));
+    enqueue(copy_prp(10240, 0, 100, 0));
+    enqueue(copy_prp(10240, 4092, 511, 0));
+    enqueue(copy_prp(10240, 2048, 510, 0));
+    wait_done();
+    $display("  Copy PRP layouts: %0d passed", passed - start_passed);
+
+    // Break each PRP rule, with list reads that fail once and twice
+    for (int fault = 1; fault <= 11; fault++) begin
+      bit two_pages = (fault == 2 || fault == 11);
+      enqueue(copy_prp(two_pages ? 4096 : 10240, two_pages ? 512 : 4092,
+                       (fault >= 7) ? 511 : 16, fault));
+      wait_done();
+      repeat (50) @(posedge clk);
+    end
+    $display("  Copy PRP faults: %0d passed, %0d retry and %0d fail events",
+             passed - start_passed, retry_events - start_retry, fail_events - start_fail);
+    if (retry_events - start_retry != 4 || fail_events - start_fail != 2) begin
+      $error("Copy list events: %0d retry, %0d fail, expected 4 and 2", retry_events - start_retry,
+             fail_events - start_fail);
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    // Run SGL layouts, Bit Buckets included, then break each SGL rule
+    for (int style = 0; style <= 4; style++) begin
+      enqueue(copy_sgl((style >= 3) ? 320 : 10240, style, 0));
+      enqueue(copy_sgl(copy_bytes(), style, 0));
+      wait_done();
+    end
+    for (int fault = 1; fault <= 14; fault++) begin
+      enqueue(copy_sgl(copy_bytes(), (fault == 4) ? 2 : $urandom_range(1, 3), fault));
+      wait_done();
+    end
+    $display("  Copy SGL layouts and faults: %0d passed", passed - start_passed);
+
+    // Walk Copies beside busy walkers of both groups
+    for (int n = 0; n < 120; n++) begin
+      enqueue(random_copy(15));
+      if (n % 2 == 0) enqueue(random_transfer($urandom_range(0, NumWalker - 1), 5));
+      else enqueue(random_sgl($urandom_range(0, NumWalker - 1), 5));
+    end
+    wait_done();
+    $display("  Copy walks beside other walks: %0d passed", passed - start_passed);
+  endtask
+
   initial begin
-    for (int w = 0; w < NumWalker; w++) credit[w] = 0;
+    for (int w = 0; w < NumAll; w++) credit[w] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1702,6 +1826,10 @@ module tb_smb_dptr;
 
     $display("list and segment reads through the shared fetcher");
     shared_fetch();
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("Copy list walks");
+    copy_walks();
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("%0d list reads, %0d faulted beats (%0d poison, %0d SLVERR, %0d DECERR)", list_reads,

@@ -1,0 +1,1 @@
+dv/unit/be/tb_smb_be.sv

@@ -1,0 +1,1 @@
+dv/unit/hif/tb_smb_hif_dram.sv
