@@ -1,0 +1,2 @@
++incdir+dv/tb
+dv/unit/copy_verify/tb_smb_copy_verify.sv
