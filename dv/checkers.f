@@ -2,6 +2,7 @@ dv/checkers/smb_arb_chk.sv
 dv/checkers/smb_be_chk.sv
 dv/checkers/smb_cq_chk.sv
 dv/checkers/smb_ctag_chk.sv
+dv/checkers/smb_copy_chk.sv
 dv/checkers/smb_d2h_chk.sv
 dv/checkers/smb_dptr_chk.sv
 dv/checkers/smb_dptr_walk_chk.sv

@@ -10,6 +10,7 @@ rtl/smb_regs_mbx.v
 rtl/smb_regs_qop.v
 rtl/smb_regs_cfg.v
 rtl/smb_regs_req.v
+rtl/smb_regs_copy.v
 rtl/smb_qctx.v
 rtl/smb_qctx_qop.v
 rtl/smb_qctx_pick.v
@@ -30,6 +31,7 @@ rtl/smb_ctag_cid.v
 rtl/smb_ctag_move.v
 rtl/smb_ctag_stop.v
 rtl/smb_ctag_stage.v
+rtl/smb_ctag_copy.v
 rtl/smb_dptr.v
 rtl/smb_dptr_walk.v
 rtl/smb_dptr_sgl.v
@@ -58,6 +60,10 @@ rtl/smb_d2h_page.v
 rtl/smb_d2h_resp.v
 rtl/smb_d2h_dram.v
 rtl/smb_d2h_event.v
+rtl/smb_copy.v
+rtl/smb_copy_list.v
+rtl/smb_copy_parse.v
+rtl/smb_copy_verify.v
 rtl/smb_cq.v
 rtl/smb_cq_irq.v
 rtl/smb_be.v

@@ -342,12 +342,77 @@ module smb_top (
   wire [      `SMB_STATUS_W-1:0] h2d_done_status;
   wire                           h2d_done_move;
   wire                           h2d_dram_awvalid;
+  wire                           h2d_dram_awready;
+  wire [         `SMB_DID_W-1:0] h2d_dram_awid;
+  wire [       `SMB_DADDR_W-1:0] h2d_dram_awaddr;
+  wire [         `SMB_LEN_W-1:0] h2d_dram_awlen;
+  wire [                    2:0] h2d_dram_awsize;
+  wire [                    1:0] h2d_dram_awburst;
   wire                           h2d_dram_wvalid;
+  wire                           h2d_dram_wready;
+  wire [        `SMB_DATA_W-1:0] h2d_dram_wdata;
+  wire [        `SMB_STRB_W-1:0] h2d_dram_wstrb;
+  wire                           h2d_dram_wlast;
+  wire                           h2d_dram_bvalid;
   wire                           d2h_done_valid;
   wire [         `SMB_TAG_W-1:0] d2h_done_tag;
   wire [      `SMB_STATUS_W-1:0] d2h_done_status;
   wire                           d2h_done_move;
   wire                           d2h_dram_arvalid;
+  wire                           d2h_dram_arready;
+  wire [         `SMB_DID_W-1:0] d2h_dram_arid;
+  wire [       `SMB_DADDR_W-1:0] d2h_dram_araddr;
+  wire [         `SMB_LEN_W-1:0] d2h_dram_arlen;
+  wire [                    2:0] d2h_dram_arsize;
+  wire [                    1:0] d2h_dram_arburst;
+  wire                           d2h_dram_rvalid;
+
+  // Copy
+  wire [                    2:0] copy_ctrl;
+  wire [`SMB_NNS*`SMB_CPT_W-1:0] copy_table;
+  wire                           cpq_valid;
+  wire                           cpq_ready;
+  wire [          `SMB_XF_W-1:0] cpq_xfer;
+  wire [          `SMB_CP_W-1:0] cpq_copy;
+  wire                           cpe_valid;
+  wire [         `SMB_TAG_W-1:0] cpe_tag;
+  wire [      `SMB_STATUS_W-1:0] cpe_status;
+  wire                           cp_walk_valid;
+  wire                           cp_walk_ready;
+  wire [          `SMB_XF_W-1:0] cp_walk_xfer;
+  wire                           cp_pg_room;
+  wire                           cp_pg_valid;
+  wire                           cp_pg_ready;
+  wire [          `SMB_PG_W-1:0] cp_pg_data;
+  wire                           cp_desc_valid;
+  wire                           cp_desc_ready;
+  wire [        `SMB_DESC_W-1:0] cp_desc_data;
+  wire                           cp_desc_cmd;
+  wire                           k_ar_valid;
+  wire                           k_ar_ready;
+  wire [         `SMB_MID_W-1:0] k_ar_id;
+  wire [       `SMB_HADDR_W-1:0] k_ar_addr;
+  wire [         `SMB_LEN_W-1:0] k_ar_len;
+  wire                           k_r_valid;
+  wire                           cp_dram_arvalid;
+  wire                           cp_dram_arready;
+  wire [         `SMB_DID_W-1:0] cp_dram_arid;
+  wire [       `SMB_DADDR_W-1:0] cp_dram_araddr;
+  wire [         `SMB_LEN_W-1:0] cp_dram_arlen;
+  wire                           cp_dram_rvalid;
+  wire                           cp_dram_awvalid;
+  wire                           cp_dram_awready;
+  wire [         `SMB_DID_W-1:0] cp_dram_awid;
+  wire [       `SMB_DADDR_W-1:0] cp_dram_awaddr;
+  wire [         `SMB_LEN_W-1:0] cp_dram_awlen;
+  wire                           cp_dram_wvalid;
+  wire                           cp_dram_wready;
+  wire [        `SMB_DATA_W-1:0] cp_dram_wdata;
+  wire [        `SMB_STRB_W-1:0] cp_dram_wstrb;
+  wire                           cp_dram_wlast;
+  wire                           cp_dram_bvalid;
+  wire                           cmd_taken;
+  wire                           cp_cmd_taken;
 
   // Completions
   wire                           cpl_valid;
@@ -506,6 +571,8 @@ module smb_top (
       .qop_done_valid (qop_done_valid),
       .qop_done_status(qop_done_status),
       .ns_table       (ns_table),
+      .copy_ctrl      (copy_ctrl),
+      .copy_table     (copy_table),
       .data_base      (data_base),
       .meta_base      (meta_base),
       .pace_depth     (pace_depth),
@@ -726,6 +793,8 @@ module smb_top (
       .qsc_stop        (qsc_stop),
       .qsc_clear       (qsc_clear),
       .ns_table        (ns_table),
+      .copy_ctrl       (copy_ctrl),
+      .copy_table      (copy_table),
       .zoned_set       (zoned_set),
       .zasl            (zasl),
       .sq_deleting     (sq_deleting),
@@ -761,6 +830,13 @@ module smb_top (
       .d2hq_valid      (d2hq_valid),
       .d2hq_ready      (d2hq_ready),
       .d2hq_xfer       (d2hq_xfer),
+      .cpq_valid       (cpq_valid),
+      .cpq_ready       (cpq_ready),
+      .cpq_xfer        (cpq_xfer),
+      .cpq_copy        (cpq_copy),
+      .cpe_valid       (cpe_valid),
+      .cpe_tag         (cpe_tag),
+      .cpe_status      (cpe_status),
       .fwm_valid       (fwm_valid),
       .fwm_ready       (fwm_ready),
       .fwm_tag         (fwm_tag),
@@ -842,6 +918,13 @@ module smb_top (
       .d2h_pg_ready     (d2h_pg_ready),
       .d2h_pg_ctx       (d2h_pg_ctx),
       .d2h_pg_data      (d2h_pg_data),
+      .cp_walk_valid    (cp_walk_valid),
+      .cp_walk_ready    (cp_walk_ready),
+      .cp_walk_xfer     (cp_walk_xfer),
+      .cp_pg_room       (cp_pg_room),
+      .cp_pg_valid      (cp_pg_valid),
+      .cp_pg_ready      (cp_pg_ready),
+      .cp_pg_data       (cp_pg_data),
       .ar_valid         (l_ar_valid),
       .ar_ready         (l_ar_ready),
       .ar_id            (l_ar_id),
@@ -896,21 +979,21 @@ module smb_top (
       .r_last         (r_last),
       .r_resp         (r_resp),
       .r_poison       (r_poison),
-      .m_dram_awid    (m_dram_awid),
-      .m_dram_awaddr  (m_dram_awaddr),
-      .m_dram_awlen   (m_dram_awlen),
-      .m_dram_awsize  (m_dram_awsize),
-      .m_dram_awburst (m_dram_awburst),
+      .m_dram_awid    (h2d_dram_awid),
+      .m_dram_awaddr  (h2d_dram_awaddr),
+      .m_dram_awlen   (h2d_dram_awlen),
+      .m_dram_awsize  (h2d_dram_awsize),
+      .m_dram_awburst (h2d_dram_awburst),
       .m_dram_awvalid (h2d_dram_awvalid),
-      .m_dram_awready (m_dram_awready),
-      .m_dram_wdata   (m_dram_wdata),
-      .m_dram_wstrb   (m_dram_wstrb),
-      .m_dram_wlast   (m_dram_wlast),
+      .m_dram_awready (h2d_dram_awready),
+      .m_dram_wdata   (h2d_dram_wdata),
+      .m_dram_wstrb   (h2d_dram_wstrb),
+      .m_dram_wlast   (h2d_dram_wlast),
       .m_dram_wvalid  (h2d_dram_wvalid),
-      .m_dram_wready  (m_dram_wready),
+      .m_dram_wready  (h2d_dram_wready),
       .m_dram_bid     (m_dram_bid),
       .m_dram_bresp   (m_dram_bresp),
-      .m_dram_bvalid  (m_dram_bvalid),
+      .m_dram_bvalid  (h2d_dram_bvalid),
       .crd_rsv_valid  (crd_rsv_valid),
       .crd_rsv_ready  (crd_rsv_ready),
       .crd_rsv_blocks (crd_rsv_blocks),
@@ -956,18 +1039,18 @@ module smb_top (
       .pg_ready      (d2h_pg_ready),
       .pg_ctx        (d2h_pg_ctx),
       .pg_data       (d2h_pg_data),
-      .m_dram_arid   (m_dram_arid),
-      .m_dram_araddr (m_dram_araddr),
-      .m_dram_arlen  (m_dram_arlen),
-      .m_dram_arsize (m_dram_arsize),
-      .m_dram_arburst(m_dram_arburst),
+      .m_dram_arid   (d2h_dram_arid),
+      .m_dram_araddr (d2h_dram_araddr),
+      .m_dram_arlen  (d2h_dram_arlen),
+      .m_dram_arsize (d2h_dram_arsize),
+      .m_dram_arburst(d2h_dram_arburst),
       .m_dram_arvalid(d2h_dram_arvalid),
-      .m_dram_arready(m_dram_arready),
+      .m_dram_arready(d2h_dram_arready),
       .m_dram_rid    (m_dram_rid),
       .m_dram_rdata  (m_dram_rdata),
       .m_dram_rresp  (m_dram_rresp),
       .m_dram_rlast  (m_dram_rlast),
-      .m_dram_rvalid (m_dram_rvalid),
+      .m_dram_rvalid (d2h_dram_rvalid),
       .aw_valid      (d_aw_valid),
       .aw_ready      (d_aw_ready),
       .aw_id         (d_aw_id),
@@ -1065,6 +1148,9 @@ module smb_top (
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd_desc       (cmd_desc),
+      .cp_desc_valid  (cp_desc_valid),
+      .cp_desc_ready  (cp_desc_ready),
+      .cp_desc_data   (cp_desc_data),
       .dd_valid       (dd_valid),
       .dd_ready       (dd_ready),
       .dd_tag         (dd_tag),
@@ -1101,6 +1187,81 @@ module smb_top (
       .idle           (unit_idle[`SMB_SRC_BE])
   );
 
+  // Copy
+  smb_copy u_copy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .qsc_stop    (qsc_stop),
+      .qsc_clear   (qsc_clear),
+      .data_base   (data_base),
+      .meta_base   (meta_base),
+      .ns_table    (ns_table),
+      .copy_table  (copy_table),
+      .sq_deleting (sq_deleting),
+      .stop_valid  (stop_valid),
+      .stop_tag    (stop_tag),
+      .stop_status (stop_status),
+      .cpq_valid   (cpq_valid),
+      .cpq_ready   (cpq_ready),
+      .cpq_xfer    (cpq_xfer),
+      .cpq_copy    (cpq_copy),
+      .walk_valid  (cp_walk_valid),
+      .walk_ready  (cp_walk_ready),
+      .walk_xfer   (cp_walk_xfer),
+      .pg_room     (cp_pg_room),
+      .pg_valid    (cp_pg_valid),
+      .pg_ready    (cp_pg_ready),
+      .pg_data     (cp_pg_data),
+      .ar_valid    (k_ar_valid),
+      .ar_ready    (k_ar_ready),
+      .ar_id       (k_ar_id),
+      .ar_addr     (k_ar_addr),
+      .ar_len      (k_ar_len),
+      .r_valid     (k_r_valid),
+      .r_data      (r_data),
+      .r_last      (r_last),
+      .r_resp      (r_resp),
+      .r_poison    (r_poison),
+      .desc_valid  (cp_desc_valid),
+      .desc_ready  (cp_desc_ready),
+      .desc_data   (cp_desc_data),
+      .desc_cmd    (cp_desc_cmd),
+      .bec_valid   (bec_valid),
+      .bec_tag     (bec_tag),
+      .bec_status  (bec_status),
+      .dram_arvalid(cp_dram_arvalid),
+      .dram_arready(cp_dram_arready),
+      .dram_arid   (cp_dram_arid),
+      .dram_araddr (cp_dram_araddr),
+      .dram_arlen  (cp_dram_arlen),
+      .dram_rvalid (cp_dram_rvalid),
+      .dram_rdata  (m_dram_rdata),
+      .dram_rresp  (m_dram_rresp),
+      .dram_rlast  (m_dram_rlast),
+      .dram_awvalid(cp_dram_awvalid),
+      .dram_awready(cp_dram_awready),
+      .dram_awid   (cp_dram_awid),
+      .dram_awaddr (cp_dram_awaddr),
+      .dram_awlen  (cp_dram_awlen),
+      .dram_wvalid (cp_dram_wvalid),
+      .dram_wready (cp_dram_wready),
+      .dram_wdata  (cp_dram_wdata),
+      .dram_wstrb  (cp_dram_wstrb),
+      .dram_wlast  (cp_dram_wlast),
+      .dram_bvalid (cp_dram_bvalid),
+      .dram_bresp  (m_dram_bresp),
+      .done_valid  (cpe_valid),
+      .done_tag    (cpe_tag),
+      .done_status (cpe_status),
+      .ev_valid    (ev_valid[`SMB_SRC_COPY]),
+      .ev_data     (ev_data[`SMB_SRC_COPY*`SMB_EV_W+:`SMB_EV_W]),
+      .idle        (unit_idle[`SMB_SRC_COPY])
+  );
+
+  // Command descriptors taken, for the timeout
+  assign cmd_taken    = cmd_valid && cmd_ready;
+  assign cp_cmd_taken = cp_desc_valid && cp_desc_ready && cp_desc_cmd;
+
   // Recovery manager
   smb_err u_err (
       .clk            (clk),
@@ -1123,8 +1284,8 @@ module smb_top (
       .elog_valid     (elog_valid),
       .elog_ready     (elog_ready),
       .elog_data      (elog_data),
-      .cmd_issue_valid(cmd_valid && cmd_ready),
-      .cmd_issue_tag  (cmd_desc[`SMB_DESC_TAG]),
+      .cmd_issue_valid(cmd_taken || cp_cmd_taken),
+      .cmd_issue_tag  (cp_cmd_taken ? cp_desc_data[`SMB_DESC_TAG] : cmd_desc[`SMB_DESC_TAG]),
       .tag_free_valid (tag_free_valid),
       .tag_free_tag   (tag_free_tag),
       .bec_valid      (bec_valid),
@@ -1166,6 +1327,12 @@ module smb_top (
       .h_ar_addr        (h_ar_addr),
       .h_ar_len         (h_ar_len),
       .h_r_valid        (h_r_valid),
+      .k_ar_valid       (k_ar_valid),
+      .k_ar_ready       (k_ar_ready),
+      .k_ar_id          (k_ar_id),
+      .k_ar_addr        (k_ar_addr),
+      .k_ar_len         (k_ar_len),
+      .k_r_valid        (k_r_valid),
       .r_id             (r_id),
       .r_data           (r_data),
       .r_last           (r_last),
@@ -1226,12 +1393,67 @@ module smb_top (
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
       .h2d_dram_awvalid (h2d_dram_awvalid),
+      .h2d_dram_awready (h2d_dram_awready),
+      .h2d_dram_awid    (h2d_dram_awid),
+      .h2d_dram_awaddr  (h2d_dram_awaddr),
+      .h2d_dram_awlen   (h2d_dram_awlen),
+      .h2d_dram_awsize  (h2d_dram_awsize),
+      .h2d_dram_awburst (h2d_dram_awburst),
       .h2d_dram_wvalid  (h2d_dram_wvalid),
+      .h2d_dram_wready  (h2d_dram_wready),
+      .h2d_dram_wdata   (h2d_dram_wdata),
+      .h2d_dram_wstrb   (h2d_dram_wstrb),
+      .h2d_dram_wlast   (h2d_dram_wlast),
+      .h2d_dram_bvalid  (h2d_dram_bvalid),
       .d2h_dram_arvalid (d2h_dram_arvalid),
+      .d2h_dram_arready (d2h_dram_arready),
+      .d2h_dram_arid    (d2h_dram_arid),
+      .d2h_dram_araddr  (d2h_dram_araddr),
+      .d2h_dram_arlen   (d2h_dram_arlen),
+      .d2h_dram_arsize  (d2h_dram_arsize),
+      .d2h_dram_arburst (d2h_dram_arburst),
+      .d2h_dram_rvalid  (d2h_dram_rvalid),
+      .cp_dram_arvalid  (cp_dram_arvalid),
+      .cp_dram_arready  (cp_dram_arready),
+      .cp_dram_arid     (cp_dram_arid),
+      .cp_dram_araddr   (cp_dram_araddr),
+      .cp_dram_arlen    (cp_dram_arlen),
+      .cp_dram_rvalid   (cp_dram_rvalid),
+      .cp_dram_awvalid  (cp_dram_awvalid),
+      .cp_dram_awready  (cp_dram_awready),
+      .cp_dram_awid     (cp_dram_awid),
+      .cp_dram_awaddr   (cp_dram_awaddr),
+      .cp_dram_awlen    (cp_dram_awlen),
+      .cp_dram_wvalid   (cp_dram_wvalid),
+      .cp_dram_wready   (cp_dram_wready),
+      .cp_dram_wdata    (cp_dram_wdata),
+      .cp_dram_wstrb    (cp_dram_wstrb),
+      .cp_dram_wlast    (cp_dram_wlast),
+      .cp_dram_bvalid   (cp_dram_bvalid),
+      .m_dram_awid      (m_dram_awid),
+      .m_dram_awaddr    (m_dram_awaddr),
+      .m_dram_awlen     (m_dram_awlen),
+      .m_dram_awsize    (m_dram_awsize),
+      .m_dram_awburst   (m_dram_awburst),
       .m_dram_awvalid   (m_dram_awvalid),
+      .m_dram_awready   (m_dram_awready),
+      .m_dram_wdata     (m_dram_wdata),
+      .m_dram_wstrb     (m_dram_wstrb),
+      .m_dram_wlast     (m_dram_wlast),
       .m_dram_wvalid    (m_dram_wvalid),
+      .m_dram_wready    (m_dram_wready),
+      .m_dram_bid       (m_dram_bid),
+      .m_dram_bvalid    (m_dram_bvalid),
       .m_dram_bready    (m_dram_bready),
+      .m_dram_arid      (m_dram_arid),
+      .m_dram_araddr    (m_dram_araddr),
+      .m_dram_arlen     (m_dram_arlen),
+      .m_dram_arsize    (m_dram_arsize),
+      .m_dram_arburst   (m_dram_arburst),
       .m_dram_arvalid   (m_dram_arvalid),
+      .m_dram_arready   (m_dram_arready),
+      .m_dram_rid       (m_dram_rid),
+      .m_dram_rvalid    (m_dram_rvalid),
       .m_dram_rready    (m_dram_rready),
       .idle             (unit_idle[`SMB_SRC_HIF])
   );
