@@ -11,7 +11,7 @@ COV_DIR    := build/verilator
 SYNTH_DIR     := build/synth
 SYNTH_DEFINES := SMB_ASAP7_MACROS
 SYNTH_UNITS   := smb_regs smb_qctx smb_arb smb_fetch smb_ctag smb_dptr smb_h2d smb_d2h \
-                 smb_pi smb_cq smb_be smb_err smb_hif
+                 smb_pi smb_cq smb_be smb_err smb_hif smb_copy
 
 LINT_VERILATOR  := verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module $(TOP)
 LINT_SLANG      := slang -f $(RTL_LIST) --top $(TOP) -Weverything --error-limit 50
@@ -20,7 +20,7 @@ CHECKER_SOURCES := $(wildcard dv/checkers/*.sv)
 
 PNR_DIR   := build/pnr
 PNR_UNITS ?= smb_be smb_pi smb_arb smb_fetch smb_hif smb_regs smb_cq smb_d2h smb_err \
-             smb_dptr smb_qctx smb_h2d smb_ctag
+             smb_dptr smb_qctx smb_h2d smb_ctag smb_copy
 PNR_CORES ?= 4
 
 # Proofs run at once

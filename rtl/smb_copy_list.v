@@ -153,7 +153,7 @@ module smb_copy_list (
   reg  [12:0] cur_pos_reg;
   reg  [12:0] cur_end_reg;
 
-  wire        page_bad = page[`SMB_PG_ERR] || page[`SMB_PG_BUCKET];
+  wire        page_bad = page[`SMB_PG_ERR];
   assign page_pop = page_valid && (!cur_valid_reg || halt);
 
   // Cut a read at the page end or the next 512-byte block
@@ -405,7 +405,7 @@ module smb_copy_list (
       end
       if (page_pop && page_bad && !halt) begin
         pg_err_reg    <= 1'b1;
-        pg_status_reg <= page[`SMB_PG_ERR] ? page[`SMB_PG_STATUS] : `SMB_ST_SGL_TYPE;
+        pg_status_reg <= page[`SMB_PG_STATUS];
       end
     end
   end
@@ -415,7 +415,8 @@ module smb_copy_list (
   wire land_quiet = (land_count_reg == {(LAND_PTR_W + 1) {1'b0}}) && !land_out_reg && !beat_valid &&
       !arrive_valid_reg;
   assign settled = io_quiet && land_quiet && parse_idle;
-  wire data_fault = parse_hit_err || (pg_err_reg && (pg_status_reg == `SMB_ST_DATA_XFER_ERROR));
+  // The walker retries its own list lines, so only an entry read restarts the list
+  wire data_fault = parse_hit_err;
   wire [`SMB_STATUS_W-1:0] end_status = stop_seen_reg ?
       (parse_fail ? parse_fail_status : `SMB_ST_SUCCESS) :
       parse_fail ? parse_fail_status :

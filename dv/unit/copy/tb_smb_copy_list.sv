@@ -564,13 +564,11 @@ module tb_smb_copy_list;
     run_case("SLVERR line twice", 1, -1, `SMB_ST_DATA_XFER_ERROR, 2, 1);
     bad_line = '1;
 
-    // Pointer errors: a list line read failure restarts, other statuses end the list
+    // Pointer errors end the list, since the walker has already read a failed line again
     bad_page = 3;
     bad_page_passes = 1;
     bad_page_status = `SMB_ST_DATA_XFER_ERROR;
-    run_case("pointer list read fails once", 1, -1, `SMB_ST_SUCCESS, 1, 1);
-    bad_page_passes = 2;
-    run_case("pointer list read fails twice", 1, -1, `SMB_ST_DATA_XFER_ERROR, 2, 1);
+    run_case("pointer list line failed", 1, -1, `SMB_ST_DATA_XFER_ERROR, 0, 1);
     bad_page_passes = 1;
     bad_page_status = `SMB_ST_PRP_OFFSET;
     run_case("PRP offset error", 1, -1, `SMB_ST_PRP_OFFSET, 0, 1);
