@@ -98,6 +98,11 @@ class tb_ns_cfg;
   // Storage tag that the back end keeps in every tuple of the namespace
   bit [63:0] stag;
 
+  // Copy table entry as firmware writes it: MSSRL, MSRC (0-based) and MCL
+  int copy_mssrl;
+  int copy_msrc;
+  int copy_mcl;
+
   function int sector_bytes();
     return lba4k ? 4096 : 512;
   endfunction
@@ -155,6 +160,42 @@ class tb_ns_cfg;
   endfunction
 endclass
 
+// Copy seen by the back end on one tag, from its first range descriptor on
+class tb_be_copy;
+  int tag;
+  bit [127:0] ranges[$];
+  bit [127:0] source;
+  bit [127:0] dest;
+  bit source_seen;
+  bit source_done;
+  bit dest_seen;
+  bit dest_done;
+  bit [10:0] source_status;
+  bit [10:0] dest_status;
+  int abort_tags;
+
+  function bit [63:0] first_slba();
+    return (ranges.size() == 0) ? '1 : ranges[0][`SMB_DESC_SLBA];
+  endfunction
+endclass
+
+// Fault on one step of a Copy: a status, extra latency, or no answer until the abort-tag.
+// first_slba picks the Copy by its first range, and all ones matches any Copy.
+class tb_be_copy_fault;
+  int step;
+  bit [10:0] status;
+  int delay;
+  bit never;
+  bit [63:0] first_slba;
+  int count;
+endclass
+
+// Check that the model makes when the back end takes a Copy's destination descriptor
+class tb_be_copy_hook;
+  virtual function void destination(int tag, bit [127:0] desc, longint now);
+  endfunction
+endclass
+
 class tb_be_job;
   int tag;
   int dtype;
@@ -185,6 +226,11 @@ class tb_be_job;
   bit [16:0] zcdw13;
   bit zde;
   bit sq_aborted;
+
+  // Copy: the step (0 source, 1 destination), its record, and a job held until its abort-tag
+  int copy_step = -1;
+  tb_be_copy copy;
+  bit held;
 
   function bit zone_mgmt();
     return opc == `SMB_OPC_ZONE_SEND || opc == `SMB_OPC_ZONE_RECV;
@@ -272,6 +318,16 @@ class tb_be_agent;
   int zm_reports_done;
   bit [127:0] zone_tuples[16][bit [63:0]];
 
+  // Copy: records by tag, faults, the destination hook, and the media it reads and writes
+  tb_be_copy copies[int];
+  tb_be_copy_fault copy_faults[$];
+  tb_be_copy_hook copy_hook;
+  tb_axi_slave dram_port;
+  bit [511:0] media_data[16][bit [63:0]];
+  bit [127:0] media_meta[16][bit [63:0]];
+  int copy_sources_done;
+  int copy_dests_done;
+
   tb_be_observer observers[$];
   tb_be_job jobs[$];
   tb_be_job cur;
@@ -296,6 +352,7 @@ class tb_be_agent;
 
   function void hw_reset();
     jobs.delete();
+    copies.delete();
     open_cmds = 0;
     cur = null;
     cpl_pending = 0;
@@ -692,6 +749,75 @@ class tb_be_agent;
     foreach (observers[i]) observers[i].on_place(j, tuples, now);
   endfunction
 
+  // Force a status, a delay or no answer on one step of Copies, count times
+  function tb_be_copy_fault copy_fault(int step, bit [10:0] status, int delay = 0, bit never = 0,
+                                       bit [63:0] first_slba = '1, int count = 1);
+    tb_be_copy_fault f = new();
+    f.step = step;
+    f.status = status;
+    f.delay = delay;
+    f.never = never;
+    f.first_slba = first_slba;
+    f.count = count;
+    copy_faults.push_back(f);
+    return f;
+  endfunction
+
+  function void clear_copy_faults();
+    copy_faults.delete();
+  endfunction
+
+  // Hold every DRAM write response for lo to hi cycles
+  function void dram_b_delay(int lo, int hi);
+    if (dram_port == null) return;
+    dram_port.b_lat_min = lo;
+    dram_port.b_lat_max = hi;
+  endfunction
+
+  // Answer a Copy step held by a never fault with the given status
+  function void release_copy(int tag, bit [10:0] status);
+    foreach (jobs[i]) begin
+      if (jobs[i].tag != tag || !jobs[i].held) continue;
+      jobs[i].held = 0;
+      jobs[i].status = status;
+      jobs[i].due = ctl.cycle + latency();
+    end
+  endfunction
+
+  // One line of a stored sector, as the media holds it
+  function bit [511:0] media_line(int nsidx, bit [63:0] lba, int line);
+    bit [63:0] key = (lba << 6) | 64'(line);
+    if (media_data[nsidx].exists(key)) return media_data[nsidx][key];
+    return tb_ns_line(nsidx, lba, line);
+  endfunction
+
+  // Metadata entry of a stored sector: a tuple with application tag 0 under protection
+  // information, a pattern otherwise
+  function bit [127:0] media_entry(int nsidx, bit [63:0] lba);
+    tb_ns_cfg n = ns[nsidx];
+    bit [127:0] t;
+    if (media_meta[nsidx].exists(lba)) return media_meta[nsidx][lba];
+    if (n.pitype != 0) begin
+      bit [63:0] state = tb_guard::init(n.pif);
+      for (int l = 0; l < n.sector_bytes() / 64; l++)
+        state = tb_guard_table::update_line(n.pif, state, media_line(nsidx, lba, l));
+      t = tb_pi::pack(n.pif, tb_guard::final_guard(n.pif, state), 16'h0000, tb_pi::compose(n.pif, n.sts, n.stag, lba));
+    end else begin
+      t = {tb_mix64(64'h3E7B_0000_0000_0000 ^ (64'(nsidx) << 52) ^ lba),
+           tb_mix64(64'h3E7A_0000_0000_0000 ^ (64'(nsidx) << 52) ^ lba)};
+    end
+    if (n.meta_bytes() == 8) t[127:64] = '0;
+    return t;
+  endfunction
+
+  function void set_media_line(int nsidx, bit [63:0] lba, int line, bit [511:0] value);
+    media_data[nsidx][(lba << 6) | 64'(line)] = value;
+  endfunction
+
+  function void set_media_entry(int nsidx, bit [63:0] lba, bit [127:0] value);
+    media_meta[nsidx][lba] = value;
+  endfunction
+
   function longint latency();
     return at_once ? 0 : tb_urand_range(lat_min, lat_max);
   endfunction
@@ -704,7 +830,12 @@ class tb_be_agent;
         d[`SMB_DESC_OPC] != `SMB_OPC_ZONE_RECV && tb_fault::fire(tb_fault::DESC_NLB))
       seen[`SMB_DESC_NLB] = seen[`SMB_DESC_NLB] ^ 16'h1;
     foreach (observers[i]) observers[i].on_desc(seen, now);
+    if (dtype == `SMB_DT_CMD && d[`SMB_DESC_OPC] == `SMB_OPC_COPY) begin
+      take_copy(d, now);
+      return;
+    end
     case (dtype)
+      `SMB_DT_RANGE: take_range(d, now);
       `SMB_DT_CMD: begin
         tb_be_job j = new();
         j.tag = d[`SMB_DESC_TAG];
@@ -722,6 +853,7 @@ class tb_be_agent;
         j.remap = d[`SMB_DESC_PIREMAP];
         j.status = `SMB_ST_SUCCESS;
         j.due = now + latency();
+        close_copy(j.tag);
 
         // Zone Management carries its transfer and Command Dword 13 in place of the NLB
         if (j.zone_mgmt()) begin
@@ -772,10 +904,12 @@ class tb_be_agent;
       end
       `SMB_DT_ABORT_TAG: begin
         int tag = d[`SMB_DESC_TAG];
+        if (copies.exists(tag)) copy_abort(copies[tag]);
         foreach (jobs[i]) begin
           if (jobs[i].tag != tag) continue;
           jobs[i].due = now + latency();
           jobs[i].aborted = 1;
+          jobs[i].held = 0;
         end
       end
       `SMB_DT_ABORT_SQ: begin
@@ -791,6 +925,7 @@ class tb_be_agent;
         if (d[`SMB_DESC_CONSUMED] > seen_blocks) seen_blocks = d[`SMB_DESC_CONSUMED];
         // Drop every open tag, keeping a completion already on the bus
         jobs.delete();
+        copies.delete();
         open_cmds = 0;
         j.quiesce = 1;
         j.status = `SMB_ST_SUCCESS;
@@ -807,7 +942,7 @@ class tb_be_agent;
     vif.cpl_valid <= 1'b0;
     if (jobs.size() == 0 || !tb_chance(cpl_valid_pct)) return;
     foreach (jobs[i]) begin
-      if (jobs[i].wait_dd || jobs[i].due > now || (hold && !jobs[i].quiesce)) continue;
+      if (jobs[i].wait_dd || jobs[i].held || jobs[i].due > now || (hold && !jobs[i].quiesce)) continue;
       if (pick < 0 || (!at_once && tb_chance(30))) pick = i;
       if (at_once) break;
     end
@@ -818,11 +953,176 @@ class tb_be_agent;
     if (!cur.quiesce && cur.opc == `SMB_OPC_ZONE_APPEND) finish_append(cur, now);
     if (!cur.quiesce && cur.opc == `SMB_OPC_ZONE_SEND) finish_send(cur);
     if (!cur.quiesce && cur.opc == `SMB_OPC_ZONE_RECV) finish_receive(cur);
+    if (!cur.quiesce && cur.copy_step == 0) finish_copy_source(cur);
+    if (!cur.quiesce && cur.copy_step == 1) finish_copy_dest(cur);
     if (!cur.quiesce && cur.corrupt_guard) corrupted[cur.tag] = 1;
     else if (!cur.quiesce) corrupted.delete(cur.tag);
     vif.cpl_valid <= 1'b1;
     vif.cpl_data <= cpl_word(cur);
     cpl_pending = 1;
+  endfunction
+
+  // Range descriptor: index order, before the Copy's source descriptor
+  function void take_range(bit [127:0] d, longint now);
+    int tag = d[`SMB_DESC_TAG];
+    int index = d[`SMB_DESC_RANGE_IDX];
+    bit [127:0] unused = d;
+    tb_be_copy cp;
+    unused[`SMB_DESC_TYPE] = '0;
+    unused[`SMB_DESC_TAG] = '0;
+    unused[`SMB_DESC_RANGE_IDX] = '0;
+    unused[`SMB_DESC_SLBA] = '0;
+    unused[`SMB_DESC_NLB] = '0;
+    if (unused != '0) tb_log::error($sformatf("back end: range descriptor with bits set outside its fields: %h", d));
+    if (index == 0) begin
+      if (copies.exists(tag) && !copies[tag].source_seen)
+        tb_log::error($sformatf("back end: tag %0d starts a new range list while %0d ranges wait for their source descriptor",
+                                tag, copies[tag].ranges.size()));
+      cp = new();
+      cp.tag = tag;
+      copies[tag] = cp;
+    end else if (!copies.exists(tag) || copies[tag].source_seen) begin
+      tb_log::error($sformatf("back end: range %0d of tag %0d without the ranges before it", index, tag));
+      return;
+    end else begin
+      cp = copies[tag];
+    end
+    if (index != cp.ranges.size())
+      tb_log::error($sformatf("back end: range %0d of tag %0d arrives after %0d ranges", index, tag, cp.ranges.size()));
+    cp.ranges.push_back(d);
+  endfunction
+
+  // Copy command descriptor: the source after its ranges, the destination after a
+  // successful source completion
+  function void take_copy(bit [127:0] d, longint now);
+    tb_be_job j = new();
+    int tag = d[`SMB_DESC_TAG];
+    int step = d[`SMB_DESC_COPY_STEP];
+    tb_be_copy cp = copies.exists(tag) ? copies[tag] : null;
+    if (step == 0) begin
+      longint total = 0;
+      if (cp == null || cp.source_seen) begin
+        tb_log::error($sformatf("back end: Copy source descriptor of tag %0d without range descriptors", tag));
+        cp = new();
+        cp.tag = tag;
+        copies[tag] = cp;
+      end
+      foreach (cp.ranges[r]) total += longint'(cp.ranges[r][`SMB_DESC_NLB]) + 1;
+      if (int'(d[`SMB_DESC_COPY_NR]) + 1 != cp.ranges.size())
+        tb_log::error($sformatf("back end: Copy source of tag %0d has NR %0d after %0d ranges", tag,
+                                d[`SMB_DESC_COPY_NR], cp.ranges.size()));
+      if (cp.ranges.size() != 0 && longint'(d[`SMB_DESC_NLB]) + 1 != total)
+        tb_log::error($sformatf("back end: Copy source of tag %0d has NLB %0d, its ranges hold %0d sectors", tag,
+                                d[`SMB_DESC_NLB], total));
+      if (d[95:40] != '0 || d[`SMB_DESC_FUA] != 1'b0)
+        tb_log::error($sformatf("back end: Copy source of tag %0d with SLBA bits or FUA set: %h", tag, d));
+      cp.source_seen = 1;
+      cp.source = d;
+    end else begin
+      if (cp == null || !cp.source_done || cp.source_status != `SMB_ST_SUCCESS || cp.dest_seen) begin
+        tb_log::error($sformatf("back end: Copy destination descriptor of tag %0d without a successful source", tag));
+        if (cp == null) begin
+          cp = new();
+          cp.tag = tag;
+          copies[tag] = cp;
+        end
+      end
+      if (copy_hook != null) copy_hook.destination(tag, d, now);
+      cp.dest_seen = 1;
+      cp.dest = d;
+    end
+    j.tag = tag;
+    j.dtype = `SMB_DT_CMD;
+    j.opc = `SMB_OPC_COPY;
+    j.nsidx = d[`SMB_DESC_NSID];
+    j.slba = step ? d[`SMB_DESC_SLBA] : 64'd0;
+    j.nlb = d[`SMB_DESC_NLB];
+    j.lba4k = d[`SMB_DESC_LBA4K];
+    j.pitype = d[`SMB_DESC_PITYPE];
+    j.meta = d[`SMB_DESC_META];
+    j.tuple16 = d[`SMB_DESC_TUPLE16];
+    j.pif = d[`SMB_DESC_PIF];
+    j.sts = d[`SMB_DESC_STS];
+    j.status = `SMB_ST_SUCCESS;
+    j.due = now + latency();
+    j.copy_step = step;
+    j.copy = cp;
+
+    // Apply the first fault that matches this step
+    foreach (copy_faults[i]) begin
+      tb_be_copy_fault f = copy_faults[i];
+      if (f.step != step || f.count == 0 || (f.first_slba != '1 && f.first_slba != cp.first_slba())) continue;
+      j.status = f.status;
+      j.due += f.delay;
+      j.held = f.never;
+      if (--f.count == 0) copy_faults.delete(i);
+      break;
+    end
+    jobs.push_back(j);
+    open_cmds++;
+    if (open_cmds > open_cmds_max) open_cmds_max = open_cmds;
+  endfunction
+
+  // Abort-tag of a Copy: never before its source descriptor, and at most one
+  function void copy_abort(tb_be_copy cp);
+    if (!cp.source_seen)
+      tb_log::error($sformatf("back end: abort-tag of tag %0d before its Copy source descriptor", cp.tag));
+    if (++cp.abort_tags > 1) tb_log::error($sformatf("back end: abort-tag %0d of the Copy on tag %0d", cp.abort_tags, cp.tag));
+  endfunction
+
+  // A plain command descriptor on a tag ends the Copy that held it
+  function void close_copy(int tag);
+    if (!copies.exists(tag)) return;
+    if (!copies[tag].source_seen)
+      tb_log::error($sformatf("back end: command on tag %0d while %0d Copy ranges wait for their source", tag,
+                              copies[tag].ranges.size()));
+    copies.delete(tag);
+  endfunction
+
+  // Read the ranges from the media into the tag's slots, sector k of the Copy at data
+  // offset k x LBA size and metadata offset k x entry size
+  function void finish_copy_source(tb_be_job j);
+    tb_be_copy cp = j.copy;
+    int sector = j.lba4k ? 4096 : 512;
+    int entry = j.tuple16 ? 16 : 8;
+    bit [39:0] slot = data_base + (40'(j.tag) << `SMB_SLOT_SHIFT);
+    bit [39:0] mslot = meta_base + (40'(j.tag) << `SMB_MSLOT_SHIFT);
+    int k = 0;
+    if (j.aborted && j.status == `SMB_ST_SUCCESS) j.status = `SMB_ST_ABORT_REQUESTED;
+    cp.source_done = 1;
+    cp.source_status = j.status;
+    if (j.status != `SMB_ST_SUCCESS) return;
+    foreach (cp.ranges[r]) begin
+      bit [63:0] slba = cp.ranges[r][`SMB_DESC_SLBA];
+      int nlb = cp.ranges[r][`SMB_DESC_NLB];
+      for (int s = 0; s <= nlb; s++, k++) begin
+        // Stay inside the slots, as the checks above have already reported the excess
+        if (k * sector >= (1 << `SMB_SLOT_SHIFT)) return;
+        for (int l = 0; l < sector / 64; l++)
+          dram_mem.write_line(64'(slot) + 64'(k * sector + l * 64), media_line(j.nsidx, slba + 64'(s), l), '1);
+        if (j.meta) write_entry(64'(mslot) + 64'(k * entry), media_entry(j.nsidx, slba + 64'(s)), entry);
+      end
+    end
+    copy_sources_done++;
+  endfunction
+
+  // Write the tag's slots to the media from SDLBA on
+  function void finish_copy_dest(tb_be_job j);
+    tb_be_copy cp = j.copy;
+    int sector = j.lba4k ? 4096 : 512;
+    int entry = j.tuple16 ? 16 : 8;
+    bit [39:0] slot = data_base + (40'(j.tag) << `SMB_SLOT_SHIFT);
+    bit [39:0] mslot = meta_base + (40'(j.tag) << `SMB_MSLOT_SHIFT);
+    if (j.aborted && j.status == `SMB_ST_SUCCESS) j.status = `SMB_ST_ABORT_REQUESTED;
+    cp.dest_done = 1;
+    cp.dest_status = j.status;
+    if (j.status != `SMB_ST_SUCCESS) return;
+    for (int k = 0; k <= j.nlb && k * sector < (1 << `SMB_SLOT_SHIFT); k++) begin
+      for (int l = 0; l < sector / 64; l++)
+        set_media_line(j.nsidx, j.slba + 64'(k), l, dram_mem.read_line(64'(slot) + 64'(k * sector + l * 64)));
+      if (j.meta) set_media_entry(j.nsidx, j.slba + 64'(k), read_entry(64'(mslot) + 64'(k * entry), entry));
+    end
+    copy_dests_done++;
   endfunction
 
   // Put a Read's data and tuples into the tag's slots, laid out as the descriptor says

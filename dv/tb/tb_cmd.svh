@@ -120,6 +120,10 @@ class tb_cmd;
     return !admin && (opc == `SMB_OPC_WRITE || opc == `SMB_OPC_ZONE_APPEND || zde());
   endfunction
 
+  function bit copy();
+    return !admin && opc == `SMB_OPC_COPY;
+  endfunction
+
   function bit zone_mgmt();
     return !admin && (opc == `SMB_OPC_ZONE_SEND || opc == `SMB_OPC_ZONE_RECV);
   endfunction
@@ -153,7 +157,7 @@ class tb_cmd;
     return cdw13[16];
   endfunction
 
-  function bit [511:0] sqe();
+  virtual function bit [511:0] sqe();
     bit [511:0] e = '0;
     e[`SMB_SQE_OPC] = opc;
     e[`SMB_SQE_FUSE] = fuse;

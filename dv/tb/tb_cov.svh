@@ -112,6 +112,13 @@ class tb_cov;
   int zm_length;
   int zm_stop_kind;
   int zm_stop_cause;
+
+  // Copy samples: entry format, range count, step of a failed check, and a stop
+  int copy_format;
+  int copy_ranges;
+  int copy_fail;
+  int copy_stop_step;
+  int copy_stop_cause;
   int zm_length_of[int];
 
   // Bookkeeping of the sampling side
@@ -390,6 +397,44 @@ class tb_cov;
     kind_x_stop: cross cp_kind, cp_stop;
   endgroup
 
+  // Copy shape and the step whose check ended it
+  covergroup cg_copy;
+    cp_format: coverpoint copy_format {bins format0 = {0}; bins format1 = {1};}
+    cp_ranges: coverpoint copy_ranges {
+      bins one = {1};
+      bins few = {[2:16]};
+      bins many = {[17:255]};
+      bins full = {256};
+    }
+    cp_fail: coverpoint copy_fail {
+      bins admission = {0};
+      bins list = {2};
+      bins source = {3};
+      bins verify = {4};
+      bins destination = {5};
+      bins none = {6};
+    }
+    format_x_ranges: cross cp_format, cp_ranges;
+  endgroup
+
+  // Abort, timeout, SQ deletion and CC.EN clear in each step of a Copy
+  covergroup cg_copy_stop;
+    cp_step: coverpoint copy_stop_step {
+      bins waiting = {1};
+      bins list = {2};
+      bins source = {3};
+      bins verify = {4};
+      bins destination = {5};
+    }
+    cp_stop: coverpoint copy_stop_cause {
+      bins abort = {0};
+      bins timeout = {1};
+      bins deletion = {2};
+      bins controller_disable = {3};
+    }
+    step_x_stop: cross cp_step, cp_stop;
+  endgroup
+
   // Stops that meet a Zone Append around its placement
   covergroup cg_zone_stop;
     cp_stop: coverpoint zone_stop {
@@ -432,6 +477,8 @@ class tb_cov;
     cg_zm_send = new();
     cg_zm_receive = new();
     cg_zm_stop = new();
+    cg_copy = new();
+    cg_copy_stop = new();
   endfunction
 
   function longint now();
@@ -687,6 +734,23 @@ class tb_cov;
     zm_stop_kind = (opc == `SMB_OPC_ZONE_RECV) ? 0 : (action == `SMB_ZSA_SET_ZDE) ? 1 : 2;
     zm_stop_cause = stop;
     cg_zm_stop.sample();
+  endfunction
+
+  // Copy at its CQE: format, range count and the step that failed, -1 when not known
+  function void copy_done(bit fmt1, int ranges, int step);
+    if (step < 0) return;
+    copy_format = fmt1;
+    copy_ranges = ranges;
+    copy_fail = step;
+    cg_copy.sample();
+  endfunction
+
+  // Stop of a Copy: the step it met (1 waiting to 5 destination) and its cause (0 Abort,
+  // 1 timeout, 2 SQ deletion, 3 CC.EN clear)
+  function void copy_stop(int step, int cause);
+    copy_stop_step = step;
+    copy_stop_cause = cause;
+    cg_copy_stop.sample();
   endfunction
 
   // Format, type and failed check of a Read or Write

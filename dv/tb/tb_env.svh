@@ -33,6 +33,7 @@ class tb_env;
     host = new("host", host_if, ctl, hmem, '1, 5'h1F);
     dram = new("dram", dram_if, ctl, dmem, 64'hFF_FFFF_FFFF, 5'h0F);
     be = new(be_if, ctl, dmem);
+    be.dram_port = dram;
     ref_model = new(hmem);
     sb = new(ref_model, hmem, dmem, ctl, be);
     drv = new(bar_if, ctl, hmem, sb, ref_model);

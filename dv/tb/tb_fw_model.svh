@@ -34,6 +34,10 @@ class tb_fw_model;
   int zasl;
   bit zasl_written;
 
+  // COPY_CTRL and the Copy table, written under the same rule
+  bit [2:0] copy_ctrl;
+  bit copy_written;
+
   function new(virtual tb_apb_if apb, virtual tb_ctl_if ctl, tb_be_agent be, tb_mem dmem);
     this.apb = apb;
     this.ctl = ctl;
@@ -113,6 +117,10 @@ class tb_fw_model;
       end
     end
     if (zasl != 0 || zasl_written) set_zasl(zasl);
+    if (copy_ctrl != 0 || copy_written) begin
+      for (int n = 0; n < 16; n++) set_copy_limits(n + 1);
+      set_copy_ctrl(copy_ctrl);
+    end
     write(16'(SMB_APB_DATA_BASE_LO), data_base[31:0]);
     write(16'(SMB_APB_DATA_BASE_HI), {24'd0, data_base[39:32]});
     write(16'(SMB_APB_META_BASE_LO), meta_base[31:0]);
@@ -120,6 +128,22 @@ class tb_fw_model;
     be.data_base = data_base;
     be.meta_base = meta_base;
     write(16'(SMB_APB_IRQ_ENABLE), SMB_IRQ_ALL_MASK);
+  endtask
+
+  // Write COPY_CTRL
+  task set_copy_ctrl(bit [2:0] value);
+    write(16'(SMB_APB_COPY_CTRL), 32'(value));
+    copy_ctrl = value;
+    copy_written = 1;
+  endtask
+
+  // Write the Copy table entry of a namespace from its configuration
+  task set_copy_limits(int nsid);
+    tb_ns_cfg c = be.ns[nsid-1];
+    write(16'(SMB_APB_COPY_TABLE + 8 * (nsid - 1)),
+          (32'(c.copy_msrc & SMB_COPY_MSRC_MASK) << SMB_COPY_MSRC_SHIFT) | 32'(c.copy_mssrl & SMB_COPY_MSSRL_MASK));
+    write(16'(SMB_APB_COPY_TABLE + 8 * (nsid - 1) + 4), 32'(c.copy_mcl));
+    copy_written = 1;
   endtask
 
   // Write ZASL and tell the reference model

@@ -17,6 +17,7 @@ package tb_pkg;
 `include "tb_data.svh"
 `include "tb_cov.svh"
 `include "tb_tests.svh"
+`include "tb_copy.svh"
 `include "tb_tests_recovery.svh"
 `include "tb_tests_data.svh"
 `include "tb_tests_pif.svh"
@@ -32,4 +33,7 @@ package tb_pkg;
 `include "tb_tests_zm.svh"
 `include "tb_tests_zm_race.svh"
 `include "tb_tests_zm_stop.svh"
+`include "tb_tests_copy.svh"
+`include "tb_tests_copy_pi.svh"
+`include "tb_tests_copy_stop.svh"
 endpackage

@@ -536,6 +536,7 @@ endclass
 typedef class tb_scoreboard;
 typedef class tb_sb_hook;
 typedef class tb_cov;
+typedef class tb_copy_model;
 
 class tb_host_watch extends tb_axi_observer;
   tb_scoreboard sb;
@@ -690,6 +691,7 @@ class tb_scoreboard;
   bit check_msix_each = 1;
   tb_sb_hook hook;
   tb_cov cov;
+  tb_copy_model copy;
 
   localparam longint COAL_UNIT = 40000;
   localparam longint COAL_SLACK = 1000;
@@ -718,7 +720,7 @@ class tb_scoreboard;
       if (c.opc == `SMB_OPC_FLUSH) flushes.push_back(c);
       else if (c.opc == `SMB_OPC_ZONE_APPEND) appends.push_back(c);
       else if (c.zone_mgmt()) zms.push_back(c);
-      else by_slba[c.slba] = c;
+      else if (!c.copy()) by_slba[c.slba] = c;
     end
     if ((c.opc == `SMB_OPC_READ && !c.admin) || c.zone_recv() || (c.admin && c.to_host)) own_pages(c);
     foreach (c.pages[k]) page_any[c.pages[k] >> 12] = c;
@@ -957,6 +959,10 @@ class tb_scoreboard;
     end else if (r.id == `SMB_ID_LIST) begin
       if (!page_any.exists(pfn))
         tb_log::error($sformatf("list read at %h outside every command's pages", r.addr));
+    end else if (r.id == `SMB_ID_COPY) begin
+      if (r.len > 8) tb_log::error($sformatf("Copy range read at %h of %0d beats", r.addr, r.len));
+      if (!page_any.exists(pfn) || !page_any[pfn].copy())
+        tb_log::error($sformatf("Copy range read at %h outside every Copy's range entries", r.addr));
     end else begin
       tb_log::error($sformatf("host read at %h with id %0d", r.addr, r.id));
     end
@@ -1162,9 +1168,12 @@ class tb_scoreboard;
         flushes.delete(i);
         break;
       end
+    end else if (c.copy()) begin
+      if (copy == null) tb_log::error($sformatf("%s: Copy CQE with no Copy model", c.name()));
+      else copy.cqe(c, status);
     end else if (c.reaches_be && !c.desc_seen)
       tb_log::error($sformatf("%s: CQE without a command descriptor", c.name()));
-    if (!c.reaches_be && c.desc_seen)
+    if (!c.copy() && !c.reaches_be && c.desc_seen)
       tb_log::error($sformatf("%s: command descriptor for a command that fails admission", c.name()));
 
     if (c.tag >= 0 && by_tag.exists(c.tag) && by_tag[c.tag] == c &&
@@ -1237,6 +1246,11 @@ class tb_scoreboard;
     int dtype = d[`SMB_DESC_TYPE];
     int tag = d[`SMB_DESC_TAG];
     descs++;
+    if (dtype == `SMB_DT_RANGE || (dtype == `SMB_DT_CMD && d[`SMB_DESC_OPC] == `SMB_OPC_COPY)) begin
+      if (copy == null) tb_log::error($sformatf("Copy descriptor with no Copy model: %h", d));
+      else copy.desc(d, t);
+      return;
+    end
     case (dtype)
       `SMB_DT_CMD: begin
         tb_cmd c;
@@ -1455,6 +1469,10 @@ class tb_scoreboard;
     end
     if (!by_tag.exists(tag)) return;
     c = by_tag[tag];
+    if (c.copy() && copy != null) begin
+      copy.cpl(c, status, t);
+      return;
+    end
     c.bec_seen = 1;
     c.bec_status = status;
     c.bec_lba = w[`SMB_CPL_LBA];
@@ -1520,6 +1538,12 @@ class tb_scoreboard;
       // Admin moves into a slot use no credit
       if (w.id == `SMB_DID_WRITE && a >= be.data_base && be.admin_slots.exists(int'((a - be.data_base) >> 17)))
         continue;
+      // Copy tuple writes stay in the metadata slots and consume no credit
+      if (w.id == `SMB_DID_COPY_WRITE) begin
+        if (a < be.meta_base || a >= be.meta_base + (64'd1024 << `SMB_MSLOT_SHIFT))
+          tb_log::error($sformatf("DRAM Copy tuple write at %h outside every metadata slot", a));
+        continue;
+      end
       dram_beats++;
       be.seen_beats++;
       if ($signed(limit - 32'(dram_beats)) < 0)
@@ -1587,6 +1611,7 @@ class tb_scoreboard;
     end
     foreach (live[k]) live[k].cancelled = 1;
     live.delete();
+    if (copy != null) copy.cancel_all();
     by_slba.delete();
     appends.delete();
     zms.delete();

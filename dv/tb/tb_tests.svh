@@ -1722,6 +1722,9 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_zm_test(name, env);
       if (t == null) t = tb_create_zm_race_test(name, env);
       if (t == null) t = tb_create_zm_stop_test(name, env);
+      if (t == null) t = tb_create_copy_test(name, env);
+      if (t == null) t = tb_create_copy_pi_test(name, env);
+      if (t == null) t = tb_create_copy_stop_test(name, env);
       return t;
     end
   endcase
