@@ -834,11 +834,13 @@ first failing check completes the Copy with its status and no descriptor:
 
 After the last entry, SDLBA plus that sum must not exceed the namespace size (0/80h).
 The entries are read with reads of up to 512 bytes on ``m_axi`` ID 21, paced as every
-other read. A read that returns SLVERR, DECERR or poison, or a list line of the
-pointers that fails, restarts the list step once from its first byte. A second
-failure completes the Copy with 0/04h Data Transfer Error. A data pointer error
-found while walking the pointers completes it with the status that the pointer
-checks give a Read.
+other read. An entry read that returns SLVERR, DECERR or poison restarts the list step
+once from its first byte, and a second such failure completes the Copy with 0/04h
+Data Transfer Error. A PRP list or SGL segment line is read again once as for any
+command, and a second failure of it completes the Copy with 0/04h. Any other data
+pointer error found while walking the pointers completes it with the status that
+the pointer checks give a Write without metadata. A failing entry check, found
+before a failed read in list order, decides the status.
 
 In the source step the block sends one range descriptor per entry, in list order, and
 then the Copy's source command descriptor (see Descriptors under Back end). The back
@@ -1026,8 +1028,8 @@ lists.
 An SGL error fails the command with the status below at the point where the walk
 reaches the bad descriptor, so data described before it may already have moved. The
 command then completes with that status. A descriptor that breaks several rules gets
-the status of the first row that applies. A Bit Bucket in a Write is an error even
-when its length is 0.
+the status of the first row that applies. A Bit Bucket in a Write or in a Copy's range
+list is an error even when its length is 0.
 
 .. list-table:: SGL errors
    :header-rows: 1
@@ -1036,7 +1038,7 @@ when its length is 0.
      - Status
    * - A type other than 0h to 3h, a subtype other than 0, a Segment or Last Segment
        descriptor anywhere other than SGL1 or the last place of a Segment, or a Bit
-       Bucket in a Write or in a host-to-slot move
+       Bucket in a Write, in a host-to-slot move or in a Copy's range list
      - 0/11h SGL Descriptor Type Invalid
    * - A Segment or Last Segment of length 0 or of a length that is not a multiple
        of 16
