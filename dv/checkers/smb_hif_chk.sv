@@ -355,24 +355,6 @@ module smb_hif_chk (
       m_dram_awvalid && !m_dram_awready
   ) |-> m_dram_awvalid && (m_dram_awaddr == h2d_dram_awaddr));
 
-  // A client that waits while the other is served is served next
-  a_dram_aw_turns :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (h2d_aw_take && cp_dram_awvalid) ##1 (m_dram_awvalid && m_dram_awready) [-> 1] |->
-      cp_aw_take);
-  a_dram_aw_turns_copy :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (cp_aw_take && h2d_dram_awvalid) ##1 (m_dram_awvalid && m_dram_awready) [-> 1] |->
-      h2d_aw_take);
-  a_dram_ar_turns :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (d2h_ar_take && cp_dram_arvalid) ##1 (m_dram_arvalid && m_dram_arready) [-> 1] |->
-      cp_ar_take);
-  a_dram_ar_turns_copy :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (cp_ar_take && d2h_dram_arvalid) ##1 (m_dram_arvalid && m_dram_arready) [-> 1] |->
-      d2h_ar_take);
-
   // Responses reach exactly the client of their ID
   a_dram_b_route :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
@@ -460,6 +442,10 @@ module smb_hif_chk (
   int aw_len_q[$];
   bit c_taken;
   bit dram_owner_q[$];
+  bit aw_copy_due;
+  bit aw_h2d_due;
+  bit ar_copy_due;
+  bit ar_d2h_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -471,6 +457,10 @@ module smb_hif_chk (
       aw_len_q.delete();
       c_taken = 0;
       dram_owner_q.delete();
+      aw_copy_due = 0;
+      aw_h2d_due  = 0;
+      ar_copy_due = 0;
+      ar_d2h_due  = 0;
     end else begin
       if (idle) begin
         a_idle_reads : assert (reads_out == 0);
@@ -507,18 +497,20 @@ module smb_hif_chk (
       a_no_write_underflow : assert (writes_out >= 0);
 
       // DRAM write beats follow the address order, each from the client of its burst
+      // The payload is compared with ===, because a tuple beat leaves the bytes outside its
+      // strobes unknown, and == would turn a beat passed unchanged into a failure.
       if (m_dram_wvalid) begin
         a_dram_w_has_aw : assert (dram_owner_q.size() > 0);
         if (dram_owner_q.size() > 0) begin
           if (dram_owner_q[0]) begin
             a_dram_w_copy :
             assert (cp_dram_wvalid && (cp_dram_wready == m_dram_wready) && !h2d_dram_wready &&
-                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ==
+                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ===
                      {cp_dram_wdata, cp_dram_wstrb, cp_dram_wlast}));
           end else begin
             a_dram_w_h2d :
             assert (h2d_dram_wvalid && (h2d_dram_wready == m_dram_wready) && !cp_dram_wready &&
-                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ==
+                    ({m_dram_wdata, m_dram_wstrb, m_dram_wlast} ===
                      {h2d_dram_wdata, h2d_dram_wstrb, h2d_dram_wlast}));
           end
           if (m_dram_wready && m_dram_wlast) void'(dram_owner_q.pop_front());
@@ -532,6 +524,30 @@ module smb_hif_chk (
       end
       if (h2d_aw_take) dram_owner_q.push_back(1'b0);
       if (cp_aw_take) dram_owner_q.push_back(1'b1);
+
+      // Serve next a client that waited while the other was served
+      // These are checked here rather than in properties with a goto repetition, because
+      // the coverage run in Verilator fails such a property on a trace that meets it.
+      if (m_dram_awvalid && m_dram_awready) begin
+        if (aw_copy_due) begin
+          a_dram_aw_turns : assert (cp_aw_take);
+        end
+        if (aw_h2d_due) begin
+          a_dram_aw_turns_copy : assert (h2d_aw_take);
+        end
+        aw_copy_due = h2d_aw_take && cp_dram_awvalid;
+        aw_h2d_due  = cp_aw_take && h2d_dram_awvalid;
+      end
+      if (m_dram_arvalid && m_dram_arready) begin
+        if (ar_copy_due) begin
+          a_dram_ar_turns : assert (cp_ar_take);
+        end
+        if (ar_d2h_due) begin
+          a_dram_ar_turns_copy : assert (d2h_ar_take);
+        end
+        ar_copy_due = d2h_ar_take && cp_dram_arvalid;
+        ar_d2h_due  = cp_ar_take && d2h_dram_arvalid;
+      end
 
       // W beats per burst follow AWLEN
       if (m_axi_wvalid && m_axi_wready) begin

@@ -323,6 +323,17 @@ module tb_smb_hif_dram;
     return {32'(serial * 131 + beat), 24'(client * 977 + serial), 8'hFF};
   endfunction
 
+  // Leave the bytes outside the strobes unknown, as a tuple beat of the real clients does
+  bit unknown_fill = 1'b0;
+
+  function automatic logic [`SMB_DATA_W-1:0] fill_data(logic [`SMB_DATA_W-1:0] data,
+                                                       logic [`SMB_STRB_W-1:0] strb);
+    for (int k = 0; k < `SMB_STRB_W; k++) begin
+      if (unknown_fill && !strb[k]) data[8*k+:8] = 8'hxx;
+    end
+    return data;
+  endfunction
+
   function automatic logic [`SMB_DADDR_W-1:0] draw_addr(int len);
     logic [`SMB_DADDR_W-1:0] addr = {8'h20, $urandom};
     addr[5:0]  = 6'd0;
@@ -399,9 +410,10 @@ module tb_smb_hif_dram;
       if ((!h2d_dram_wvalid || h2d_dram_wready) && h2d_w_q.size() != 0 && $urandom_range(
               0, 99
           ) >= h2d_gap_pct) begin
+        automatic logic [`SMB_STRB_W-1:0] strb = beat_strb(H2D, h2d_w_q[0].serial, h2d_beat);
         h2d_dram_wvalid <= 1'b1;
-        h2d_dram_wdata  <= beat_data(H2D, h2d_w_q[0].serial, h2d_beat);
-        h2d_dram_wstrb  <= beat_strb(H2D, h2d_w_q[0].serial, h2d_beat);
+        h2d_dram_wdata  <= fill_data(beat_data(H2D, h2d_w_q[0].serial, h2d_beat), strb);
+        h2d_dram_wstrb  <= strb;
         h2d_dram_wlast  <= (h2d_beat == h2d_w_q[0].len);
       end
     end
@@ -444,9 +456,10 @@ module tb_smb_hif_dram;
       if ((!cp_dram_wvalid || cp_dram_wready) && cp_w_q.size() != 0 && $urandom_range(
               0, 99
           ) >= cp_gap_pct) begin
+        automatic logic [`SMB_STRB_W-1:0] strb = beat_strb(COPY_WRITE, cp_w_q[0].serial, cp_beat);
         cp_dram_wvalid <= 1'b1;
-        cp_dram_wdata  <= beat_data(COPY_WRITE, cp_w_q[0].serial, cp_beat);
-        cp_dram_wstrb  <= beat_strb(COPY_WRITE, cp_w_q[0].serial, cp_beat);
+        cp_dram_wdata  <= fill_data(beat_data(COPY_WRITE, cp_w_q[0].serial, cp_beat), strb);
+        cp_dram_wstrb  <= strb;
         cp_dram_wlast  <= (cp_beat == cp_w_q[0].len);
       end
     end
@@ -848,6 +861,12 @@ module tb_smb_hif_dram;
     aw_ready_pct = 70;
     w_ready_pct  = 70;
     ar_ready_pct = 70;
+    $display("  %0d passed, %0d failed", passed, failed);
+
+    $display("unknown bytes outside the strobes");
+    unknown_fill = 1'b1;
+    run_mix("unknown fill", 100, 100, 20, 20, 7);
+    unknown_fill = 1'b0;
     $display("  %0d passed, %0d failed", passed, failed);
 
     $display("host-to-device rate with Copy idle");
