@@ -119,6 +119,7 @@ module smb_copy (
   reg     [   `SMB_MCL_W-1:0] mcl_reg         [0:NB-1];
   reg     [   `SMB_MCL_W-1:0] total_reg       [0:NB-1];
   reg     [`SMB_STATUS_W-1:0] status_reg      [0:NB-1];
+  reg     [`SMB_STATUS_W-1:0] stop_code_reg   [0:NB-1];
   reg     [           NB-1:0] stopped_reg;
   reg     [           NB-1:0] cmd_out_reg;
   reg     [           NB-1:0] parity_seen_reg;
@@ -507,8 +508,9 @@ module smb_copy (
 
   always @(posedge clk) begin
     if (done_go) begin
-      done_tag_reg    <= xfer_reg[done_pick][`SMB_XF_TAG];
-      done_status_reg <= status_reg[done_pick];
+      done_tag_reg <= xfer_reg[done_pick][`SMB_XF_TAG];
+      done_status_reg <= (status_reg[done_pick] != `SMB_ST_SUCCESS) ? status_reg[done_pick] :
+          stopped_reg[done_pick] ? stop_code_reg[done_pick] : `SMB_ST_SUCCESS;
     end
   end
 
@@ -539,9 +541,6 @@ module smb_copy (
       end
       if ((status_next[b] == `SMB_ST_SUCCESS) && ver_end[b]) begin
         status_next[b] = ver_status;
-      end
-      if ((status_next[b] == `SMB_ST_SUCCESS) && stop_hit[b]) begin
-        status_next[b] = stop_abort[b] ? stop_status : `SMB_ST_ABORT_SQ_DELETE;
       end
     end
   end
@@ -585,8 +584,10 @@ module smb_copy (
       end
       for (b = 0; b < NB; b = b + 1) begin
         status_reg[b] <= status_next[b];
+        // Keep the stop apart from the errors, since a timeout leaves the first error
         if (stop_hit[b]) begin
-          stopped_reg[b] <= 1'b1;
+          stopped_reg[b]   <= 1'b1;
+          stop_code_reg[b] <= stop_abort[b] ? stop_status : `SMB_ST_ABORT_SQ_DELETE;
         end
         if (parity_hit[b]) begin
           parity_seen_reg[b] <= 1'b1;
@@ -598,8 +599,9 @@ module smb_copy (
           ST_FREE: begin
             if (intake_hit[b]) begin
               state_reg[b] <= ST_WAIT;
-              status_reg[b]      <= in_stop ? (stop_valid && (stop_tag == cpq_xfer[`SMB_XF_TAG]) ?
-                  stop_status : `SMB_ST_ABORT_SQ_DELETE) : `SMB_ST_SUCCESS;
+              status_reg[b] <= `SMB_ST_SUCCESS;
+              stop_code_reg[b] <= (stop_valid && (stop_tag == cpq_xfer[`SMB_XF_TAG])) ?
+                  stop_status : `SMB_ST_ABORT_SQ_DELETE;
               stopped_reg[b] <= in_stop;
               cmd_out_reg[b] <= 1'b0;
               parity_seen_reg[b] <= 1'b0;

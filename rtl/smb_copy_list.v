@@ -506,10 +506,10 @@ module smb_copy_list (
   assign quiet       = !walk_valid_reg && !ar_valid_reg && !track_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The walker sends no metadata page and its offsets are not needed, the compact FIFO
+  // The walker sends no metadata or bucket page and its offsets are not needed, the compact FIFO
   // always has room by the read count, and the reference check comes in as one bit
   wire unused_bits = &{
-    1'b0, r_resp[0], page[`SMB_PG_META], page[`SMB_PG_OFFSET], page[`SMB_PG_LAST], read_last[12:9], compact_in_ready,
+    1'b0, r_resp[0], page[`SMB_PG_META], page[`SMB_PG_BUCKET], page[`SMB_PG_OFFSET], page[`SMB_PG_LAST], read_last[12:9], compact_in_ready,
     track_count, start_pitype
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -38,11 +38,11 @@ SMB_WIDE_HOLD_UNITS = smb_h2d smb_ctag
 export HOLD_SLACK_MARGIN = $(if $(filter $(SMB_UNIT),$(SMB_WIDE_HOLD_UNITS)),40,20)
 
 # Floorplan. The units past 40,000 cells carry several 512-bit paths and get a
-# larger core. smb_hif has 3,387 pins, which need 325 um of die edge at the
-# default pin spacing of two tracks.
+# larger core. smb_hif has 5,564 pins since it carries the buffer-DRAM write data of
+# two clients, which need 534 um of die edge at the default pin spacing of two tracks.
 SMB_LARGE_UNITS = smb_qctx smb_dptr smb_h2d smb_ctag smb_d2h smb_err
 SMB_PIN_BOUND_UNITS = smb_hif
-export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),15,40))
+export CORE_UTILIZATION = $(if $(filter $(SMB_UNIT),$(SMB_LARGE_UNITS)),30,$(if $(filter $(SMB_UNIT),$(SMB_PIN_BOUND_UNITS)),7,40))
 export PLACE_DENSITY = 0.60
 # Give each macro 5 um beside its pin face, where a 128x64 register file has a
 # signal pin on every third M4 track, so the wires that leave a face have room
