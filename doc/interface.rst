@@ -894,7 +894,8 @@ the stop's status (see Abort, and SQ deletion under Admin commands):
    * - Waiting for its turn
      - Completes without entering the list step
    * - List
-     - No new read starts. Completes once every read it issued has returned.
+     - No new entry read starts. The walk of its PRPs or SGL runs to its end, and the
+       Copy completes once every read it issued has returned.
    * - Source, before the source command descriptor
      - The range descriptors and the source command descriptor are sent as a group
        that a stop does not split. The Copy then waits as below.
