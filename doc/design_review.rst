@@ -11,9 +11,9 @@ change that drives every output of the large units from their registers, so that
 path runs from an input straight to an output, added cases P1 to P7. A review of the
 32b and 64b Guard formats with storage tags added cases G1 to G4, and a review of Zone
 Append added cases Z1 to Z6 and Z20 to Z23. A review of Zone Management Send and
-Receive added cases ZM1 to ZM4. Each row gives the
-failing case, its severity, the fix now in the design, and the test or run that covers
-it. For L1 to L5 the Fix column gives what the specification requires in that case, as
+Receive added cases ZM1 to ZM4, and a review of Copy added cases C1 to C5. Each row
+gives the failing case, its severity, the fix now in the design, and the test or run
+that covers it. For L1 to L5 the Fix column gives what the specification requires in that case, as
 the tests found it, and says where a test fails.
 
 .. list-table::
@@ -452,3 +452,48 @@ the tests found it, and says where a test fails.
        NLB, metadata and PI fields that these commands leave free.
      - ``zone_mgmt_admission`` and ``zone_report`` (each descriptor checked against
        its SQE), ``ctag_unit``
+   * - C1
+     - A Copy's verify step ended before its tuple writes were done. The destination
+       descriptor left while tuple writes still waited in the buffer-DRAM write path,
+       so the back end could store source reference tags, and a stopped Copy freed
+       its tag with a tuple write in flight that landed in the next command's
+       metadata slot.
+     - high
+     - The verify step ends only when every tuple write has its response, a DRAM
+       error ends the Copy with Data Transfer Error, and a stopped Copy completes
+       only after its DRAM reads and writes have their responses.
+     - ``copy_slots`` (the back-end agent compares the metadata slot with the model
+       when it takes the destination descriptor, write responses delayed),
+       ``copy_stops`` (a stop mid-verify with delayed write responses and the tag
+       reused at once), ``copy_verify_unit``
+   * - C2
+     - A source range's type 1 reference tag was checked only on the data. A range
+       whose EILBRT is not the low bits of its SLBA, with the reference tag check
+       asked for, failed after a media read with 2/84h, where the NVM Command Set
+       gives 1/81h without one.
+     - medium
+     - The list step checks each entry and gives 1/81h, and admission checks STCR and
+       STCW.
+     - ``copy_pi`` (the rule on the first, a middle and the last range in each
+       format), ``ctag_unit``
+   * - C3
+     - A Copy waiting in its own queue timed out. With hundreds of Copies outstanding
+       and two served at a time, a late Copy reached its list step after the command
+       timeout had passed.
+     - medium
+     - A Copy ages only while one of its command descriptors is at the back end.
+     - ``copy_queue`` (many Copies behind a slow back end with a short timeout, and
+       one Copy that the back end never answers)
+   * - C4
+     - The metadata offset of a Copy's sector was ambiguous. Read as the range entry
+       size (40 bytes), it would spread tuples over the next tags' slots.
+     - low
+     - Sector k's metadata lies at k times the metadata entry size.
+     - ``copy_slots`` and ``copy_basic`` (the back-end agent lays out and checks the
+       slots as the specification gives)
+   * - C5
+     - A Copy within MCL could get 1/83h from the slot limit.
+     - low
+     - MCL saturates at one data slot of sectors, and the block checks totals against
+       MCL alone.
+     - ``regs_unit`` (MCL saturation), ``copy_limits`` (a Copy at exactly MCL)

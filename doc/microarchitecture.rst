@@ -1,12 +1,13 @@
 Samburu-NVMe microarchitecture
 ==============================
 
-The block is built from thirteen units on one clock. A doorbell reaches ``smb_qctx``,
+The block is built from fourteen units on one clock. A doorbell reaches ``smb_qctx``,
 ``smb_arb`` picks a queue, ``smb_fetch`` reads its SQEs, and ``smb_ctag`` admits each
 command, sends its descriptor through ``smb_be`` and joins the events that end it.
 Write data comes in through ``smb_h2d`` and Read data goes out through ``smb_d2h``,
 both walking their PRPs in ``smb_dptr`` and checking tuples in ``smb_pi``.
-``smb_cq`` posts CQEs and messages, ``smb_hif`` shares the host port, and
+``smb_copy`` carries out Copy commands between two back-end steps,
+``smb_cq`` posts CQEs and messages, ``smb_hif`` shares the host port and buffer DRAM, and
 ``smb_err`` runs the enable and quiesce sequence and the error log. This document
 describes what each unit holds and where its limits lie. What you see at the ports
 of ``smb_top`` is in the interface specification, and this document repeats none of
@@ -338,6 +339,9 @@ descriptor FIFO, the four transfer lanes and the event report.
    * - ``smb_ctag_stage``
      - Output register of one valid/ready stream, used for the command descriptors
        and the host-to-device records
+   * - ``smb_ctag_copy``
+     - Output register of the Copy records, which withdraws a Copy stopped while it
+       is offered
 
 ``qsc_stop`` reaches most of the unit, so no output of ``smb_ctag`` depends on it
 combinationally. Admission and the outputs that a quiesce holds back (``cmd_valid``,
@@ -661,6 +665,12 @@ lines are read through one port on ID 24, and the two groups take turns at it.
    * - Segment line heads
      - 24 x 64 bits, flops
      - First 8 bytes of each segment line, for descriptors that straddle two lines
+
+A Copy's range list has a walker group of its own, built as a group of two walkers of
+which only the first is used, because the walker modules index their list lines by a
+power-of-two walker number. It walks as a host-to-device walker without metadata, so
+a Bit Bucket is refused, and its list lines take turns with the other two groups at
+the list read port.
 
 A walker is picked only when its previous page has left the unit, and the room bit of
 its data unit is sampled at the pick, two cycles before ``pg_valid``. A room bit that
@@ -1514,7 +1524,8 @@ smb_be
 ------
 
 ``smb_be`` sends descriptors in the order quiesce, abort SQ, abort tag, data done,
-command, and passes back-end completions to ``smb_ctag``. Each cycle it offers its
+command, and passes back-end completions to ``smb_ctag`` and ``smb_copy``. The
+command level takes turns between ``smb_ctag`` and ``smb_copy``. Each cycle it offers its
 ready to one source, chosen in the cycle before as the first waiting source in that
 order, so no ready depends on a valid of the same cycle. A source is offered only
 while the skid register behind the output register will be empty, so a taken
@@ -1536,6 +1547,65 @@ A back-end completion is registered once and reaches ``smb_ctag`` one cycle afte
 ``s_cpl`` takes it, as ``bec_tag``, ``bec_status`` and ``bec_lba`` (bits 95:32). The
 LBA is passed with every completion to ``smb_cq``, which puts it in a CQE only for a
 Zone Append that succeeds.
+
+smb_copy
+--------
+
+``smb_copy`` holds two Copies at once, each in a bank with its context in flops and a
+range memory of its own, and takes Copies from ``smb_ctag`` in admission order while a
+bank is free. One list step and one verify step run at a time, each in admission
+order, so one Copy can read its list while the other waits on the back end or runs
+its verify step.
+
+.. list-table:: Memories of ``smb_copy``
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Use
+   * - Range memory
+     - 2 x 256 x 193 bits
+     - SLBA, NLB, expected storage and reference field, ELBAT and ELBATM of each
+       range, with parity
+   * - Landing buffer
+     - 32 x 525 bits
+     - Range entry beats in flight, with their byte window
+   * - Tuple line FIFO
+     - 4 x 522 bits, flops
+     - Rebuilt tuple lines waiting for their write
+
+.. list-table:: Submodules of ``smb_copy``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``smb_copy_list``
+     - The list step: walker pages, entry reads, the landing buffer, restart and
+       drain
+   * - ``smb_copy_parse``
+     - Byte realigner, entry fields and the entry checks in three stages
+   * - ``smb_copy_verify``
+     - The verify step: DRAM reads, one ``smb_pi``, destination checks and tuples,
+       tuple writes
+
+The list step issues an entry read only when the landing buffer has room for all of
+its beats, because host read data is never held back. The parser takes one entry per
+cycle from the realigner, which holds up to two beats, so an entry that straddles
+two beats or two pages costs nothing extra. The entry checks compare 64-bit values in
+32-bit halves over two stages, and the running total saturates past MCL.
+
+The verify step reads, for each 64-byte tuple line, the line and then the data of its
+four or eight sectors on one read ID, so the DRAM returns them in order and no data
+buffer is needed. A line's reads go out only when a place in the tuple line FIFO is
+kept for it. The range memory is read ahead into a two-entry FIFO of per-sector
+expectations. ``smb_pi`` computes the guard and runs the source checks, and the
+destination checks and the generated tuple are built beside it from its outputs. The
+step ends once every read has returned its last beat and every tuple write its
+response.
+
+Descriptors leave through a two-entry FIFO. The range descriptors and the source
+command descriptor of a Copy go out as one group that a stop does not split, and
+every output to another unit comes from a register.
 
 smb_err
 -------
@@ -1559,7 +1629,7 @@ event, keeps the error log and sweeps the command timeouts.
 The sequence moves through load, ready, drain, descriptor, wait for the quiesce
 completion, clear and finish. ``qsc_clear`` is a register, set in the cycle after the
 clear state saw every unit idle, so it comes in the finish state and in the same cycle
-as the CSTS.RDY update. Each of the nine event sources and the timeout sweep has
+as the CSTS.RDY update. Each of the ten event sources and the timeout sweep has
 a one-entry stage, and these stages and the lost-event record are picked round robin
 into the log. A source whose stage is still full when its next event comes loses that
 event, and the loss is counted into the lost-event record. The count saturates,
@@ -1610,3 +1680,14 @@ and no write is outstanding.
 through an AND with ``rst_n`` and drives ``m_dram_rready`` and ``m_dram_bready`` as
 ``rst_n``. The gates sit in this small unit because the large units are laid out with
 no path from an input straight to an output.
+
+The buffer-DRAM channels have two clients each. ``smb_h2d`` and ``smb_copy`` share the
+write address channel, and ``smb_d2h`` and ``smb_copy`` the read address channel. The
+client shown on a channel is chosen by a register, which rests on the data unit while
+``smb_copy`` does not ask, so a lone data-unit address passes in the cycle it is
+offered. While both ask, they take turns, and a shown address is held until taken. An
+8-entry FIFO of write-address owners, pushed at each write-address handshake, gives
+the write data channel to the client of the oldest burst whose data has not all
+passed, so write data follows address order. Write responses and read data are
+routed by ID (0 and 1 to ``smb_h2d``, 2 to ``smb_copy``, 0 to 7 to ``smb_d2h`` and 8 to
+``smb_copy``). The DRAM must take a write address without waiting for its data.
