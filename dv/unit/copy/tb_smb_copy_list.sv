@@ -129,34 +129,45 @@ module tb_smb_copy_list;
   bit bad_poison = 0;
   longint unsigned failed_read_addrs[$];
 
-  // Serve the walk, one page in flight, only after room was offered
+  // Serve the walk, one page in flight, only after room was offered. With walk_early set,
+  // ready is held while no walk is open, as a free walker holds it, so the walk is taken
+  // in its first cycle.
   int walks = 0;
+  bit walk_early = 0;
   always begin
     @(posedge clk);
-    if (walk_valid && !walk_ready && rst_n) begin
-      walk_ready <= 1'b1;
-      @(posedge clk);
+    if (walk_valid && rst_n) begin
+      if (!walk_ready) begin
+        walk_ready <= 1'b1;
+        @(posedge clk);
+      end
       walk_ready <= 1'b0;
       walks++;
       for (int p = 0; p < pieces.size(); p++) begin
+        logic [`SMB_PG_W-1:0] page;
         do @(posedge clk); while (!pg_room);
         repeat ($urandom_range(1, 3)) @(posedge clk);
-        pg_data = '0;
+
+        // Build the page, then drive it after the edge
+        page = '0;
         if (p == bad_page && bad_page_passes > 0) begin
           bad_page_passes--;
-          pg_data[`SMB_PG_LAST] = 1'b1;
-          pg_data[`SMB_PG_ERR] = 1'b1;
-          pg_data[`SMB_PG_STATUS] = bad_page_status;
+          page[`SMB_PG_LAST] = 1'b1;
+          page[`SMB_PG_ERR] = 1'b1;
+          page[`SMB_PG_STATUS] = bad_page_status;
         end else begin
-          pg_data[`SMB_PG_ADDR] = pieces[p].addr;
-          pg_data[`SMB_PG_LEN]  = pieces[p].len;
-          pg_data[`SMB_PG_LAST] = (p == pieces.size() - 1);
+          page[`SMB_PG_ADDR] = pieces[p].addr;
+          page[`SMB_PG_LEN]  = pieces[p].len;
+          page[`SMB_PG_LAST] = (p == pieces.size() - 1);
         end
+        pg_data  <= page;
         pg_valid <= 1'b1;
         do @(posedge clk); while (!pg_ready);
         pg_valid <= 1'b0;
-        if (pg_data[`SMB_PG_ERR]) break;
+        if (page[`SMB_PG_ERR]) break;
       end
+    end else if (walk_early && rst_n) begin
+      walk_ready <= 1'b1;
     end
   end
 
@@ -188,6 +199,7 @@ module tb_smb_copy_list;
     if (reads.size() > 0) begin
       read_t rd;
       bit fail_it;
+      bit bubble;
       rd = reads.pop_front();
       fail_it = 0;
       repeat ($urandom_range(0, 12)) @(posedge clk);
@@ -207,8 +219,13 @@ module tb_smb_copy_list;
         r_poison <= fail_it && bad_poison && (line == bad_line);
         r_resp   <= (fail_it && !bad_poison && (line == bad_line)) ? `SMB_RESP_SLVERR : `SMB_RESP_OKAY;
         @(posedge clk);
-        r_valid <= 1'b0;
-        if ($urandom_range(0, 4) == 0) @(posedge clk);
+
+        // Clear valid only ahead of a bubble or after the last beat. Verilator keeps the first
+        // of two nonblocking writes to a signal in one time step, so a clear followed by the
+        // next beat's set would drop that beat.
+        bubble = ($urandom_range(0, 4) == 0);
+        if (bubble || k == rd.beats - 1) r_valid <= 1'b0;
+        if (bubble) @(posedge clk);
       end
       reads_out--;
     end
@@ -381,6 +398,7 @@ module tb_smb_copy_list;
     logic [10:0] want;
     int walks_before = walks;
     int start_cycle;
+    logic [`SMB_XF_W-1:0] xfer;
     nr   = entries.size() - 1;
     want = expected_status(total);
     if (want_override != 11'h7FF) want = want_override;
@@ -389,20 +407,22 @@ module tb_smb_copy_list;
     failed_read_addrs.delete();
     foreach (ram[i]) ram[i] = 'x;
 
-    start_xfer = '0;
-    start_xfer[`SMB_XF_TAG] = 10'h155;
-    start_xfer[`SMB_XF_QID] = 8'h21;
-    start_xfer[`SMB_XF_BYTES] = 18'(list_bytes);
-    start_nr = 8'(nr);
-    start_fmt1 = fmt1;
-    start_pitype = 2'(pitype);
-    start_pif = 2'(pif);
-    start_sts = 7'(sts);
-    start_refchk = (pitype == 1) && prchk_ref;
-    start_mssrl = 16'(mssrl);
-    start_mcl = 9'(mcl);
-    start_ns_size = ns_size;
-    start_sdlba = sdlba;
+    // Drive the command after the edge
+    xfer = '0;
+    xfer[`SMB_XF_TAG] = 10'h155;
+    xfer[`SMB_XF_QID] = 8'h21;
+    xfer[`SMB_XF_BYTES] = 18'(list_bytes);
+    start_xfer <= xfer;
+    start_nr <= 8'(nr);
+    start_fmt1 <= fmt1;
+    start_pitype <= 2'(pitype);
+    start_pif <= 2'(pif);
+    start_sts <= 7'(sts);
+    start_refchk <= (pitype == 1) && prchk_ref;
+    start_mssrl <= 16'(mssrl);
+    start_mcl <= 9'(mcl);
+    start_ns_size <= ns_size;
+    start_sdlba <= sdlba;
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -589,6 +609,18 @@ module tb_smb_copy_list;
     run_case("stopped late", 0, 120, `SMB_ST_SUCCESS);
     good_entries(5);
     run_case("after the stops", 0);
+
+    // Take each walk in its first cycle, so that the checks run from the first cycle of
+    // the pass, after a list whose total left MCL no room
+    defaults(0, PifGuard16, 0);
+    walk_early = 1;
+    mcl = 200;
+    good_entries(100);
+    foreach (entries[i]) entries[i].nlb = 1;
+    run_case("walk taken at once, total at MCL", 0);
+    good_entries(20);
+    run_case("walk taken at once, after a full list", 1);
+    walk_early = 0;
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
