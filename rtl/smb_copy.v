@@ -233,6 +233,12 @@ module smb_copy (
   wire desc_take = desc_valid && desc_ready;
   wire emit_end = desc_take && desc_cmd;
 
+  // Drop a destination descriptor from the pipe and the FIFO from the cycle after its
+  // Copy's stop, because the stop sends the abort-tag at once and that would pass the
+  // descriptor. A take in the stop's own cycle stands, and the bank then waits for its
+  // completion. The stop is taken from stopped_reg to keep the stop ports off this path.
+  wire emit_drop = emit_busy_reg && emit_dst_reg && stopped_reg[emit_bank_reg];
+
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
       emit_busy_reg <= 1'b0;
@@ -255,11 +261,11 @@ module smb_copy (
         end else if (emit_issue) begin
           emit_cmd_reg <= 1'b1;
         end
-        if (emit_end) begin
+        if (emit_end || emit_drop) begin
           emit_busy_reg <= 1'b0;
         end
       end
-      p_valid_reg <= emit_issue;
+      p_valid_reg <= emit_issue && !emit_drop;
       p_cmd_reg   <= emit_issue && !emit_range;
     end
   end
@@ -284,6 +290,8 @@ module smb_copy (
     p_desc = {`SMB_DESC_W{1'b0}};
     p_desc[`SMB_DESC_TAG] = e_xfer[`SMB_XF_TAG];
     if (!p_cmd_reg) begin
+      // Send a word with a parity error as it is. It only fills its slot, and the Copy
+      // fails with 0/06h.
       p_desc[`SMB_DESC_TYPE] = `SMB_DT_RANGE;
       p_desc[`SMB_DESC_RANGE_IDX] = p_idx_reg;
       p_desc[`SMB_DESC_SLBA] = p_word[`SMB_RG_SLBA];
@@ -311,6 +319,7 @@ module smb_copy (
   end
 
   wire [`SMB_DESC_W:0] desc_head;
+  wire desc_head_valid;
 
   smb_fifo #(
       .WIDTH(`SMB_DESC_W + 1),
@@ -319,18 +328,20 @@ module smb_copy (
   ) u_desc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (qsc_clear),
+      .clear    (qsc_clear || emit_drop),
       .in_valid (p_valid_reg),
       .in_ready (desc_in_ready),
       .in_data  ({p_cmd_reg, p_desc}),
-      .out_valid(desc_valid),
+      .out_valid(desc_head_valid),
       .out_ready(desc_ready),
       .out_data (desc_head),
       .count    (desc_count)
   );
 
-  assign desc_cmd  = desc_head[`SMB_DESC_W];
-  assign desc_data = desc_head[`SMB_DESC_W-1:0];
+  // Withdraw the offer of a dropped descriptor, which the back end allows before a take
+  assign desc_valid = desc_head_valid && !emit_drop;
+  assign desc_cmd   = desc_head[`SMB_DESC_W];
+  assign desc_data  = desc_head[`SMB_DESC_W-1:0];
 
   // Range RAM per bank, with even parity
   wire                 list_rg_wr_en;
@@ -437,6 +448,7 @@ module smb_copy (
       .meta_base     (meta_base),
       .start         (ver_start_reg),
       .start_tag     (v_xfer[`SMB_XF_TAG]),
+      .start_qid     (v_xfer[`SMB_XF_QID]),
       .start_nr      (v_copy[`SMB_CP_NR]),
       .start_total   (total_reg[v_bank]),
       .start_lba4k   (v_xfer[`SMB_XF_LBA4K]),

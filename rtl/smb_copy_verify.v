@@ -13,6 +13,7 @@ module smb_copy_verify (
     // One Copy at a time
     input wire                     start,
     input wire [   `SMB_TAG_W-1:0] start_tag,
+    input wire [   `SMB_QID_W-1:0] start_qid,
     input wire [`SMB_CP_IDX_W-1:0] start_nr,
     input wire [   `SMB_MCL_W-1:0] start_total,
     input wire                     start_lba4k,
@@ -104,6 +105,7 @@ module smb_copy_verify (
   reg done_reg;
   reg [STATUS_W-1:0] status_reg;
   reg [`SMB_TAG_W-1:0] tag_reg;
+  reg [`SMB_QID_W-1:0] qid_reg;
   reg [`SMB_CP_IDX_W-1:0] nr_reg;
   reg [SECTOR_W-1:0] total_reg;
   reg lba4k_reg;
@@ -159,6 +161,7 @@ module smb_copy_verify (
   always @(posedge clk) begin
     if (begin_copy) begin
       tag_reg <= start_tag;
+      qid_reg <= start_qid;
       apptag_reg <= start_apptag;
       appmask_reg <= start_appmask;
       data_slot_reg <= data_base + {{(`SMB_DADDR_W - `SMB_TAG_W - `SMB_SLOT_SHIFT) {1'b0}}, start_tag,
@@ -836,7 +839,7 @@ module smb_copy_verify (
         info_is_status ? {{(32 - STATUS_W) {1'b0}}, fail_status} : 32'd0,
         6'd0,
         tag_reg,
-        {`SMB_QID_W{1'b0}},
+        qid_reg,
         fail_code
       };
     end

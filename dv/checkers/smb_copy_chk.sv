@@ -8,6 +8,11 @@ module smb_copy_chk (
     input wire qsc_stop,
     input wire qsc_clear,
 
+    // Stops
+    input wire [   `SMB_NQ-1:0] sq_deleting,
+    input wire                  stop_valid,
+    input wire [`SMB_TAG_W-1:0] stop_tag,
+
     // Copies from admission
     input wire                 cpq_valid,
     input wire                 cpq_ready,
@@ -81,7 +86,9 @@ module smb_copy_chk (
     input wire       ver_busy,
     input wire [2:0] ev_in_valid,
     input wire [2:0] ev_hold,
-    input wire [2:0] ev_grant
+    input wire [2:0] ev_grant,
+    input wire       desc_head_valid,
+    input wire       dst_drop
 );
 
   localparam [3:0] ST_LIST = 4'd2;
@@ -108,11 +115,15 @@ module smb_copy_chk (
     ar_valid && !ar_ready |=> ar_valid && $stable(
       {ar_id, ar_addr, ar_len}
   ));
+  // A destination descriptor of a stopped Copy is withdrawn before its take
   a_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
-    desc_valid && !desc_ready |=> desc_valid && $stable(
+    desc_valid && !desc_ready |=> (desc_valid && $stable(
       {desc_data, desc_cmd}
-  ));
+  )) || dst_drop);
+  a_drop_dst_only :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
+    dst_drop && desc_head_valid |-> desc_cmd && desc_data[`SMB_DESC_COPY_STEP]);
   a_dram_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n_sampled || qsc_clear)
     dram_arvalid && !dram_arready |=> dram_arvalid && $stable(
@@ -191,6 +202,8 @@ module smb_copy_chk (
   int last_range[int];
   bit src_sent[int];
   bit dst_sent[int];
+  int queue_of[int];
+  bit stop_seen[int];
 
   always @(posedge clk) begin
     if (!rst_n || qsc_clear) begin
@@ -203,6 +216,8 @@ module smb_copy_chk (
       last_range.delete();
       src_sent.delete();
       dst_sent.delete();
+      queue_of.delete();
+      stop_seen.delete();
     end else begin
       int tag;
 
@@ -253,6 +268,7 @@ module smb_copy_chk (
               src_sent[tag] = 1;
             end else begin
               a_dst_after_src : assert (src_sent[tag] && !dst_sent[tag]);
+              a_dst_not_stopped : assert (!stop_seen[tag]);
               dst_sent[tag] = 1;
             end
             cmd_sent[tag] = 1;
@@ -261,6 +277,11 @@ module smb_copy_chk (
       end
       if (bec_valid && live.exists(int'(bec_tag))) begin
         cmd_sent[int'(bec_tag)] = 0;
+      end
+
+      // Note stops from the next cycle on
+      foreach (live[t]) begin
+        if ((stop_valid && (int'(stop_tag) == t)) || sq_deleting[queue_of[t]]) stop_seen[t] = 1;
       end
 
       // One done per Copy taken, never while its command descriptor is at the back end
@@ -279,6 +300,8 @@ module smb_copy_chk (
         last_range.delete(tag);
         src_sent.delete(tag);
         dst_sent.delete(tag);
+        queue_of.delete(tag);
+        stop_seen.delete(tag);
       end
       if (cpq_valid && cpq_ready) begin
         tag = int'(cpq_xfer[`SMB_XF_TAG]);
@@ -290,6 +313,9 @@ module smb_copy_chk (
         last_range[tag] = int'(cpq_copy[`SMB_CP_NR]);
         src_sent[tag] = 0;
         dst_sent[tag] = 0;
+        queue_of[tag] = int'(cpq_xfer[`SMB_XF_QID]);
+        stop_seen[tag] = (stop_valid && (stop_tag == cpq_xfer[`SMB_XF_TAG])) ||
+            sq_deleting[cpq_xfer[`SMB_XF_QID]];
       end
     end
   end
@@ -309,21 +335,25 @@ module smb_copy_chk (
     done_valid && (done_status != `SMB_ST_SUCCESS));
   c_page :
   cover property (@(posedge clk) disable iff (!rst_n_sampled) pg_valid && pg_ready);
+  c_dst_drop :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) dst_drop && desc_head_valid);
 
 endmodule
 
 // The bank steps and the engines sit inside the unit, so they are reached by name
 bind smb_copy smb_copy_chk u_copy_chk (
     .*,
-    .bank_state ({state_reg[1], state_reg[0]}),
-    .list_start (list_start_reg),
-    .list_done  (list_done),
-    .list_busy  (list_busy_reg),
-    .list_state (u_list.state_reg),
-    .ver_start  (ver_start_reg),
-    .ver_done   (ver_done),
-    .ver_busy   (ver_busy_reg),
-    .ev_in_valid(ev_in_valid),
-    .ev_hold    (ev_hold_reg),
-    .ev_grant   (ev_grant)
+    .bank_state     ({state_reg[1], state_reg[0]}),
+    .list_start     (list_start_reg),
+    .list_done      (list_done),
+    .list_busy      (list_busy_reg),
+    .list_state     (u_list.state_reg),
+    .ver_start      (ver_start_reg),
+    .ver_done       (ver_done),
+    .ver_busy       (ver_busy_reg),
+    .ev_in_valid    (ev_in_valid),
+    .ev_hold        (ev_hold_reg),
+    .ev_grant       (ev_grant),
+    .desc_head_valid(desc_head_valid),
+    .dst_drop       (emit_drop)
 );

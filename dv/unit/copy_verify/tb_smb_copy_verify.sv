@@ -13,6 +13,7 @@ module tb_smb_copy_verify;
   localparam int OrderCases = 8;
   localparam int EscapeCases = 24;
   localparam int LateWriteCases = 8;
+  localparam int StopReadErrorCases = 4;
   localparam int CaseCycles = 400_000;
   localparam int MaxSectors = 256;
   localparam int MaxLines = 64;
@@ -28,6 +29,7 @@ module tb_smb_copy_verify;
   logic [ `SMB_DADDR_W-1:0] meta_base = '0;
   logic                     start = 1'b0;
   logic [   `SMB_TAG_W-1:0] start_tag = '0;
+  logic [   `SMB_QID_W-1:0] start_qid = '0;
   logic [`SMB_CP_IDX_W-1:0] start_nr = '0;
   logic [   `SMB_MCL_W-1:0] start_total = '0;
   logic                     start_lba4k = 1'b0;
@@ -86,6 +88,7 @@ module tb_smb_copy_verify;
       .meta_base     (meta_base),
       .start         (start),
       .start_tag     (start_tag),
+      .start_qid     (start_qid),
       .start_nr      (start_nr),
       .start_total   (start_total),
       .start_lba4k   (start_lba4k),
@@ -164,6 +167,7 @@ module tb_smb_copy_verify;
   bit [15:0] lbat;
   bit [15:0] lbatm;
   bit [9:0] tag;
+  bit [7:0] qid;
   bit [39:0] data_slot;
   bit [39:0] meta_slot;
 
@@ -192,6 +196,7 @@ module tb_smb_copy_verify;
   int write_ready_percent;
   int b_latency_min;
   int b_latency_max;
+  bit stop_at_first_read = 1'b0;
 
   // Expected outcome
   bit [10:0] want_status;
@@ -278,6 +283,9 @@ module tb_smb_copy_verify;
       read_queue.push_back(req);
     end
     dram_arready <= ($urandom_range(0, 99) < ready_percent);
+
+    // Hold each read back for a cycle, so that a stop can come with the first one
+    if (stop_at_first_read) dram_arready <= dram_arvalid && !dram_arready;
 
     // Return read beats in order, with gaps
     beat_out = 1'b0;
@@ -454,6 +462,7 @@ module tb_smb_copy_verify;
     lbat = 16'($urandom_range(0, 16'hFFFE));
     lbatm = $urandom_range(0, 1) ? 16'hFFFF : 16'($urandom);
     tag = 10'($urandom);
+    qid = 8'($urandom);
     data_base = 40'({$urandom, $urandom}) & 40'h7F_FFFE_0000;
     meta_base = 40'({$urandom, $urandom}) & 40'h7F_FFFF_F000;
     data_slot = data_base + (40'(tag) << 17);
@@ -743,6 +752,7 @@ module tb_smb_copy_verify;
     @(posedge clk);
     start <= 1'b1;
     start_tag <= tag;
+    start_qid <= qid;
     start_nr <= 8'(ranges - 1);
     start_total <= 9'(total);
     start_lba4k <= lba4k;
@@ -761,10 +771,12 @@ module tb_smb_copy_verify;
     start <= 1'b0;
     start_srt <= random_field();
     start_apptag <= 16'($urandom);
+    start_qid <= 8'($urandom);
     start_cycle = cycle;
 
     while (done_seen == 0 && cycle - start_cycle < CaseCycles) begin
       if (stop_after >= 0 && cycle - start_cycle >= stop_after) stop <= 1'b1;
+      if (stop_at_first_read && dram_arvalid) stop <= 1'b1;
       @(posedge clk);
     end
     stop <= 1'b0;
@@ -783,9 +795,14 @@ module tb_smb_copy_verify;
     end else if (events_seen != 1) begin
       fail($sformatf("%0d events, expected one", events_seen));
     end else if (event_data[`SMB_EV_CODE] != want_code || event_data[`SMB_EV_INFO] != want_info ||
-                 event_data[`SMB_EV_TAG] != tag) begin
+                 event_data[`SMB_EV_TAG] != tag || event_data[`SMB_EV_QID] != qid) begin
       fail($sformatf(
-           "event %0h, expected code %02h info %0h tag %0d", event_data, want_code, want_info, tag
+           "event %0h, expected code %02h info %0h tag %0d queue %0d",
+           event_data,
+           want_code,
+           want_info,
+           tag,
+           qid
            ));
     end
     if (write_err_index >= 0 && responses_sent <= write_err_index)
@@ -955,6 +972,22 @@ module tb_smb_copy_verify;
     report("guard failure then read error");
   endtask
 
+  // Stop the step while its first read is out and fail that read. The read error must
+  // still fail the Copy after the stop, and the step must wait for its event.
+  task automatic stop_read_error_cases(int count);
+    for (int n = 0; n < count; n++) begin
+      dram_timing(0);
+      build_case(1'b0);
+      read_err_beat = 0;
+      read_err_resp = (n % 2 == 0) ? `SMB_RESP_SLVERR : `SMB_RESP_DECERR;
+      model_case();
+      stop_at_first_read = 1'b1;
+      run_case($sformatf("read error after a stop %0d", n));
+      stop_at_first_read = 1'b0;
+    end
+    report("read errors after a stop");
+  endtask
+
   // Measure the beat rate with no DRAM stalls
   task automatic rate_cases();
     for (int format = 0; format < 3; format++) begin
@@ -1027,6 +1060,7 @@ module tb_smb_copy_verify;
     order_cases(OrderCases);
     stop_cases(StopCases);
     late_write_cases(LateWriteCases);
+    stop_read_error_cases(StopReadErrorCases);
 
     // Every kind of outcome must have been reached
     foreach (outcomes[key])
