@@ -727,6 +727,28 @@ module smb_ctag (
     end
   end
 
+  // Register Copy completions, which write the join's status memory
+  // A Copy's completion is its last event, so one cycle of delay only moves its CQE, and
+  // the register keeps the port off the memory's write pins.
+  reg             cpe_valid_reg;
+  reg [TAG_W-1:0] cpe_tag_reg;
+  reg [ ST_W-1:0] cpe_status_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      cpe_valid_reg <= 1'b0;
+    end else begin
+      cpe_valid_reg <= cpe_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpe_valid) begin
+      cpe_tag_reg    <= cpe_tag;
+      cpe_status_reg <= cpe_status;
+    end
+  end
+
   // Join completion events
   // The join is reset from a register, so rst_n reaches none of its flops. Its valids are
   // held low while run is low, because its reset comes a cycle late.
@@ -789,9 +811,9 @@ module smb_ctag (
       .fwc_tag        (fwc_tag),
       .fwc_status     (fwc_status),
       .fwc_dw0        (fwc_dw0),
-      .cpe_valid      (cpe_valid),
-      .cpe_tag        (cpe_tag),
-      .cpe_status     (cpe_status),
+      .cpe_valid      (cpe_valid_reg),
+      .cpe_tag        (cpe_tag_reg),
+      .cpe_status     (cpe_status_reg),
       .rdq_valid      (rdq_valid),
       .rdq_tag        (rdq_tag),
       .rdq_urgent     (rdq_urgent),
