@@ -117,6 +117,19 @@ Covergroups
      - An Abort, a timeout, an SQ deletion or a CC.EN clear that stops a Zone
        Management command
      - Each stop for a Receive, a Set Zone Descriptor Extension and another Send
+   * - ``cg_copy``
+     - The CQE of every Copy that completes with success or with the status the Copy
+       model predicted
+     - Entry format (0, 1) by range count (1, 2 to 16, 17 to 255, 256), and the step
+       whose check decided the status (admission, list, source, verify, destination,
+       none)
+   * - ``cg_copy_stop``
+     - An Abort, a timeout, an SQ deletion or a CC.EN clear that stops a Copy in
+       ``copy_stops``
+     - Each stop in each step (waiting for its turn, list, source, verify,
+       destination). A Copy can time out only while a command descriptor of it is at
+       the back end, so the timeout bins of the waiting, list and verify steps are
+       listed as unreachable.
 
 The command states are taken from what the agents have seen of the command. An error
 on a CQE write, an MSI-X message or an SQE read is sampled with ``cg_host_write_error``

@@ -880,7 +880,8 @@ is the Copy's. Dwords 0 and 1 of a Copy's CQE are 0.
 
 A Copy's descriptors leave in the order above. A Copy neither reserves nor consumes
 credit. Its command timeout counts only while one of its two command descriptors is
-at the back end, from the cycle the descriptor is taken to its completion, so a Copy
+at the back end, from the cycle the descriptor enters the block's descriptor output
+queue (which holds at most two descriptors ahead of ``m_desc``) to its completion, so a Copy
 that waits for its turn, or is in its list or verify step, cannot time out.
 
 Abort, timeout and SQ deletion stop a Copy at the step it is in, and it completes with
@@ -902,6 +903,8 @@ the stop's status (see Abort, and SQ deletion under Admin commands):
    * - Source or destination, command descriptor sent
      - An Abort or a timeout sends the abort-tag descriptor. The Copy completes once
        the back end's completion of that command descriptor has arrived.
+   * - Destination, descriptor not yet in the descriptor output queue
+     - The destination descriptor is dropped, and the Copy completes at once.
    * - Verify
      - No new DRAM read or tuple write starts. Completes once every DRAM read and
        write it issued has its response.

@@ -160,16 +160,33 @@ module smb_be_chk (
       !(cmd_valid && cmd_ready && cp_desc_valid && cp_desc_ready));
 
   // smb_ctag and smb_copy take turns while both wait
+  // The waiting side is noted at each take and checked at the next one, rather than in a
+  // property with a goto repetition, because Verilator fails such a property on a trace
+  // that meets it.
+  logic command_take;
+  logic copy_take;
+  logic copy_due;
+  logic command_due;
+
+  assign command_take = cmd_valid && cmd_ready;
+  assign copy_take    = cp_desc_valid && cp_desc_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_sampled) begin
+      copy_due    <= 1'b0;
+      command_due <= 1'b0;
+    end else if (command_take || copy_take) begin
+      copy_due    <= command_take && cp_desc_valid;
+      command_due <= copy_take && cmd_valid;
+    end
+  end
+
   a_command_turns :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (cmd_valid && cmd_ready && cp_desc_valid) ##1
-      ((cmd_valid && cmd_ready) || (cp_desc_valid && cp_desc_ready)) [-> 1] |->
-      (cp_desc_valid && cp_desc_ready));
+      copy_due && (command_take || copy_take) |-> copy_take);
   a_copy_turns :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      (cp_desc_valid && cp_desc_ready && cmd_valid) ##1
-      ((cmd_valid && cmd_ready) || (cp_desc_valid && cp_desc_ready)) [-> 1] |->
-      (cmd_valid && cmd_ready));
+      command_due && (command_take || copy_take) |-> command_take);
 
   // A Copy descriptor is queued as it was given
   logic [`SMB_DESC_W-1:0] copy_taken;

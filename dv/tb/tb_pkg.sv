@@ -36,4 +36,5 @@ package tb_pkg;
 `include "tb_tests_copy.svh"
 `include "tb_tests_copy_pi.svh"
 `include "tb_tests_copy_stop.svh"
+`include "tb_tests_copy_cov.svh"
 endpackage

@@ -1725,6 +1725,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_copy_test(name, env);
       if (t == null) t = tb_create_copy_pi_test(name, env);
       if (t == null) t = tb_create_copy_stop_test(name, env);
+      if (t == null) t = tb_create_copy_cov_test(name, env);
       return t;
     end
   endcase

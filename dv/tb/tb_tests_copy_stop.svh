@@ -76,6 +76,9 @@ class tb_copy_port_watch extends tb_be_observer;
           if (r.t_source_cpl < 0 || r.source_status != `SMB_ST_SUCCESS)
             tb_log::error($sformatf("destination descriptor of tag %0d before a successful source completion", tag));
           if (r.t_dest >= 0) tb_log::error($sformatf("second destination descriptor on tag %0d", tag));
+          if (r.abort_tag_t.size() != 0)
+            tb_log::error($sformatf("destination descriptor of tag %0d after the abort-tag of its Copy at cycle %0d", tag,
+                                    r.abort_tag_t[0]));
           r.t_dest = now;
         end
       end
@@ -495,6 +498,11 @@ class tb_copy_stop_test extends tb_review_test;
                               c.name()));
   endfunction
 
+  // Sample a stop that met a Copy, counting the source group as the source step
+  function void sample_stop(int step, int stop);
+    if (env.cov != null) env.cov.copy_stop((step == GROUP) ? TB_COPY_SOURCE : step, stop);
+  endfunction
+
   function void check_no_dest(tb_copy_cmd c, string what);
     tb_copy_port_rec r = ports.of(c);
     if (r != null && r.t_dest >= 0)
@@ -519,10 +527,28 @@ class test_copy_stops extends tb_copy_stop_test;
   localparam longint PARKED = 64'h0100_0000_0000;
   localparam bit [63:0] FILL_LBA = 64'hC000_0000;
 
+  // Handover into the destination step: where the stop falls, and the Writes that hold
+  // every other tag
+  localparam int HELD = 0;
+  localparam int PARTLY = 1;
+  localparam int AT_END = 2;
+  localparam int SHOWN = 3;
+  localparam int BEFORE = 4;
+  localparam int HANDOVERS = 22;
+  localparam int HANDOVER_TIMEOUT = 200;
+  localparam bit [63:0] HOLD_LBA = FILL_LBA + 64'(TAGS);
+
   bit parking;
   bit refused;
   int disabled_runs;
   int reuse_runs;
+  bit early_writes;
+  tb_cmd holders[$];
+  int handovers;
+  int handover_dests;
+  int first_write;
+  longint t_end;
+  longint t_shown;
 
   function new(tb_env env);
     super.new(env);
@@ -698,6 +724,7 @@ class test_copy_stops extends tb_copy_stop_test;
     case (stop)
       ABORT: begin
         direct_abort(c, 1, what);
+        sample_stop(step, stop);
         if (rfw.answers.size() != 0) t_stop = rfw.answers[$].t_ans;
         want = `SMB_ST_ABORT_REQUESTED;
         if (step == GROUP || step == TB_COPY_SOURCE || step == TB_COPY_DESTINATION) abort_low = 1;
@@ -705,6 +732,7 @@ class test_copy_stops extends tb_copy_stop_test;
       end
       DELETION: begin
         delete_sq_direct(sqid, t_stop);
+        sample_stop(step, stop);
         c.exp_status = '{`SMB_ST_ABORT_SQ_DELETE};
         want = `SMB_ST_ABORT_SQ_DELETE;
       end
@@ -712,6 +740,7 @@ class test_copy_stops extends tb_copy_stop_test;
         if (step == TB_COPY_SOURCE || step == TB_COPY_DESTINATION) begin
           set_timeout(64, SWEEP_PERIOD);
           wait_abort_tag(c, 3 * SWEEP_CYCLES, what);
+          sample_stop(step, stop);
           t_stop = env.ctl.cycle;
           abort_low = 1;
           abort_high = 1;
@@ -728,6 +757,7 @@ class test_copy_stops extends tb_copy_stop_test;
       end
       default: begin
         disable_now(c, what);
+        sample_stop(step, stop);
         check_disabled(c, blockers, what);
         if (ports.abort_tags != abort_tags_before && step != TB_COPY_SOURCE && step != TB_COPY_DESTINATION)
           tb_log::error($sformatf("%s: %0d abort-tag descriptors", what, ports.abort_tags - abort_tags_before));
@@ -896,6 +926,322 @@ class test_copy_stops extends tb_copy_stop_test;
     reuse_runs++;
   endtask
 
+  // Let the back end answer the holding Writes before their data-done
+  task early_watch();
+    forever begin
+      @(negedge env.ctl.clk);
+      if (!early_writes) continue;
+      foreach (env.be.jobs[i]) if (holder(env.be.jobs[i])) env.be.jobs[i].wait_dd = 0;
+    end
+  endtask
+
+  function bit holder(tb_be_job j);
+    return j.opc == `SMB_OPC_WRITE && j.slba >= HOLD_LBA && j.slba < HOLD_LBA + 64'(TAGS);
+  endfunction
+
+  // Take every tag but one with Writes that have no credit. Their back-end completions
+  // are sent at once, so the timeout sweep passes them by, and each Copy and the command
+  // after it must share the one free tag.
+  task fill_pool();
+    int admitted = 0;
+    int waited = 0;
+    env.drain();
+    env.be.credit_window = 0;
+    early_writes = 1;
+    env.drv.wait_cycles(50);
+    for (int i = 0; i < TAGS - 1; i++) begin
+      tb_cmd h = env.make_io(`SMB_OPC_WRITE, 3 + i % (QUEUES - 2), 1, 0);
+      h.slba = HOLD_LBA + 64'(i);
+      env.drv.submit(h, 0);
+      holders.push_back(h);
+      if (i % 64 == 63) for (int q = 3; q <= QUEUES; q++) env.drv.ring_sq(q);
+    end
+    for (int q = 3; q <= QUEUES; q++) env.drv.ring_sq(q);
+    while (admitted < holders.size() && waited < 100000) begin
+      env.drv.wait_cycles(50);
+      waited += 50;
+      admitted = 0;
+      foreach (holders[i]) admitted += holders[i].desc_seen && holders[i].bec_seen;
+    end
+    tb_log::info($sformatf("handover: %0d Writes without credit hold their tags", admitted));
+    if (admitted != holders.size())
+      tb_log::error($sformatf("handover: %0d of %0d holding Writes were admitted and answered", admitted,
+                              holders.size()));
+  endtask
+
+  task release_pool();
+    int good = 0;
+    early_writes = 0;
+    env.be.credit_window = 64'd1 << 30;
+    foreach (holders[i]) wait_done(holders[i], 400000);
+    foreach (holders[i]) good += holders[i].cqe_seen && holders[i].cqe[123:113] == `SMB_ST_SUCCESS;
+    tb_log::info($sformatf("handover: %0d of %0d holding Writes completed with success", good, holders.size()));
+    if (good != holders.size()) tb_log::error("handover: not every holding Write completed with success");
+    holders.delete();
+  endtask
+
+  static function string where_name(int where, int delay);
+    case (where)
+      HELD: return "with its tuple writes held";
+      PARTLY: return "with part of its tuple writes answered";
+      AT_END: return (delay < 0) ? $sformatf("with %0d tuple lines of its verify step unanswered", -delay) :
+          $sformatf("%0d cycles after its verify step", delay);
+      SHOWN: return $sformatf("%0d cycles after its destination descriptor showed", delay);
+      default: return "with CMD_TIMEOUT set before it started";
+    endcase
+  endfunction
+
+  // Tuple lines of this Copy written, or written and answered, so far
+  function int tuple_lines(tb_copy_cmd c, int tag, bit answered);
+    int lines = 0;
+    for (int i = first_write; i < dram_bus.writes.size(); i++) begin
+      tb_wr_rec w = dram_bus.writes[i];
+      if (in_slots(w.addr, tag) && w.t_aw_valid >= c.t_submit && (w.b_done || !answered)) lines += w.len;
+    end
+    return lines;
+  endfunction
+
+  // Earlier Copies wrote the same slots, so only writes from this Copy's submission count
+  task wait_own_tuple(tb_copy_cmd c, int timeout, string what);
+    int waited = 0;
+    tb_copy_port_rec r = ports.of(c);
+    while ((r == null || tuple_lines(c, r.tag, 0) == 0) && !c.cqe_seen && waited < timeout) begin
+      @(posedge env.ctl.clk);
+      waited++;
+      r = ports.of(c);
+    end
+    if (r == null || tuple_lines(c, r.tag, 0) == 0)
+      tb_log::error($sformatf("%s: %s wrote no tuple line in %0d cycles", what, c.name(), timeout));
+  endtask
+
+  // Every tuple line written and answered, and no Copy read of the slots open
+  function bit verify_over(tb_copy_cmd c, int tag, int lines);
+    foreach (dram_bus.open[i]) if (in_slots(dram_bus.open[i].addr, tag)) return 0;
+    return tuple_lines(c, tag, 1) >= lines;
+  endfunction
+
+  function bit dest_shown(int tag);
+    bit [127:0] d = env.be.vif.desc_data;
+    return env.be.vif.desc_valid === 1'b1 && d[`SMB_DESC_TYPE] == `SMB_DT_CMD && d[`SMB_DESC_OPC] == `SMB_OPC_COPY &&
+        d[`SMB_DESC_COPY_STEP] == 1'b1 && d[`SMB_DESC_TAG] == tag;
+  endfunction
+
+  // Note the end of the verify step and the first cycle the destination descriptor shows
+  task follow(tb_copy_cmd c, int tag, int lines);
+    int waited = 0;
+    t_end = -1;
+    t_shown = -1;
+    while (!c.done && waited < 400000) begin
+      @(posedge env.ctl.clk);
+      waited++;
+      if (t_end < 0 && verify_over(c, tag, lines)) t_end = env.ctl.cycle;
+      if (t_shown < 0 && dest_shown(tag)) t_shown = env.ctl.cycle;
+    end
+  endtask
+
+  // A negative delay at the end of the step counts the tuple lines still unanswered
+  task wait_point(int where, int delay, tb_copy_cmd c, int tag, int lines, int timeout, string what);
+    int waited = 0;
+    while (!c.cqe_seen && waited < timeout &&
+           ((where == PARTLY && tuple_lines(c, tag, 1) == 0) || (where == AT_END && delay >= 0 && t_end < 0) ||
+            (where == AT_END && delay < 0 && t_end < 0 && tuple_lines(c, tag, 1) < lines + delay) ||
+            (where == SHOWN && t_shown < 0))) begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end
+    if (waited >= timeout) tb_log::error($sformatf("%s: %s did not get there in %0d cycles", what, c.name(), timeout));
+  endtask
+
+  // Drain cycle and age of the last timeout entry in the error log
+  function string last_timeout();
+    for (int i = rfw.events.size() - 1; i >= 0; i--)
+      if (rfw.events[i].data[7:0] == tb_recovery_reg::EV_TIMEOUT)
+        return $sformatf(", the last read at cycle %0d with an age of %0d cycles", rfw.events[i].t,
+                         rfw.events[i].data[63:32]);
+    return "";
+  endfunction
+
+  task stop_copy(tb_copy_cmd c, int stop, int sqid, output longint t_stop, input string what);
+    t_stop = env.ctl.cycle;
+    case (stop)
+      ABORT: begin
+        direct_abort(c, 1, what);
+        if (rfw.answers.size() != 0) t_stop = rfw.answers[$].t_ans;
+      end
+      DELETION: begin
+        delete_sq_direct(sqid, t_stop);
+        c.exp_status = '{`SMB_ST_ABORT_SQ_DELETE};
+      end
+      default: set_timeout(HANDOVER_TIMEOUT, SWEEP_PERIOD);
+    endcase
+  endtask
+
+  // A Copy on a protected namespace stopped around the end of its verify step while the
+  // descriptor port is stalled, then the next command on its tag. A timeout cannot stop
+  // the Copy before its destination descriptor is taken, so that case waits out a full
+  // sweep at the stalled port first.
+  task handover(int stop, int where, int delay);
+    int sqid = (stop == DELETION) ? 2 : 1;
+    int nsid = tb_urand_range(3, 6);
+    int nlbs[$];
+    string what = $sformatf("handover %0d, %s %s", handovers, stop_name(stop), where_name(where, delay));
+    int timeouts_before = count_code(tb_recovery_reg::EV_TIMEOUT);
+    int abort_tags_before = ports.abort_tags;
+    int lines;
+    int timeouts;
+    longint t_stop = -1;
+    longint t_release;
+    bit [10:0] want;
+    tb_copy_cmd c;
+    tb_copy_port_rec r;
+    tb_cmd next;
+
+    handovers++;
+
+    // Build a Copy of at least two tuple lines
+    random_nlbs(tb_urand_range(1, 7), 40, (env.be.ns[nsid-1].lba4k ? 32 : 256) - 16, nlbs);
+    nlbs.push_front(15);
+    c = make_copy(sqid, nsid, nlbs, tb_chance(30));
+    lines = int'((c.sectors_total() * env.be.ns[nsid-1].meta_bytes() + 63) / 64);
+    tb_log::info({what, ": ", c.describe()});
+    if (stop == TIMEOUT) void'(env.be.copy_fault(1, `SMB_ST_SUCCESS, 0, 1, c.ranges[0].slba));
+    if (where == BEFORE) set_timeout(HANDOVER_TIMEOUT, SWEEP_PERIOD);
+
+    // Bring it into its verify step and stall the descriptor port
+    first_write = dram_bus.writes.size();
+    dram_bus.hold_b = 1;
+    submit(c);
+    wait_own_tuple(c, 40000, what);
+    r = ports.of(c);
+    if (r == null || c.cqe_seen) begin
+      tb_log::error($sformatf("%s: %s never reached its verify step", what, c.name()));
+      release_all();
+      wait_done(c, 100000);
+      set_timeout(0, SWEEP_PERIOD);
+      env.be.clear_copy_faults();
+      return;
+    end
+    fork
+      follow(c, r.tag, lines);
+    join_none
+    env.be.desc_ready_pct = 0;
+    env.drv.wait_cycles(tb_urand_range(10, 40));
+
+    // Stop it while its tuple writes wait, or keep a timeout in force there for a full sweep
+    if (where == HELD && stop != TIMEOUT) stop_copy(c, stop, sqid, t_stop, what);
+    if (stop == TIMEOUT && (where == HELD || where == BEFORE)) begin
+      if (where == HELD) stop_copy(c, stop, sqid, t_stop, what);
+      env.drv.wait_cycles(HANDOVER_TIMEOUT + SWEEP_CYCLES + 200);
+    end
+    dram_bus.release_b();
+    t_release = env.ctl.cycle;
+
+    // Or stop it at its point after the responses are let go
+    if (where == PARTLY || where == AT_END || where == SHOWN) begin
+      wait_point(where, delay, c, r.tag, lines, 20000, what);
+      if (where == PARTLY && t_end >= 0)
+        tb_log::info($sformatf("%s: every tuple write was answered at once, so the stop falls after the step", what));
+      if (delay > 0) env.drv.wait_cycles(delay);
+      stop_copy(c, stop, sqid, t_stop, what);
+    end
+
+    // Hold the port, a full sweep for a timeout, then let it go
+    if (stop == TIMEOUT) begin
+      wait_point(SHOWN, 0, c, r.tag, lines, 20000, what);
+      env.drv.wait_cycles(HANDOVER_TIMEOUT + SWEEP_CYCLES + 200);
+      rfw.drain_log();
+      if (count_code(tb_recovery_reg::EV_TIMEOUT) != timeouts_before || r.abort_tag_t.size() != 0 || c.cqe_seen)
+        tb_log::error($sformatf("%s: %s timed out before its destination descriptor was taken (%0d log entries%s, %0d abort-tags%s)",
+                                what, c.name(), count_code(tb_recovery_reg::EV_TIMEOUT) - timeouts_before,
+                                last_timeout(), r.abort_tag_t.size(), c.cqe_seen ? ", CQE" : ""));
+    end else begin
+      env.drv.wait_cycles(tb_urand_range(20, 200));
+    end
+    ports.unstall();
+    if (stop == TIMEOUT) wait_abort_tag(c, HANDOVER_TIMEOUT + 2 * SWEEP_CYCLES + 500, what);
+    wait_done(c, 200000);
+    if (!c.done) begin
+      env.be.release_copy(r.tag, `SMB_ST_SUCCESS);
+      wait_done(c, 100000);
+    end
+    if (stop == DELETION) finish_deletion(sqid, what);
+    set_timeout(0, SWEEP_PERIOD);
+    env.be.clear_copy_faults();
+    env.drv.wait_cycles(300);
+    rfw.drain_log();
+    tb_log::info($sformatf("%s: responses let go at cycle %0d, verify step over at %0d, destination shown at %0d, stop at %0d, destination taken at %0d, abort-tag at %0d, CQE at %0d",
+                           what, t_release, t_end, t_shown, t_stop, r.t_dest,
+                           r.abort_tag_t.size() != 0 ? r.abort_tag_t[0] : -1, c.cqe_seen ? c.t_cqe : -1));
+
+    // Status of the stop, or the back end's answer to the timed-out destination
+    want = (stop == ABORT) ? `SMB_ST_ABORT_REQUESTED : (stop == DELETION) ? `SMB_ST_ABORT_SQ_DELETE :
+        (r.t_dest_cpl >= 0 && r.dest_status != `SMB_ST_SUCCESS) ? r.dest_status : `SMB_ST_INTERNAL_ERROR;
+    expect_status(c, want, what);
+
+    // The destination descriptor, if sent, comes before any abort-tag and the CQE
+    if (r.t_dest >= 0) begin
+      handover_dests++;
+      foreach (r.abort_tag_t[i])
+        if (r.abort_tag_t[i] < r.t_dest)
+          tb_log::error($sformatf("%s: abort-tag at cycle %0d, destination descriptor after it at %0d", what,
+                                  r.abort_tag_t[i], r.t_dest));
+      if (c.cqe_seen && r.t_dest >= c.t_cqe)
+        tb_log::error($sformatf("%s: destination descriptor at cycle %0d, after the CQE at %0d", what, r.t_dest,
+                                c.t_cqe));
+      if (c.cqe_seen && (r.t_dest_cpl < 0 || r.t_dest_cpl >= c.t_cqe))
+        tb_log::error($sformatf("%s: CQE at cycle %0d before the back end completed the destination (%0d)", what,
+                                c.t_cqe, r.t_dest_cpl));
+    end else if (stop == TIMEOUT) begin
+      tb_log::error($sformatf("%s: %s sent no destination descriptor", what, c.name()));
+    end
+    if (where == HELD && stop != TIMEOUT) check_no_dest(c, what);
+    if (stop != TIMEOUT) check_verify_stop(c, r.tag, t_stop, (stop == ABORT) ? ABORT_SLACK : DELETE_SLACK, what);
+    timeouts = count_code(tb_recovery_reg::EV_TIMEOUT) - timeouts_before;
+    if (timeouts != ((stop == TIMEOUT) ? 1 : 0)) tb_log::error($sformatf("%s: %0d timeout log entries", what, timeouts));
+
+    // The next command on the tag: a Read of the same namespace through the metadata slot
+    next = env.make_io(`SMB_OPC_READ, 1, nsid, tb_urand_range(0, env.be.ns[nsid-1].lba4k ? 7 : 31));
+    env.drv.submit(next);
+    wait_done(next, 100000);
+    expect_status(next, `SMB_ST_SUCCESS, {what, ", next command"});
+    if (next.tag != r.tag)
+      tb_log::error($sformatf("%s: %s took tag %0d, not the Copy's tag %0d", what, next.name(), next.tag, r.tag));
+
+    // One abort-tag at most, none for an SQ deletion, exactly one once the destination was sent
+    if (stop == DELETION) check_abort_tags(c, 0, 0, ports.abort_tags - abort_tags_before, what);
+    else if (stop == TIMEOUT || r.t_dest >= 0) check_abort_tags(c, 1, 1, ports.abort_tags - abort_tags_before, what);
+    else check_abort_tags(c, 0, 1, ports.abort_tags - abort_tags_before, what);
+  endtask
+
+  task handover_trials();
+    int stops_list[2] = '{ABORT, DELETION};
+    fork
+      early_watch();
+    join_none
+    fill_pool();
+    foreach (stops_list[s]) begin
+      int stop = stops_list[s];
+      handover(stop, HELD, 0);
+      handover(stop, PARTLY, 0);
+      handover(stop, AT_END, -2);
+      handover(stop, AT_END, -1);
+      handover(stop, AT_END, 0);
+      handover(stop, AT_END, 1);
+      handover(stop, AT_END, tb_urand_range(2, 6));
+      handover(stop, SHOWN, 0);
+      handover(stop, SHOWN, tb_urand_range(10, 60));
+    end
+    // Timeouts with the port held run apart under +HANDOVER_TIMEOUT, a listed known issue
+    if ($test$plusargs("HANDOVER_TIMEOUT")) begin
+      handover(TIMEOUT, BEFORE, 0);
+      handover(TIMEOUT, HELD, 0);
+      handover(TIMEOUT, AT_END, 1);
+      handover(TIMEOUT, SHOWN, 10);
+    end
+    release_pool();
+    env.be.set_at_once();
+  endtask
+
   virtual task body();
     int steps[6] = '{TB_COPY_WAITING, TB_COPY_LIST, GROUP, TB_COPY_SOURCE, TB_COPY_VERIFY, TB_COPY_DESTINATION};
     start(QUEUES, SQ_SIZE);
@@ -906,11 +1252,12 @@ class test_copy_stops extends tb_copy_stop_test;
       for (int stop = ABORT; stop <= DISABLE && !refused; stop++) trial(steps[s], stop);
     if (!refused) verify_reuse(ABORT);
     if (!refused) verify_reuse(DELETION);
+    if (!refused) handover_trials();
     env.drain();
     copy.final_check();
-    tb_log::info($sformatf("%0d trials, %0d of them with CC.EN cleared, %0d tag reuses", trials, disabled_runs,
-                           reuse_runs));
-    if (trials != 24 || reuse_runs != 2) tb_log::error("not every trial ran");
+    tb_log::info($sformatf("%0d trials, %0d of them with CC.EN cleared, %0d tag reuses, %0d handovers (%0d with a destination descriptor)",
+                           trials, disabled_runs, reuse_runs, handovers, handover_dests));
+    if (trials != 24 || reuse_runs != 2 || handovers != HANDOVERS) tb_log::error("not every trial ran");
   endtask
 endclass
 
@@ -988,7 +1335,8 @@ class test_copy_queue extends tb_copy_stop_test;
       tb_log::error("no Copy waited, listed or verified for longer than CMD_TIMEOUT");
 
     r = ports.of(stuck);
-    expect_status(stuck, `SMB_ST_INTERNAL_ERROR, "timed-out source");
+    // The back end answers the abort-tag with 0/07h, the first error after the timeout
+    expect_status(stuck, `SMB_ST_ABORT_REQUESTED, "timed-out source");
     check_no_dest(stuck, "timed-out source");
     if (r == null || r.abort_tag_t.size() != 1)
       tb_log::error($sformatf("timed-out source: %0d abort-tag descriptors, expected 1", (r == null) ? 0 :
