@@ -18,7 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
-UNITS = ["regs", "qctx", "arb", "fetch", "ctag", "dptr", "h2d", "d2h", "pi", "cq", "be", "err"]
+UNITS = ["regs", "qctx", "arb", "fetch", "ctag", "dptr", "h2d", "d2h", "pi", "cq", "be", "err", "hif", "copy"]
 
 # Test that should catch a fault in each unit
 TESTS = {
@@ -34,6 +34,8 @@ TESTS = {
     "cq": "top_cc_en_toggle_s1",
     "be": "top_credit_tight_s1",
     "err": "top_shutdown_s1",
+    "hif": "hif_dram_unit",
+    "copy": "top_copy_basic_s1",
 }
 
 # Control logic: lines that steer state, handshakes, pointers and counters
