@@ -160,10 +160,12 @@ module smb_copy (
   reg run_reg;
 
   always @(posedge clk) begin
-    run_reg <= rst_n;
+    run_reg <= rst_n && !qsc_stop;
   end
 
-  assign cpq_ready = run_reg && free_any && !qsc_stop;
+  // Keep the ready off the stop input, so no port path runs through the unit. A Copy
+  // taken in the first cycle of a quiesce is held until the quiesce clears it.
+  assign cpq_ready = run_reg && free_any;
 
   // Hand the list engine to the oldest waiting bank
   reg                      list_busy_reg;

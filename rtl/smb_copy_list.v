@@ -125,7 +125,8 @@ module smb_copy_list (
   wire [`SMB_PG_W-1:0] page;
   wire [          1:0] page_count;
 
-  assign pg_ready = page_in_ready && running && !walk_end_reg;
+  // Take the room from the count, whose FIFO ready carries the reset input
+  assign pg_ready = (page_count != 2'd2) && running && !walk_end_reg;
   assign pg_room  = running && !walk_end_reg && (page_count == 2'd0);
 
   smb_fifo #(
@@ -509,7 +510,7 @@ module smb_copy_list (
   // The walker sends no metadata or bucket page and its offsets are not needed, the compact FIFO
   // always has room by the read count, and the reference check comes in as one bit
   wire unused_bits = &{
-    1'b0, r_resp[0], page[`SMB_PG_META], page[`SMB_PG_BUCKET], page[`SMB_PG_OFFSET], page[`SMB_PG_LAST], read_last[12:9], compact_in_ready,
+    1'b0, page_in_ready, r_resp[0], page[`SMB_PG_META], page[`SMB_PG_BUCKET], page[`SMB_PG_OFFSET], page[`SMB_PG_LAST], read_last[12:9], compact_in_ready,
     track_count, start_pitype
   };
   /* verilator lint_on UNUSEDSIGNAL */

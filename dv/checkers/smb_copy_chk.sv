@@ -158,7 +158,9 @@ module smb_copy_chk (
       qsc_stop
   ));
   a_stop_no_intake :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop |-> !cpq_ready);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
+      qsc_stop
+  ) |-> !cpq_ready);
   a_stop_no_done :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) qsc_stop && $past(
       qsc_stop
