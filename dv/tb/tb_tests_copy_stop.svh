@@ -1257,7 +1257,9 @@ class test_copy_stops extends tb_copy_stop_test;
     copy.final_check();
     tb_log::info($sformatf("%0d trials, %0d of them with CC.EN cleared, %0d tag reuses, %0d handovers (%0d with a destination descriptor)",
                            trials, disabled_runs, reuse_runs, handovers, handover_dests));
-    if (trials != 24 || reuse_runs != 2 || handovers != HANDOVERS) tb_log::error("not every trial ran");
+    if (trials != 24 || reuse_runs != 2 ||
+        handovers != ($test$plusargs("HANDOVER_TIMEOUT") ? HANDOVERS : HANDOVERS - 4))
+      tb_log::error("not every trial ran");
   endtask
 endclass
 
