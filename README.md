@@ -34,48 +34,58 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
  +------------------------v--------------v--------------------v----+
  | smb_hif   host port: read arbitration and pacing, write ordering |---> m_axi
  +------------------------------------------------------------------+
+   smb_copy: Copy range lists, the two back-end steps, the verify step over m_dram
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.4
+## Release 1.5
 
-This README describes release 1.4 of the block, which adds Zone Management Send (79h)
-and Zone Management Receive (7Ah) of the Zoned Namespace Command Set to the Zone
-Append of release 1.2. A host can now read Report Zones and Extended Report Zones,
-reset a zone that filled and append to it again, and open, close, finish, offline and
-extend zones. The back end carries the commands out, as it already assigned the LBAs
-of Zone Appends. At the ports:
+This README describes release 1.5 of the block, which adds the data path of the Copy
+command (19h) of the NVM Command Set. A host can now copy up to 256 source ranges of
+a namespace to one destination range of it without moving the data over the host
+port. A new unit, `smb_copy`, reads and checks the range list and drives the copy
+through the back end in two steps, and between them it checks the source's protection
+information and builds the destination's in buffer DRAM. At the ports:
 
-- Admission takes both commands on a zoned namespace while CC.CSS is 110b, with the
-  checks and statuses of the admission table in the interface specification.
-- The command descriptor stays 128 bits wide. For these two opcodes it carries the
-  transfer length in dwords in bits 110:96 and Command Dword 13 bits 16:0 in bits
-  127:111, where a Read or Write has its NLB, metadata and PI fields.
-- The back end's completion of a Receive carries the report's length in bytes in bits
-  95:32, and the block writes zeros to the host buffer past it, so a short report never
-  shows what the data slot held before.
-- A Set Zone Descriptor Extension moves its ZDES x 64 bytes as a Write without
-  metadata, with credit, rollback and one data-done descriptor. Each namespace entry
-  gains its zone descriptor extension size (ZDES, zone word bits 23:16).
-- Every Send is placed when `s_cpl` takes its successful completion, as a Zone Append
-  is, so Abort, timeout and SQ deletion never report a carried-out Send as not done.
-  The back end completes an extension only after its data-done and never carries out
-  a Send after its abort-tag or the abort-SQ of its SQ.
+- Admission takes Copy while firmware enables it in COPY_CTRL, checks the descriptor
+  format (format 0 of 32 bytes on namespaces without protection information or with
+  16b Guard, format 1 of 40 bytes on 32b and 64b Guard), the range count against the
+  namespace's MSRC (1/83h), and PRINFOR, PRINFOW, STCR and STCW.
+- Each namespace gains MSSRL, MSRC and MCL in a Copy table on APB. MCL never exceeds
+  one data slot of sectors, so a whole Copy fits its tag's slots.
+- The range entries are read on `m_axi` ID 21 and checked in list order (MSSRL, LBA
+  range, the type 1 reference tag of each range, MCL, and then SDLBA plus the total).
+  A failed entry read restarts the list once.
+- The back end gets one range descriptor (a new type, 6) per entry and then the
+  source command descriptor, reads the ranges into the tag's slots and completes. On
+  a protected namespace the block then reads the slots over `m_dram`, checks each
+  sector as PRINFOR asks, generates or checks the destination tuple as PRINFOW asks and
+  writes the tuples back, and only after the last tuple write's response sends the
+  destination command descriptor. The descriptor keeps its 128 bits.
+- `smb_hif` now arbitrates the buffer-DRAM write channel between `smb_h2d` and
+  `smb_copy` and the read channel between `smb_d2h` and `smb_copy`, and routes the
+  responses by ID.
+- Abort, timeout and SQ deletion stop a Copy at each step, a stopped Copy completes
+  only once its DRAM and host traffic has drained, it gets at most one abort-tag
+  descriptor and never before its source descriptor, and its timeout counts only
+  while one of its command descriptors is at the back end.
+
+Release 1.4 added Zone Management Send and Receive, and its behaviour is unchanged.
 
 On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Passed whole on 7391e81, the commit that holds the RTL, tests and tables of this release (later commits change only the README, the coverage document and the tag unit bench, whose two copies of one set-up step became one task; `ctag_unit` and its review run pass on it), in two runs at the same time on one six-core machine: in 86 minutes on two cores (`taskset -c 0,1`), against the limit of 120 minutes on two, and in 45 minutes on the other four cores (`taskset -c 2-5`). Each stage's time is in the Running section. |
-| `make test` | From both runs: 186 of 186 simulations passed, every measured target met with the figures of release 1.3.1. |
-| `make coverage` | From both runs: 99.5% of lines and 98.2% of branches, every unit over its 90% goal, 38 of 38 cover points, 532 of 533 covergroup bins (the one missed is listed as unreachable), every bin of the Zone Management covergroups among them. |
-| `make formal` | From both runs: every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
-| `make mutants` | From both runs: of the 70 rows, 57 killed (the six new rows of release 1.4 among them), 11 proved equivalent and 2 waived. The seven checker faults each make their assertion fire. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_ctag` alone by 17.6 ps, `smb_d2h` alone by 10.0 ps and the whole design by 41.7 ps. |
-| `make pnr` | `smb_regs`, `smb_d2h`, `smb_dptr` and `smb_h2d` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. `smb_ctag` fails: its second layout meets setup and hold but leaves one cut spacing violation (Layout, Known issues). The other units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of `smb_regs`, `smb_ctag`, `smb_d2h`, `smb_dptr` and `smb_h2d` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
+| `.ci/run` in a clean clone with an empty HOME | Run on ec81b7e on six cores (`taskset -c 2-7`). The regression lane (lint, elab, `make test`, `make coverage`) and `make formal` passed. `make mutants` failed there only because two new rows (M81, M82) still named the lines before the last change of `smb_copy_list.v`, which moved them by one. 044fdcd moves the two rows to their lines and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
+| `make test` | 216 simulations: 215 passed and the one listed known issue (`top_copy_handover_timeout_s1`) failed as listed. The measured targets keep the figures of release 1.3.1, and the Copy verify step reads 0.987 beats per cycle. |
+| `make coverage` | The run on ec81b7e had not finished when this README was written. An earlier run in a clean clone, on the release's RTL before its last three changes (the dropped destination descriptor, the registered Copy completion and the registered readies of `smb_copy`), gave 99.3% of lines and 98.1% of branches, every unit over its 90% goal (`smb_copy` 97.7% and 97.0%), and 578 of 582 covergroup bins, the four missed listed as unreachable. Four of its 215 runs failed there for causes fixed since. |
+| `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
+| `make mutants` | On 044fdcd, in a clean clone: of the 80 rows, 66 killed (nine of the ten new rows of release 1.5 among them), 12 proved equivalent (M78 of release 1.5 among them) and 2 waived. The seven checker faults each make their assertion fire. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_err` alone by 5.0 ps, `smb_d2h` alone by 10.0 ps, `smb_copy` alone by 22.6 ps and the whole design by 45.7 ps. |
+| `make pnr` | `smb_copy` (on its second layout), `smb_regs`, `smb_dptr`, `smb_hif`, `smb_be` and `smb_err` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. `smb_ctag` fails after two layouts: the second meets setup and routes with no DRC violation but misses hold at BC by 170.8 ps on register-to-port paths (Layout, Known issues). The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of `smb_copy`, `smb_regs`, `smb_ctag`, `smb_dptr`, `smb_hif`, `smb_be` and `smb_err` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | Not run on release 1.4. |
+| `make soak` | Not run on release 1.5. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -128,6 +138,12 @@ None of the known issues below is a data corruption or a hang.
   descriptor extension as a Write without metadata. Every Send is placed as a Zone
   Append is, so Abort, timeout and SQ deletion never report a carried-out Send as not
   done.
+- Copy of the NVM Command Set, with up to 256 source ranges in descriptor format 0 or
+  1 through PRPs or SGLs, the limits MSRC, MSSRL and MCL per namespace, every range
+  entry check in list order, one restart of the list on a failed entry read, and on
+  protected namespaces the source check and the destination tuples (generated or kept
+  and checked) done in buffer DRAM at about one beat per cycle. Abort, timeout and SQ
+  deletion stop a Copy in each step, and no tuple write of a stopped Copy outlives it.
 - CQ entry reservation per fetched SQE, MSI-X messages with masking, the PBA and
   interrupt coalescing. A message whose vector closes before its write address is
   shown on the host port is withdrawn and left pending in the PBA.
@@ -211,6 +227,11 @@ once):
 | PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 377 | `perf_urgent` |
 | CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 372 | `perf_disable` |
 
+The verify step of a 128 KiB Copy on a 64b Guard namespace (256 sectors of 512 bytes,
+PI type 1, PRINFOW PRACT set) reads 2,112 beats of data and tuples in 2,139 cycles
+from the source completion to the destination descriptor, 0.987 beats per cycle
+(`copy_rate`, in `make test`). The requirements set no target for it.
+
 No host write follows CSTS.RDY falling in `perf_disable`. The urgent bound is derived
 stage by stage in `doc/urgent_bound.rst`, after the worst-case delay reasoning of the
 InfiniBand link-layer paper cited there: 348 cycles of fixed path and at most 73
@@ -229,33 +250,34 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 781,162 | 149,257 | 249 | +41.7 |
-| `smb_regs` | 15,061 | 3,662 | 14 | +11.5 |
+| `smb_top` | 884,690 | 168,735 | 281 | +45.7 |
+| `smb_regs` | 17,169 | 4,193 | 14 | +15.2 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 200,062 | 30,707 | 103 | +17.6 |
-| `smb_dptr` | 92,633 | 22,218 | 24 | +48.4 |
+| `smb_ctag` | 216,159 | 32,346 | 107 | +14.4 |
+| `smb_dptr` | 111,285 | 27,019 | 24 | +33.5 |
 | `smb_h2d` | 190,944 | 40,997 | 36 | +43.4 |
 | `smb_d2h` | 63,086 | 10,454 | 48 | +10.0 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
-| `smb_be` | 1,671 | 495 | 0 | +0.4 |
-| `smb_err` | 52,201 | 8,058 | 4 | +1.8 |
-| `smb_hif` | 8,145 | 2,084 | 0 | +27.4 |
+| `smb_be` | 1,799 | 497 | 0 | +79.9 |
+| `smb_err` | 52,588 | 8,124 | 4 | +5.0 |
+| `smb_hif` | 9,103 | 2,106 | 0 | +21.1 |
+| `smb_copy` | 63,891 | 10,782 | 28 | +22.6 |
 
-Every design keeps the margin, on the RTL of release 1.4 in one run. The worst path
-of the whole design runs from the `m_dram_awready` input into the DRAM write address
-of the drain of `smb_h2d`. `smb_ctag` alone lost 12.2 ps against release 1.3.1 and
-keeps +17.6 ps, its worst path running from its `bec_tag` input to the register of a
-Read passed to its device-to-host lane, which the Receive's report-length memory
-would have loaded had its write not been registered. The thinnest units alone are
-`smb_be` (+0.4 ps), whose worst path runs from its `crd_use_valid` input into the
-consumed-credit count, `smb_err` (+1.8 ps) from its `stop_tag` input, and `smb_d2h`
-(+10.0 ps) from its `b_id` input into a write response count. In the whole design these inputs come from
-`smb_h2d` and `smb_ctag`, whose outputs do not depend combinationally on their inputs,
-so the full port delay is not spent there. The three guards of `smb_pi` run side by
-side on every beat.
+Every design keeps the margin, on the RTL of release 1.5 in one run. The worst path
+of the whole design runs inside the join of `smb_ctag`, from its group pick to the
+kind of the completion it picked. `smb_copy` alone keeps +22.6 ps, its worst path
+running from a range memory's read row into a bank's step register. `smb_ctag` alone
+lost 3.2 ps against release 1.4 and keeps +14.4 ps, from the CID table's lookup set
+into a tag's stopped flag. `smb_be` gained 79.5 ps, because its command level now
+takes turns between two sources from a register. The thinnest units alone are
+`smb_err` (+5.0 ps) from its `abt_ready` input into the abort-tag pending bits, and
+`smb_d2h` (+10.0 ps) from its `b_id` input into a write response count. In the whole
+design these inputs come from `smb_be` and `smb_hif`, whose outputs come from
+registers or a short select, so the full port delay is not spent there. The three
+guards of `smb_pi` run side by side on every beat.
 `build/synth/report.txt` lists the worst paths of every
 design.
 
@@ -288,36 +310,51 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.4 changed
-the RTL of `smb_regs`, `smb_ctag` and `smb_d2h`, and widened the transfer record that
-`smb_dptr` and `smb_h2d` carry, so those five were laid out on the RTL of release 1.4,
-two or three at a time on two cores each. `smb_cq` and `smb_be` keep their layouts of
-release 1.2, the other rows are those of release 1.1, and for `smb_arb`, `smb_fetch`
-and `smb_err` those of release 1.0. The RTL of each of these units and the definitions
-it uses did not change since, apart from the register FIFO of release 1.3.1, whose new
-read multiplexer serves only FIFOs whose depth is not a power of two, and the only
-such FIFOs are in `smb_ctag`. Cells exclude fillers, area includes the macros, and
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5 added
+`smb_copy` and changed the RTL of `smb_regs`, `smb_ctag`, `smb_dptr`, `smb_hif`,
+`smb_be` and `smb_err`, so those seven were laid out on the RTL of release 1.5, one to
+three at a time on two or three cores each. `smb_d2h` and `smb_h2d` keep their layouts
+of release 1.4, `smb_cq` its layout of release 1.2, `smb_pi` and `smb_qctx` theirs of
+release 1.1, and `smb_arb` and `smb_fetch` theirs of release 1.0. The RTL of each of
+these units did not change since, apart from the register FIFO of release 1.3.1, whose
+new read multiplexer serves only FIFOs whose depth is not a power of two, and the only
+such FIFOs are in `smb_ctag`. The definitions they share gained the Copy fields, which
+none of them uses, and the count of event sources, which only `smb_err` reads. Cells exclude fillers, area includes the macros, and
 time is the wall time of synthesis, layout and the equivalence check on a shared
 machine, so the times compare poorly between rows.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `smb_be` | 3,729 | 412.1 | 0 | 180.7 | 19.3 | 0 | 0 | proved | 203 | pass |
+| `smb_be` | 3,987 | 433.2 | 0 | 175.4 | 18.4 | 0 | 0 | proved | 37 | pass |
 | `smb_pi` | 24,746 | 2,987.4 | 0 | 169.3 | 18.6 | 0 | 0 | proved | 619 | pass |
 | `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 174 | pass |
 | `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
-| `smb_hif` | 19,910 | 2,075.4 | 0 | 63.9 | 19.3 | 0 | 0 | proved | 529 | pass |
-| `smb_regs` | 38,574 | 5,670.1 | 14 | 22.5 | 17.3 | 0 | 0 | proved | 138 | pass |
+| `smb_hif` | 28,737 | 2,773.5 | 0 | 72.2 | 10.1 | 0 | 0 | proved | 63 | pass |
+| `smb_regs` | 48,403 | 6,529.2 | 14 | 25.5 | 14.9 | 0 | 0 | proved | 88 | pass |
 | `smb_cq` | 48,813 | 8,029.9 | 8 | 22.8 | 15.9 | 0 | 0 | proved | 506 | pass |
 | `smb_d2h` | 132,615 | 27,210.2 | 48 | 107.2 | 1.9 | 0 | 0 | proved | 539 | pass |
-| `smb_err` | 73,249 | 9,238.7 | 4 | 151.3 | 16.1 | 0 | 0 | proved | 727 | pass |
-| `smb_dptr` | 155,509 | 20,692.0 | 24 | 215.6 | 15.8 | 0 | 0 | proved | 314 | pass |
+| `smb_err` | 74,406 | 9,370.4 | 4 | 199.2 | 16.0 | 0 | 0 | proved | 157 | pass |
+| `smb_dptr` | 195,007 | 25,287.4 | 24 | 142.8 | 16.9 | 0 | 0 | proved | 258 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
 | `smb_h2d` | 367,441 | 52,602.6 | 36 | 93.5 | 27.6 | 0 | 0 | proved | 992 | pass |
-| `smb_ctag` | 379,144 | 68,395.6 | 103 | 14.4 | 13.2 | 1 | 0 | proved | 1,438 | FAIL |
+| `smb_copy` | 127,206 | 19,707.1 | 28 | 224.9 | 7.8 | 0 | 0 | proved | 540 | pass |
+| `smb_ctag` | 369,837 | 69,099.0 | 107 | 69.2 | -170.8 | 0 | 0 | proved | 2,036 | FAIL |
 
 Every unit but `smb_ctag` routes with no DRC violation, meets setup at WC and hold
-at BC, and is proved equal to its RTL, at full size. On the RTL of release 1.4 the
+at BC, and is proved equal to its RTL, at full size. `smb_hif` now carries the
+buffer-DRAM write data of two clients, and its 5,564 pins need a core utilization of 7%
+(`syn/config.mk`) for enough die edge. The first layout of `smb_copy` missed hold at BC
+by 30.6 ps on paths from its `rst_n` and `qsc_stop` inputs straight to two readies,
+and its RTL now drives them from registers and the count of a FIFO, after which the
+second layout passes. On the RTL of release 1.5 both layouts of `smb_ctag` fail hold at
+BC on paths from registers to output ports: the first by 190.2 ps (to
+`aer_return_valid`), with 50 router DRC violations and an input-to-memory path from
+`cpe_tag` that missed by 31 ps, and the second, after the Copy completion was
+registered before that memory, by 170.8 ps (to `cpl_dw0`), with no DRC violation. In
+both, the virtual port clock, which takes the latest arrival of the clock tree, arrives
+more than 250 ps after the launching registers' clock, a spread the layouts of
+release 1.4 did not have. Setup is met (+69.2 ps) and the netlist is proved equal. After
+two layouts the unit is listed in the known issues with the second result. On the RTL of release 1.4 the
 first layout of `smb_ctag` met setup (+20.1 ps) but missed hold at BC by 11.9 ps, on
 paths inside the join from a tag's place flag to its placed flag, which lost up to 32
 ps of the 20 ps hold repair margin in routing (proved equal). `syn/config.mk` now
@@ -378,8 +415,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.4. Synthesis of `smb_top` took 220 s on four threads of a busy
-machine, `prp1_rw` 52 s and the reset bench 3 s.
+RTL of release 1.5. Synthesis of `smb_top` took 129 s on two threads of a busy
+machine, `prp1_rw` 40 s and the reset bench 3 s.
 
 ## Verification
 
@@ -389,7 +426,9 @@ host driver, a firmware model and one transaction-level reference model, which a
 lays out SGLs and host metadata buffers and predicts where a failing command's data
 stops (`dv/tb/README.rst` lists its checks and tests). `smb_h2d`, `smb_dptr`,
 `smb_pi`, `smb_ctag`, `smb_d2h` (with the walkers of `smb_dptr`), the admin CQ entries of Asynchronous Event Requests, the RAM
-wrapper and the Zone Append registers of `smb_regs` have benches of their own in `dv/unit/`, and every unit has a bound checker in
+wrapper, the Zone Append registers of `smb_regs`, the list and verify steps of
+`smb_copy`, the buffer-DRAM arbitration of `smb_hif` and `smb_be` have benches of their
+own in `dv/unit/`, and every unit has a bound checker in
 `dv/checkers/`, as does `smb_top` for the reset rule at its ports. Each checker is
 disabled by `rst_n` as the clock edge sampled it, held in a register of its own that
 is loaded at the falling edge, so the simulator and Verilator read the same value at
@@ -397,7 +436,7 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 184 simulations, three of them from a random initial
+after one. `make test` runs 216 simulations, three of them from a random initial
 state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -472,6 +511,29 @@ Reset Zone and of an extension and races extensions against appends,
 now runs Receives and Sends beside its appends. The port checker holds the back end
 to the placement rule for Sends, and two more deliberate environment faults make
 those assertions fire.
+
+Copy has tests of its own (`dv/tb/tb_copy.svh` holds its model, and the tests are in
+`tb_tests_copy.svh`, `tb_tests_copy_pi.svh`, `tb_tests_copy_stop.svh` and
+`tb_tests_copy_cov.svh`). The back-end agent takes the range descriptors and both
+command descriptors, reads the ranges from its media into the tag's slots, compares
+the metadata slot with the model's destination tuples when it takes the destination
+descriptor, and writes the slots to the destination. The reference model predicts
+every status in the specification's order, the range descriptors and the
+destination's data and tuples. `copy_basic` runs 1, 2 and 256 ranges in both formats
+and sector sizes through PRPs and SGLs across host pages, `copy_limits` every limit at
+and past its edge with the first failing entry at the first, a middle and the last
+place, and `copy_list_errors` poison, SLVERR and DECERR on entry reads and list lines,
+once and twice. `copy_pi` runs every format, PI type, PRINFOR and PRINFOW, STCR and
+STCW, the escapes and each mismatch kind in the source and destination checks, and
+`copy_slots` delays the DRAM write responses (C1, C4). `copy_stops` stops Copies by
+Abort, timeout, SQ deletion and CC.EN clear in each step, reuses a stopped Copy's tag
+at once, and holds `m_desc` while stops meet the handover to the destination step.
+`copy_queue` queues 40 Copies behind a slow back end with a short timeout (C3),
+`copy_step_errors` fails the source and the destination step, and `copy_mix` mixes
+Copies with Reads, Writes and Zone Appends with errors. The list and verify steps also
+have unit benches, with models of their own written from the specification, and the
+DRAM arbitration of `smb_hif` and the descriptor merge of `smb_be` have benches as
+well.
 
 Coverage from the Verilator runs of `make test` (one exclusion with its reason in
 `dv/verilator/exclusions.list`), from the `.ci/run` of release 1.4 that the release
@@ -549,7 +611,7 @@ boundary cuts and credit. All three finish with no error, each in under a minute
 `make -C dv/model faults` applies eight deliberate faults to copies of the commit
 model and requires each copy to fail with its expected error.
 
-`make mutants` applies the 70 deliberate faults of `dv/mutants/mutants.tsv`, each to
+`make mutants` applies the 80 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
 drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
 three of them in control logic, six over the lines changed for release 1.2, three of
@@ -559,7 +621,8 @@ and the completion it waits for), and four drawn over the changed lines of `smb_
 six for release 1.3.1, drawn over the changed lines of `smb_dptr` and `smb_h2d`,
 three of them in control logic, and six for release 1.4, drawn over the changed lines
 of `smb_ctag`, `smb_d2h` and `smb_regs` (all six fell in `smb_ctag`), three of them in
-control logic. The runner runs the test named for each fault and
+control logic, and ten for release 1.5, drawn over the lines changed for Copy, eight of
+them in `smb_copy` and five in control logic. The runner runs the test named for each fault and
 stops a top-level test at its first printed error, which the testbench never takes
 back, and repeats the equivalence proof of
 every survivor listed in `dv/mutants/equivalent.tsv` (proofs in `dv/mutants/equiv/`).
@@ -587,7 +650,14 @@ flag. Of the rows of release 1.4, M73 (the write enable of the report-length mem
 set by reset) first survived, because the stray write lands on a tag whose next
 Receive writes the entry again before reading it. The tag unit checker now asserts
 that the memory is written only in the cycle after a back-end completion, and
-`ctag_unit` kills all six.
+`ctag_unit` kills all six. Of the rows of release 1.5, M75 (a spurious check stage
+after a list starts) and M80 (a verify step that ends with a read error still in its
+pipeline) first survived, and the list and verify benches now start a walk at once
+and fail a read after a stop. M78 (the sector count of the verify step's range walk
+starting at all ones) is proved equivalent by induction beside a shadow count, because
+the walk already ends at the last sector of the last range. M05 and M68 kept their
+faults on lines that changed for Copy (spacing in one, a new `!s1_copy` term in the
+other), and their text follows the new lines.
 M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
 which the mutant sets early, agrees with the design's value whenever the lookup reads
 it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
@@ -614,10 +684,29 @@ request held until taken, is checked by the h2d and d2h checkers.
 
 Work on the block may land with known issues. These are the ones open now:
 
-- The layout of `smb_ctag` on the RTL of release 1.4 fails `make pnr` after two
-  layouts. The second meets setup at WC (+14.4 ps) and hold at BC (+13.2 ps), routes
-  every net and is proved equal to its RTL, but the router leaves one cut spacing
-  violation on V3 beside a macro obstruction (Layout).
+- `.ci/run` was not timed on two cores for release 1.5. On six cores its `make test`
+  took 1,395 s against 1,330 s on four cores for release 1.4, and the release adds 30
+  simulations, so a two-core run may come closer to the 120-minute limit than the 86
+  minutes of release 1.4.
+
+- A command's timeout counts from the cycle its command descriptor enters the block's
+  descriptor output queue, not from the back end's handshake on `m_desc`, so a back
+  end that holds `m_desc_ready` low past CMD_TIMEOUT times the command out. For a
+  Copy's destination descriptor this fails four trials of `copy_stops` that expect the
+  age to start at the handshake. They run apart as `top_copy_handover_timeout_s1`,
+  listed in `dv/known_issues.list`. In those trials the destination descriptor still
+  comes before its abort-tag, and the CQE carries the back end's status.
+- The Copy list walker of `smb_dptr` is built as a group of two walkers of which one is
+  used, because the walker modules need a power-of-two count. This costs about 4,800
+  flops in the unit.
+- A stopped Copy's pointer walk runs to its end, reading its remaining PRP list or SGL
+  segment lines, although no more range entries are read.
+
+- The layout of `smb_ctag` on the RTL of release 1.5 fails `make pnr` after two
+  layouts. The second meets setup at WC (+69.2 ps), routes every net with no DRC
+  violation and is proved equal to its RTL, but misses hold at BC by 170.8 ps on paths
+  from registers to output ports, because the virtual port clock arrives more than
+  250 ps after the launching registers' clock (Layout).
 - Zone Management descriptors carry no SQ ID or CID, so the scoreboard matches each to
   the oldest waiting command with the same opcode, namespace, SLBA, length and Command
   Dword 13. Two such commands waiting at once on different SQs can be matched to each
