@@ -76,9 +76,9 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on ec81b7e on six cores (`taskset -c 2-7`). The regression lane (lint, elab, `make test`, `make coverage`) and `make formal` passed. `make mutants` failed there only because two new rows (M81, M82) still named the lines before the last change of `smb_copy_list.v`, which moved them by one. 044fdcd moves the two rows to their lines and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
+| `.ci/run` in a clean clone with an empty HOME | Run on ec81b7e on six cores (`taskset -c 2-7`) in 42 minutes. The regression lane (lint, elab, `make test`, `make coverage`) and `make formal` passed. `make mutants` failed there only because two new rows (M81, M82) still named the lines before the last change of `smb_copy_list.v`, which moved them by one. 044fdcd moves the two rows to their lines and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
 | `make test` | 216 simulations: 215 passed and the one listed known issue (`top_copy_handover_timeout_s1`) failed as listed. The measured targets keep the figures of release 1.3.1, and the Copy verify step reads 0.987 beats per cycle. |
-| `make coverage` | The run on ec81b7e had not finished when this README was written. An earlier run in a clean clone, on the release's RTL before its last three changes (the dropped destination descriptor, the registered Copy completion and the registered readies of `smb_copy`), gave 99.3% of lines and 98.1% of branches, every unit over its 90% goal (`smb_copy` 97.7% and 97.0%), and 578 of 582 covergroup bins, the four missed listed as unreachable. Four of its 215 runs failed there for causes fixed since. |
+| `make coverage` | From the run on ec81b7e: 99.4% of lines and 98.2% of branches, every unit over its 90% goal (`smb_copy` 98.5% and 97.5%, `smb_ctag` 99.0% and 97.6%), 42 of 43 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit), and 578 of 582 covergroup bins, the four missed listed as unreachable. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
 | `make mutants` | On 044fdcd, in a clean clone: of the 80 rows, 66 killed (nine of the ten new rows of release 1.5 among them), 12 proved equivalent (M78 of release 1.5 among them) and 2 waived. The seven checker faults each make their assertion fire. |
 | `make synth` | Every design keeps the 250 ps synthesis margin, `smb_err` alone by 5.0 ps, `smb_d2h` alone by 10.0 ps, `smb_copy` alone by 22.6 ps and the whole design by 45.7 ps. |
@@ -683,6 +683,11 @@ request held until taken, is checked by the h2d and d2h checkers.
 ## Known issues
 
 Work on the block may land with known issues. These are the ones open now:
+
+- No top-level test reaches the case where a stop drops a Copy's destination
+  descriptor before the descriptor queue takes it, so the checker's cover point
+  `c_dst_drop` is never hit in `make coverage`. The drop was run only in a directed
+  bench of `smb_copy` alone that is not part of the project.
 
 - `.ci/run` was not timed on two cores for release 1.5. On six cores its `make test`
   took 1,395 s against 1,330 s on four cores for release 1.4, and the release adds 30
