@@ -104,8 +104,9 @@ the last data beat of the previous write burst has been taken, so single-beat wr
 are taken one every two cycles. A new read address is accepted once the last read
 beat of the previous burst has been formed. Write beats to registers are accepted one
 per cycle and beats to the MSI-X table one every two cycles. The write response is
-given after the last beat has been applied, in address order, and the last beat of a
-burst waits while the previous write response has not been taken.
+given after the last beat has been applied, in address order. The last beat of a
+burst can be taken while the previous write response waits, but it is applied, and
+its response formed, only once that response has been taken.
 
 .. list-table:: BAR0 map
    :header-rows: 1
@@ -331,6 +332,9 @@ back.
    * - A BAR0 write to the MSI-X table sets the vector's mask bit
      - The edge at which ``s_axi_bvalid`` is first sampled high with that write's
        response, for that vector only
+
+A BAR0 write that clears a vector's mask bit opens the vector at the same edge as a
+write that sets it would close it.
 
 Firmware registers (APB)
 ------------------------
@@ -574,7 +578,8 @@ each operation as shown below, and an operation that fails changes nothing.
        Queue state is reset by the quiesce in any case.
 
 Delete SQ stops fetching from the SQ at once, drops its fetch reads still in flight
-without a retry, sends one abort-SQ descriptor, and reports done only when every
+without a retry, drops the SQ's SQEs that have not yet been handed to admission
+(those whose read has already returned included), sends one abort-SQ descriptor, and reports done only when every
 command of the SQ has completed. The SQ is marked deleting when the operation
 starts, and every I/O command of it whose completion is picked for posting after
 that completes with Command Aborted due to SQ Deletion (0/08h), unless Abort stopped
@@ -840,7 +845,8 @@ Data Transfer Error. A PRP list or SGL segment line is read again once as for an
 command, and a second failure of it completes the Copy with 0/04h. Any other data
 pointer error found while walking the pointers completes it with the status that
 the pointer checks give a Write without metadata. A failing entry check, found
-before a failed read in list order, decides the status.
+before a failed read in list order, decides the status, and a failed entry read after
+it is not logged.
 
 In the source step the block sends one range descriptor per entry, in list order, and
 then the Copy's source command descriptor (see Descriptors under Back end). The back
@@ -977,8 +983,8 @@ are needed after it. Within MDTS at most one chain occurs.
 Page entries other than PRP1, and chain pointers, must have bits 11:0 clear,
 and a PRP2 list pointer must have bits 2:0 clear. Otherwise the command fails with
 PRP Offset Invalid at the first page that needs the bad pointer, so pages before it
-may already have moved. A bad PRP2 list pointer fails the command at its first
-page.
+may already have moved. A bad PRP2 list pointer fails the command at the first page
+of its walk, so none of its data moves.
 
 List entries are read with one-beat reads of an aligned 64-byte line on ID 24, in
 order, ahead of need. A walk that starts at a nonzero offset (a move) skips entries
@@ -1033,7 +1039,8 @@ An SGL error fails the command with the status below at the point where the walk
 reaches the bad descriptor, so data described before it may already have moved. The
 command then completes with that status. A descriptor that breaks several rules gets
 the status of the first row that applies. A Bit Bucket in a Write or in a Copy's range
-list is an error even when its length is 0.
+list is an error even when its length is 0, and so is one that the walk of a
+host-to-slot move passes before the move's offset.
 
 .. list-table:: SGL errors
    :header-rows: 1
@@ -1133,8 +1140,9 @@ An urgent-class fetch uses slot 7 when it is free and otherwise the lowest free 
 from 0 to 6. Any other fetch uses the lowest free slot from 0 to 6, and slot 7 only
 when all of them are busy. At most 7 fetches that are not of the
 urgent class are outstanding, so one slot is always left for the urgent class. Reads
-of urgent-class fetches are issued before any other waiting read. SQEs are admitted
-in queue order per queue, urgent-class entries first.
+of urgent-class fetches are issued before any other waiting read. The fetch reads of
+one SQ may be issued out of entry order, and SQEs are still admitted in queue order
+per queue, urgent-class entries first.
 
 Because CQE writes and MSI-X messages share ID 20, a message never passes the CQE it
 announces. Every data write of a command has its write response before the
@@ -1176,8 +1184,10 @@ described below.
 On a namespace with metadata and PRACT clear, the stream reads, ahead of each page's
 data and on the same ID, the host metadata entries of the sectors whose last byte
 lies in that page. A sector that spans several pages is checked when its last page
-arrives. An attempt of a page that has both a read error and a failed check counts
-as a read error.
+arrives. An attempt of a page counts as the failure found first: a read error when its
+beat arrives, a failed check two cycles after the sector's last beat, and the check
+when both are found in the same cycle. The beats still in flight on the stream are
+then dropped unexamined.
 
 With PRACT clear on a namespace with protection information, a commit covers whole
 sectors. The bytes of a sector that lie in earlier pages are held in staging until the
@@ -1580,7 +1590,8 @@ Completions and interrupts
 --------------------------
 
 Every fetched command yields exactly one CQE, on the CQ its SQ is bound to, except
-the SQEs of a fetch read that failed twice. The CQE holds dwords 0 and 1, the SQ head,
+the SQEs of a fetch read that failed twice and the SQEs that Delete SQ drops before
+they reach admission. The CQE holds dwords 0 and 1, the SQ head,
 the SQ ID, the CID, the phase tag and the status. Dword 0 of an admin command comes
 from firmware. A Zone Append that completes with success carries its assigned LBA,
 bits 31:0 in dword 0 and 63:32 in dword 1. Every other dword 0 and 1 is 0. The SQ head
@@ -1645,12 +1656,18 @@ Error log and status codes
 --------------------------
 
 Each error event writes an 8-byte entry to the 32-entry error-log FIFO: code [7:0],
-queue ID [15:8], tag [25:16] and information [63:32]. An event that cannot enter the
-log is counted, and the count is written to the log as an entry with code 7Fh, queue
-ID and tag 0, and the number of events lost since the previous such entry in its
-information field. The count saturates.
+queue ID [15:8], tag [25:16] and information [63:32]. The queue ID of an entry about
+a command is its SQ ID, except for code 40h, whose queue ID is 0.
 
-Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
+Each unit keeps one event until it can enter the log, so while firmware does not read
+the log it holds 32 entries and up to one waiting event per unit. An event of a unit
+whose earlier event still waits is lost and counted, and the count is written to the
+log as an entry with code 7Fh, queue ID and tag 0, and the number of events lost since
+the previous such entry in its information field. The count saturates.
+
+Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears. The information of
+codes 22h, 24h and 25h is the command's status as its first error or stop has set it,
+so a Read that Abort stopped before its check failed logs 007h.
 
 .. list-table:: Error cases
    :header-rows: 1
@@ -1720,12 +1737,12 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - 0/04h Data Transfer Error
      - 22h
      - Status
-   * - DRAM write error
+   * - DRAM write error, also in a Copy's verify step
      - Command fails
      - 0/04h Data Transfer Error
      - 23h
      -
-   * - DRAM read error
+   * - DRAM read error, also in a Copy's verify step
      - Command fails
      - 0/04h Data Transfer Error
      - 24h
@@ -1753,7 +1770,7 @@ Codes 11h, 30h and 50h set CSTS.CFS, which only ``rst_n`` clears.
      - Write response
    * - Back-end command timeout
      - Data stopped, abort-tag descriptor, tag kept until the back end completes it
-     - 0/06h Internal Error unless an earlier error
+     - The first error in arrival order, else 0/06h Internal Error
      - 40h
      - Cycles since the command descriptor
    * - Command admitted unindexed
@@ -1802,9 +1819,11 @@ ASQ and ACQ (admin CQ on vector 0, interrupts enabled) and CSTS.RDY rises.
 When CC.EN is written to 0, the block quiesces in this order:
 
 1. Fetching stops at once, and no new write burst (CQE, MSI-X or data) starts on
-   ``m_axi`` or ``m_dram``. A Write data or PRP list read whose address was already
-   waiting inside the block (for example for pacing tokens) can still be issued, and
-   its data is dropped.
+   ``m_axi`` or ``m_dram``. No fetch read, write burst or descriptor other than the
+   quiesce descriptor is first shown later than the edge after the one at which the
+   CC write's response is first shown. A Write data or PRP list read whose address was
+   already waiting inside the block (for example for pacing tokens) can still be
+   issued, and its data is dropped.
 2. A burst whose address was accepted still sends all its data beats. Where its data
    will not come, the beats carry zero strobes.
 3. Reads still in flight are dropped as they return, and every outstanding write
