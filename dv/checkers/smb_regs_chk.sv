@@ -172,11 +172,10 @@ module smb_regs_chk (
   logic                  w_open;
   logic [           1:0] b_owed;
   logic [`SMB_SID_W-1:0] w_id;
-  logic [`SMB_SID_W-1:0] b_ids    [$];
+  logic [`SMB_SID_W-1:0] b_ids     [$];
   logic [  `SMB_LEN_W:0] r_beats;
-  logic [  `SMB_LEN_W:0] r_expect;
-  logic                  r_open;
-  logic [`SMB_SID_W-1:0] r_id;
+  logic [  `SMB_LEN_W:0] r_expect_q[$];
+  logic [`SMB_SID_W-1:0] r_id_q    [$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,19 +184,22 @@ module smb_regs_chk (
       b_owed  <= '0;
       b_ids.delete();
       r_beats <= '0;
-      r_open  <= 1'b0;
+      r_expect_q.delete();
+      r_id_q.delete();
     end else begin
-      if (s_axi_awvalid && s_axi_awready) begin
-        w_open   <= 1'b1;
-        w_beats  <= '0;
-        w_expect <= s_axi_awlen + 1'b1;
-        w_id     <= s_axi_awid;
-      end
+      // Apply the beat before the address, so that a burst opened in the cycle of the
+      // previous burst's last beat is kept
       if (s_axi_wvalid && s_axi_wready) begin
         w_beats <= w_beats + 1'b1;
         if (s_axi_wlast) begin
           w_open <= 1'b0;
         end
+      end
+      if (s_axi_awvalid && s_axi_awready) begin
+        w_open   <= 1'b1;
+        w_beats  <= '0;
+        w_expect <= s_axi_awlen + 1'b1;
+        w_id     <= s_axi_awid;
       end
       b_owed <= b_owed + (s_axi_wvalid && s_axi_wready && s_axi_wlast) -
                 (s_axi_bvalid && s_axi_bready);
@@ -207,17 +209,20 @@ module smb_regs_chk (
       if (s_axi_wvalid && s_axi_wready && s_axi_wlast) begin
         b_ids.push_back(w_id);
       end
-      if (s_axi_arvalid && s_axi_arready) begin
-        r_open   <= 1'b1;
-        r_beats  <= '0;
-        r_expect <= s_axi_arlen + 1'b1;
-        r_id     <= s_axi_arid;
-      end
+
+      // Queue the read bursts. An address is taken once the previous burst's last beat
+      // is formed, which can be before that beat is taken, so the beat ends the oldest
+      // burst before a new one is added.
       if (s_axi_rvalid && s_axi_rready) begin
-        r_beats <= r_beats + 1'b1;
-        if (s_axi_rlast) begin
-          r_open <= 1'b0;
+        r_beats <= s_axi_rlast ? '0 : r_beats + 1'b1;
+        if (s_axi_rlast && r_expect_q.size() != 0) begin
+          void'(r_expect_q.pop_front());
+          void'(r_id_q.pop_front());
         end
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        r_expect_q.push_back(s_axi_arlen + 1'b1);
+        r_id_q.push_back(s_axi_arid);
       end
     end
   end
@@ -237,12 +242,16 @@ module smb_regs_chk (
   a_one_write_burst :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_awready |-> !w_open);
   a_r_needs_ar :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> r_open);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_rvalid |-> r_expect_q.size() != 0);
   a_rlast_at_arlen :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_rvalid |-> s_axi_rlast == (r_beats + 1'b1 == r_expect));
+    s_axi_rvalid && r_expect_q.size() != 0 |-> s_axi_rlast == (r_beats + 1'b1 == r_expect_q[0]));
   a_rid :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> s_axi_rid == r_id);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_rvalid && r_id_q.size() != 0 |-> s_axi_rid == r_id_q[0]);
+  a_r_two_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) r_expect_q.size() <= 2);
 
   // APB reads never wait and errors are never signaled. An access held through a reset
   // sees pready low in the cycle the reset ends, so the sampled reset is in each
