@@ -129,6 +129,11 @@ module smb_regs_apb (
     end
   end
 
+  // Take requests only while the controller is enabled and ready and no shutdown is
+  // asked for. At other times every command is dead or about to be, so a request then
+  // would act on state that the next enable has cleared.
+  wire req_closed = !cc_en || (cc_shn != 2'b00) || !csts_rdy || qsc_stop;
+
   // Decode the transfer
   wire [`SMB_PADDR_W-1:0] apb_word = {s_apb_paddr[15:2], 2'b00};
   wire access = s_apb_psel && s_apb_penable;
@@ -200,8 +205,8 @@ module smb_regs_apb (
       .clk            (clk),
       .rst_n          (rst_n),
       .qsc_start      (qsc_start),
-      .quiescing      (quiescing),
       .quiesce_held   (quiescing_reg),
+      .closed         (req_closed),
       .write_done     (write_done),
       .apb_word       (apb_word),
       .wdata          (wdata),
@@ -274,6 +279,7 @@ module smb_regs_apb (
       .rst_n       (rst_n),
       .qsc_start   (qsc_start),
       .quiescing   (quiescing),
+      .closed      (req_closed),
       .write_done  (write_done),
       .read_done   (read_done),
       .setup_read  (setup_read),

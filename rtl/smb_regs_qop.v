@@ -8,8 +8,8 @@ module smb_regs_qop (
 
     // Quiesce
     input wire qsc_start,
-    input wire quiescing,
     input wire quiesce_held,
+    input wire closed,
 
     // Firmware access
     input  wire                    write_done,
@@ -49,7 +49,7 @@ module smb_regs_qop (
   reg qop_wait_reg;
   reg qop_orphan_reg;
   wire qop_busy = qop_valid_reg || qop_wait_reg;
-  wire qop_start = write_done && (apb_word == `SMB_APB_QOP_CMD) && !qop_busy && !quiescing &&
+  wire qop_start = write_done && (apb_word == `SMB_APB_QOP_CMD) && !qop_busy && !closed &&
        !qop_orphan_reg;
   wire qop_cancel = qsc_start && qop_busy && !qop_done_valid;
   wire qop_accept = qop_done_valid && !qop_orphan_reg && !quiesce_held;

@@ -9,6 +9,7 @@ module smb_regs_req (
     // Quiesce
     input wire qsc_start,
     input wire quiescing,
+    input wire closed,
 
     // Firmware access
     input  wire                    write_done,
@@ -79,7 +80,7 @@ module smb_regs_req (
   reg [`SMB_BYTES_W-1:0] fwm_offset_reg;
   reg [`SMB_BYTES_W-1:0] fwm_len_reg;
 
-  wire move_start = write_done && (apb_word == `SMB_APB_MOVE_CMD) && !quiescing;
+  wire move_start = write_done && (apb_word == `SMB_APB_MOVE_CMD) && !closed;
   wire mvd_keep = mvd_valid && !quiescing;
 
   // Take the move on the ready of its own direction
@@ -178,7 +179,7 @@ module smb_regs_req (
   reg [`SMB_TAG_W-1:0] fwc_tag_reg;
   reg [31:0] fwc_dw0_reg;
 
-  wire cpl_start = write_done && (apb_word == `SMB_APB_CPL_STATUS) && !quiescing;
+  wire cpl_start = write_done && (apb_word == `SMB_APB_CPL_STATUS) && !closed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +224,7 @@ module smb_regs_req (
   reg answer_found_reg;
 
   reg abort_open_reg;
-  wire abort_start = write_done && (apb_word == `SMB_APB_ABORT_REQ) && !quiescing;
+  wire abort_start = write_done && (apb_word == `SMB_APB_ABORT_REQ) && !closed;
   wire answer_read = read_done && answer_take_reg;
 
   assign abort_cancel = qsc_start && (abr_valid_reg || abort_open_reg);

@@ -84,6 +84,7 @@ module smb_regs_chk (
     input wire                  mbx_pop_valid,
     input wire                  qsc_start,
     input wire                  quiescing,
+    input wire                  req_closed,
     input wire                  qop_valid_held,
     input wire                  qop_busy,
     input wire                  qop_cancel,
@@ -363,6 +364,11 @@ module smb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
     quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held &&
     !mbx_pop_valid);
+  // No request is held while the controller is not enabled and ready, so none written
+  // then is taken
+  a_closed_requests :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    req_closed |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held);
   a_qop_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
     qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
@@ -563,6 +569,7 @@ bind smb_regs smb_regs_chk u_chk (
     .mbx_pop_valid (mbx_pop_valid),
     .qsc_start     (u_apb.qsc_start),
     .quiescing     (u_apb.quiescing),
+    .req_closed    (u_apb.req_closed),
     .qop_valid_held(u_apb.u_qop.qop_valid_reg),
     .qop_busy      (u_apb.u_qop.qop_busy),
     .qop_cancel    (u_apb.qop_cancel),

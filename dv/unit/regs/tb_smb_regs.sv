@@ -69,6 +69,22 @@ module tb_smb_regs;
   logic [      `SMB_PDATA_W-1:0] s_apb_prdata;
   logic                          s_apb_pready;
 
+  // Controller state and request handshakes
+  logic                          csts_rdy = 1'b0;
+  logic [                   1:0] csts_shst = `SMB_SHST_NORMAL;
+  logic                          qsc_stop = 1'b0;
+  logic                          qsc_clear = 1'b0;
+  logic                          qop_ready = 1'b0;
+  logic                          qop_done_valid = 1'b0;
+  logic                          fwc_ready = 1'b0;
+  logic [                   1:0] fwm_ready = 2'b00;
+  logic                          abr_ready = 1'b0;
+  logic                          abs_valid = 1'b0;
+  logic                          qop_valid;
+  logic                          fwm_valid;
+  logic                          fwc_valid;
+  logic                          abr_valid;
+
   // Observed outputs
   logic                          zoned_set;
   logic [`SMB_NNS*`SMB_NS_W-1:0] ns_table;
@@ -121,11 +137,11 @@ module tb_smb_regs;
       .cc_shn(),
       .cc_ams(),
       .zoned_set(zoned_set),
-      .csts_rdy('0),
+      .csts_rdy(csts_rdy),
       .csts_cfs('0),
-      .csts_shst('0),
-      .qsc_stop('0),
-      .qsc_clear('0),
+      .csts_shst(csts_shst),
+      .qsc_stop(qsc_stop),
+      .qsc_clear(qsc_clear),
       .aqa_asqs(),
       .aqa_acqs(),
       .asq_base(),
@@ -134,8 +150,8 @@ module tb_smb_regs;
       .db_cq(),
       .db_qid(),
       .db_value(),
-      .qop_valid(),
-      .qop_ready('0),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
       .qop_code(),
       .qop_qid(),
       .qop_base(),
@@ -144,7 +160,7 @@ module tb_smb_regs;
       .qop_prio(),
       .qop_vector(),
       .qop_ien(),
-      .qop_done_valid('0),
+      .qop_done_valid(qop_done_valid),
       .qop_done_status('0),
       .ns_table(ns_table),
       .data_base(),
@@ -167,8 +183,8 @@ module tb_smb_regs;
       .mbx_sqe('0),
       .mbx_pop_valid(),
       .mbx_pop_tag(),
-      .fwm_valid(),
-      .fwm_ready('0),
+      .fwm_valid(fwm_valid),
+      .fwm_ready(fwm_ready),
       .fwm_tag(),
       .fwm_dir(),
       .fwm_offset(),
@@ -177,16 +193,16 @@ module tb_smb_regs;
       .mvd_valid('0),
       .mvd_tag('0),
       .mvd_status('0),
-      .fwc_valid(),
-      .fwc_ready('0),
+      .fwc_valid(fwc_valid),
+      .fwc_ready(fwc_ready),
       .fwc_tag(),
       .fwc_status(),
       .fwc_dw0(),
-      .abr_valid(),
-      .abr_ready('0),
+      .abr_valid(abr_valid),
+      .abr_ready(abr_ready),
       .abr_sqid(),
       .abr_cid(),
-      .abs_valid('0),
+      .abs_valid(abs_valid),
       .abs_found('0),
       .elog_valid('0),
       .elog_ready(),
@@ -537,6 +553,173 @@ module tb_smb_regs;
     check("CC.CSS read", 64'(css), 64'd7);
   endtask
 
+  // Firmware requests are taken only while the controller is enabled and ready
+  localparam logic [15:0] APB_MOVE_TAG = `SMB_APB_MOVE_TAG;
+  localparam logic [15:0] APB_MOVE_LEN = `SMB_APB_MOVE_LEN;
+  localparam logic [15:0] APB_MOVE_CMD = `SMB_APB_MOVE_CMD;
+  localparam logic [15:0] APB_CPL_TAG = `SMB_APB_CPL_TAG;
+  localparam logic [15:0] APB_CPL_STATUS = `SMB_APB_CPL_STATUS;
+  localparam logic [15:0] APB_ABORT_REQ = `SMB_APB_ABORT_REQ;
+  localparam logic [15:0] APB_QOP_BASE_LO = `SMB_APB_QOP_BASE_LO;
+  localparam logic [15:0] APB_QOP_CMD = `SMB_APB_QOP_CMD;
+  localparam logic [15:0] APB_QOP_STATUS = `SMB_APB_QOP_STATUS;
+  localparam logic [31:0] BUSY_BIT = 32'h0000_8000;
+  localparam logic [31:0] CC_SHN_NORMAL = 32'h0000_4000;
+  localparam logic [31:0] QOP_CREATE_CQ7 = 32'h0000_0701;
+  localparam logic [31:0] QOP_DONE = 32'h0000_0002;
+
+  logic [31:0] cpl_status_kept = '0;
+  logic [31:0] abort_req_kept = '0;
+  logic [31:0] qop_status_kept = '0;
+  int request_round = 0;
+
+  // Write one request of each kind after its staging registers
+  task automatic write_requests();
+    logic [31:0] data;
+    request_round++;
+    apb_write(APB_MOVE_TAG, 32'(request_round));
+    apb_write(APB_MOVE_LEN, 32'd256);
+    apb_write(APB_MOVE_CMD, 32'd0);
+    apb_write(APB_CPL_TAG, 32'(request_round));
+    apb_write(APB_CPL_STATUS, 32'(request_round) & 32'h0000_07FF);
+    apb_write(APB_ABORT_REQ, {16'(request_round), 16'h0001});
+    apb_write(APB_QOP_BASE_LO, 32'(request_round) << 12);
+    apb_write(APB_QOP_CMD, QOP_CREATE_CQ7);
+
+    // Staging registers take every write
+    apb_read(APB_MOVE_TAG, data);
+    check("MOVE_TAG read", 64'(data), 64'(request_round));
+    apb_read(APB_CPL_TAG, data);
+    check("CPL_TAG read", 64'(data), 64'(request_round));
+    apb_read(APB_QOP_BASE_LO, data);
+    check("QOP_BASE read", 64'(data), 64'(32'(request_round) << 12));
+  endtask
+
+  // Compare the request ports and the busy and result fields after the writes
+  task automatic expect_requests(input string state, input bit taken);
+    logic [31:0] data;
+    repeat (4) @(negedge clk);
+    check({"move offered, ", state}, 64'(fwm_valid), 64'(taken));
+    check({"completion offered, ", state}, 64'(fwc_valid), 64'(taken));
+    check({"Abort request offered, ", state}, 64'(abr_valid), 64'(taken));
+    check({"queue operation offered, ", state}, 64'(qop_valid), 64'(taken));
+    apb_read(APB_MOVE_CMD, data);
+    check({"MOVE_CMD busy, ", state}, 64'(data & BUSY_BIT), taken ? 64'(BUSY_BIT) : 64'd0);
+    apb_read(APB_CPL_STATUS, data);
+    if (taken) begin
+      cpl_status_kept = (32'(request_round) & 32'h0000_07FF) | BUSY_BIT;
+    end
+    check({"CPL_STATUS, ", state}, 64'(data), 64'(cpl_status_kept));
+    cpl_status_kept &= ~BUSY_BIT;
+    apb_read(APB_ABORT_REQ, data);
+    if (taken) begin
+      abort_req_kept = {16'(request_round), 16'h0001} | BUSY_BIT;
+    end
+    check({"ABORT_REQ, ", state}, 64'(data), 64'(abort_req_kept));
+    abort_req_kept &= ~BUSY_BIT;
+    apb_read(APB_QOP_STATUS, data);
+    if (taken) begin
+      qop_status_kept = 32'd1;
+    end
+    check({"QOP_STATUS, ", state}, 64'(data), 64'(qop_status_kept));
+  endtask
+
+  // Take the offered requests and answer the queue operation and the Abort
+  task automatic take_requests();
+    logic [31:0] data;
+    @(negedge clk);
+    fwm_ready = 2'b11;
+    fwc_ready = 1'b1;
+    abr_ready = 1'b1;
+    qop_ready = 1'b1;
+    @(negedge clk);
+    fwm_ready = 2'b00;
+    fwc_ready = 1'b0;
+    abr_ready = 1'b0;
+    qop_ready = 1'b0;
+    qop_done_valid = 1'b1;
+    abs_valid = 1'b1;
+    @(negedge clk);
+    qop_done_valid = 1'b0;
+    abs_valid = 1'b0;
+    apb_read(APB_QOP_STATUS, data);
+    check("QOP_STATUS after done", 64'(data), 64'(QOP_DONE));
+    apb_write(APB_QOP_STATUS, QOP_DONE);
+    qop_status_kept = '0;
+  endtask
+
+  // Run one quiesce as the recovery manager does, with RDY kept for a shutdown
+  task automatic quiesce(input bit shutdown);
+    @(negedge clk);
+    qsc_stop = 1'b1;
+    if (shutdown) csts_shst = `SMB_SHST_BUSY;
+    repeat (20) @(negedge clk);
+    qsc_clear = 1'b1;
+    @(negedge clk);
+    qsc_clear = 1'b0;
+    if (shutdown) begin
+      csts_shst = `SMB_SHST_DONE;
+    end else begin
+      csts_rdy = 1'b0;
+    end
+  endtask
+
+  // Step the enable sequence up to RDY
+  task automatic enable(input bit ready);
+    bar_write(BAR_CC, CC_EN);
+    @(negedge clk);
+    qsc_stop  = 1'b0;
+    csts_shst = `SMB_SHST_NORMAL;
+    csts_rdy  = ready;
+  endtask
+
+  task automatic check_requests();
+    $display("[%0t] firmware requests across enable, disable and shutdown", $time);
+    write_requests();
+    expect_requests("disabled after reset", 1'b0);
+    enable(1'b0);
+    write_requests();
+    expect_requests("enabled, RDY not yet set", 1'b0);
+    csts_rdy = 1'b1;
+    write_requests();
+    expect_requests("enabled and ready", 1'b1);
+    take_requests();
+
+    // Disable
+    bar_write(BAR_CC, 32'd0);
+    write_requests();
+    expect_requests("CC.EN cleared, quiesce not started", 1'b0);
+    quiesce(1'b0);
+    write_requests();
+    expect_requests("after the quiesce", 1'b0);
+    enable(1'b0);
+    write_requests();
+    expect_requests("enabled again, RDY not yet set", 1'b0);
+    csts_rdy = 1'b1;
+    write_requests();
+    expect_requests("enabled and ready again", 1'b1);
+    take_requests();
+
+    // Shut down, disable and enable again
+    bar_write(BAR_CC, CC_EN | CC_SHN_NORMAL);
+    write_requests();
+    expect_requests("shutdown asked", 1'b0);
+    quiesce(1'b1);
+    write_requests();
+    expect_requests("shutdown complete", 1'b0);
+    bar_write(BAR_CC, 32'd0);
+    @(negedge clk);
+    csts_rdy = 1'b0;
+    write_requests();
+    expect_requests("disabled after the shutdown", 1'b0);
+    enable(1'b1);
+    write_requests();
+    expect_requests("enabled after the shutdown", 1'b1);
+    take_requests();
+    bar_write(BAR_CC, 32'd0);
+    quiesce(1'b0);
+  endtask
+
   // Stop a hung run
   initial begin
     repeat (200000) @(posedge clk);
@@ -553,6 +736,7 @@ module tb_smb_regs;
     check_zdes();
     check_css();
     check_copy();
+    check_requests();
 
     // Reset again after every register has been written
     @(negedge clk);
