@@ -278,11 +278,15 @@ module smb_dptr_walk #(
   reg [1:0] setup_mode;
   reg [`SMB_STATUS_W-1:0] setup_status;
 
-  // Choose how the walk finds its pages
+  // Choose how the walk finds its pages. Admission checks PRP1 of I/O commands only,
+  // so a move's PRP1 offset is checked here.
   always @(*) begin
     setup_status = `SMB_ST_SUCCESS;
     if (sgl_reg[setup_idx_reg]) begin
       setup_mode = MODE_SINGLE;
+    end else if (prp1_reg[setup_idx_reg][1:0] != 2'b00) begin
+      setup_mode   = MODE_ERR;
+      setup_status = `SMB_ST_PRP_OFFSET;
     end else if ((setup_entries == 8'd0) || (setup_end == pos_reg[setup_idx_reg])) begin
       setup_mode = MODE_SINGLE;
     end else if (setup_entries == 8'd1) begin
