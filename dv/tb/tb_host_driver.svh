@@ -216,6 +216,74 @@ class tb_host_driver;
     rlock.put();
   endtask
 
+  // Read BAR0 bursts with the next address offered while the previous burst still runs.
+  // With align set, a last beat is left waiting until the next address has been offered
+  // for a cycle, so the address is taken at the edge that takes that beat.
+  task bar_read_pipe(bit [15:0] addr[$], int beats[$], bit [1:0] burst[$], int rready_pct, bit align,
+                     output bit [31:0] data[$], output int overlaps);
+    int next_ar = 0;
+    int cur = 0;
+    int got = 0;
+    bit offering = 0;
+    bit [3:0] ids[$];
+    data = {};
+    overlaps = 0;
+    rlock.get();
+    bar.arvalid <= 1'b0;
+    bar.rready <= 1'b0;
+    @(posedge bar.clk);
+    while (cur < addr.size() && ctl.rst_n === 1'b1) begin
+      bit ar_taken = 0;
+      bit last_taken = 0;
+      bit last_waiting = 0;
+
+      // Sample both channels at this edge
+      if (bar.arvalid === 1'b1 && bar.arready === 1'b1) begin
+        ar_taken = 1;
+        offering = 0;
+        next_ar++;
+      end
+      if (bar.rvalid === 1'b1 && bar.rready === 1'b1) begin
+        data.push_back(bar.rdata);
+        if (bar.rresp !== 2'b00 || bar.rlast !== (got == beats[cur] - 1) || bar.rid !== ids[cur])
+          tb_log::error($sformatf("BAR0 read %h beat %0d: RRESP %0d RLAST %0d RID %0d, expected RID %0d", addr[cur],
+                                  got, bar.rresp, bar.rlast, bar.rid, ids[cur]));
+        got++;
+        if (got == beats[cur]) begin
+          last_taken = 1;
+          cur++;
+          got = 0;
+        end
+      end else if (bar.rvalid === 1'b1 && bar.rlast === 1'b1) last_waiting = 1;
+      if (ar_taken && last_taken) overlaps++;
+
+      // Offer the next address at most one burst ahead
+      if (!offering && next_ar < addr.size() && next_ar <= cur + 1) begin
+        if (!align || next_ar == cur || last_waiting) begin
+          ids.push_back(4'(5 + next_ar % 8));
+          bar.arid <= 4'(5 + next_ar % 8);
+          bar.araddr <= addr[next_ar];
+          bar.arlen <= 8'(beats[next_ar] - 1);
+          bar.arsize <= 3'd2;
+          bar.arburst <= burst[next_ar];
+          bar.arvalid <= 1'b1;
+          offering = 1;
+          bar.rready <= (align && last_waiting) ? 1'b1 : tb_chance(rready_pct);
+        end else begin
+          bar.arvalid <= 1'b0;
+          bar.rready <= (got == beats[cur] - 1) ? 1'b0 : tb_chance(rready_pct);
+        end
+      end else begin
+        if (!offering) bar.arvalid <= 1'b0;
+        bar.rready <= tb_chance(rready_pct);
+      end
+      @(posedge bar.clk);
+    end
+    bar.arvalid <= 1'b0;
+    bar.rready <= 1'b1;
+    rlock.put();
+  endtask
+
   task wait_cycles(int n);
     repeat (n) @(posedge bar.clk);
   endtask
