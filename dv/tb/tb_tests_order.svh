@@ -34,6 +34,8 @@ endclass
 // Host data reads and DRAM slot writes, by cycle
 class tb_order_port_watch extends tb_axi_observer;
   bit dram;
+  bit any_id;
+  string report;
   bit [63:0] lo;
   bit [63:0] hi;
   longint ar_t[$];
@@ -46,9 +48,12 @@ class tb_order_port_watch extends tb_axi_observer;
   endfunction
 
   virtual function void on_ar(string name, tb_rd_req r);
-    if (dram || r.id < `SMB_ID_H2D0 || r.id > `SMB_ID_H2D0 + 7 || r.addr < lo || r.addr > hi) return;
+    bit [63:0] a = dram ? r.addr & 64'hFF_FFFF_FFFF : r.addr;
+    if ((dram && report == "") || (!any_id && (r.id < `SMB_ID_H2D0 || r.id > `SMB_ID_H2D0 + 7)) || a < lo || a > hi) return;
     ar_t.push_back(r.t_ar_valid);
-    ar_addr.push_back(r.addr);
+    ar_addr.push_back(a);
+    if (report != "")
+      tb_log::error($sformatf("%s: %s read at %h on ID %0d shown at cycle %0d", report, name, a, r.id, r.t_ar_valid));
   endfunction
 
   virtual function void on_aw(string name, tb_wr_rec w);
@@ -56,6 +61,8 @@ class tb_order_port_watch extends tb_axi_observer;
     if (a < lo || a > hi) return;
     aw_t.push_back(w.t_aw_valid);
     aw_addr.push_back(a);
+    if (report != "")
+      tb_log::error($sformatf("%s: %s write at %h on ID %0d shown at cycle %0d", report, name, a, w.id, w.t_aw_valid));
   endfunction
 
   function void watch(bit [63:0] lo, bit [63:0] hi);
@@ -433,11 +440,188 @@ class test_cpl_datadone_same_cycle extends tb_recovery_test;
   endtask
 endclass
 
+// Firmware that leaves one admin opcode popped and unanswered
+class tb_fw_park extends tb_fw_recovery;
+  bit [7:0] park_opc = 8'h02;
+  bit parking;
+  int parked_tag = -1;
+
+  function new(tb_fw_model base);
+    super.new(base);
+  endfunction
+
+  virtual task handle(int tag, bit [31:0] dw[16]);
+    if (parking && dw[0][7:0] == park_opc) begin
+      parked_tag = tag;
+      parking = 0;
+      tb_log::info($sformatf("firmware holds admin opcode %02h on tag %0d", park_opc, tag));
+      return;
+    end
+    super.handle(tag, dw);
+  endtask
+endclass
+
+// Firmware move, queue operation, Abort and completion requests written after a quiesce
+// or a shutdown has completed are ignored, and the next enable runs clean
+class test_fw_after_disable extends tb_traffic_test;
+  localparam int QUIESCE = 0;
+  localparam int SHUTDOWN = 1;
+  localparam int STALE_QID = 7;
+  localparam int WATCH = 2000;
+  tb_fw_park pfw;
+  tb_order_port_watch host_watch;
+  tb_order_port_watch dram_watch;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 600_000;
+    pfw = new(env.fw);
+    env.fw = pfw;
+    host_watch = new(0);
+    host_watch.any_id = 1;
+    dram_watch = new(1);
+    env.host.observers.push_back(host_watch);
+    env.dram.observers.push_back(dram_watch);
+  endfunction
+
+  // Read a firmware register and expect its busy bit clear
+  task expect_idle(int unsigned addr, bit [31:0] mask, string reg_name, string what);
+    bit [31:0] value;
+    pfw.read(16'(addr), value);
+    if (value & mask) tb_log::error($sformatf("%s: %s reads %h, busy with a request written while stopped", what, reg_name, value));
+  endtask
+
+  // Run one stop with a queue operation, an Abort and the given move (-1 none, 0 slot to
+  // host, 1 host to slot) and completion
+  task one_round(int stop, int move, bit with_cpl);
+    bit from_host = move == 1;
+    string what = $sformatf("%s, queue operation, Abort%s%s", stop == SHUTDOWN ? "after shutdown" : "after quiesce",
+                            move < 0 ? "" : from_host ? ", host-to-slot move" : ", slot-to-host move",
+                            with_cpl ? ", completion" : "");
+    tb_cmd c = env.drv.new_admin(8'h02, {16'd1023, 16'h0001}, 0);
+    bit [63:0] qbase = env.drv.qalloc.pages(1);
+    bit [63:0] slot;
+    bit [31:0] csts;
+    bit [31:0] value;
+    longint cycles;
+    longint t_stop;
+    int waited = 0;
+    bit ok;
+
+    // Leave an admin command with a 4 KiB buffer with firmware
+    c.to_host = !from_host;
+    c.bytes = 4096;
+    c.prp1_off = 0;
+    c.pages.push_back(env.drv.dalloc.page());
+    c.prp1 = c.pages[0];
+    c.sqid = 0;
+    pfw.parked_tag = -1;
+    pfw.parking = 1;
+    env.ref_model.predict(c);
+    env.drv.submit(c);
+    while (pfw.parked_tag < 0 && waited < 20000) begin
+      env.drv.wait_cycles(10);
+      waited += 10;
+    end
+    if (pfw.parked_tag < 0) begin
+      tb_log::error($sformatf("%s: firmware never popped the admin command", what));
+      return;
+    end
+    slot = 64'(env.be.data_base) + (64'(pfw.parked_tag) << `SMB_SLOT_SHIFT);
+
+    // Stop the controller
+    if (stop == QUIESCE) env.disable_controller(20000, cycles);
+    else begin
+      env.drv.bar_write(16'(SMB_BAR_CC), (32'd4 << SMB_CC_IOCQES_SHIFT) | (32'd6 << SMB_CC_IOSQES_SHIFT) |
+                                             (32'd1 << SMB_CC_SHN_SHIFT) | SMB_CC_EN_MASK);
+      t_stop = env.ctl.cycle;
+      env.sb.forbid_from = t_stop + env.stop_slack;
+      env.sb.writes_forbidden = 1;
+      do env.drv.bar_read(16'(SMB_BAR_CSTS), csts);
+      while (((csts >> SMB_CSTS_SHST_SHIFT) & 3) != 2 && env.ctl.cycle - t_stop < 20000);
+      if (((csts >> SMB_CSTS_SHST_SHIFT) & 3) != 2) tb_log::error($sformatf("%s: shutdown did not complete", what));
+    end
+    t_stop = env.ctl.cycle;
+    host_watch.watch(c.pages[0], c.pages[0] + 4095);
+    dram_watch.watch(slot, slot + (64'd1 << `SMB_SLOT_SHIFT) - 1);
+    host_watch.report = $sformatf("%s: stopped at cycle %0d, the stopped command's buffer sees a host", what, t_stop);
+    dram_watch.report = $sformatf("%s: stopped at cycle %0d, the slot of tag %0d sees a DRAM", what, t_stop, pfw.parked_tag);
+    tb_log::info($sformatf("%s: stopped, firmware writes its requests for tag %0d", what, pfw.parked_tag));
+
+    // Write each request as firmware still working on the command would
+    if (move >= 0) begin
+      pfw.write(16'(SMB_APB_MOVE_TAG), 32'(pfw.parked_tag));
+      pfw.write(16'(SMB_APB_MOVE_OFFSET), 0);
+      pfw.write(16'(SMB_APB_MOVE_LEN), 256);
+      pfw.write(16'(tb_recovery_reg::MOVE_BUFLEN), 4096);
+      pfw.write(16'(SMB_APB_MOVE_CMD), 32'(from_host));
+    end
+    pfw.write(16'(SMB_APB_QOP_BASE_LO), qbase[31:0]);
+    pfw.write(16'(SMB_APB_QOP_BASE_HI), qbase[63:32]);
+    pfw.write(16'(SMB_APB_QOP_SIZE), 63);
+    pfw.write(16'(SMB_APB_QOP_ATTR), (32'd1 << SMB_QOP_ATTR_VECTOR_SHIFT) | (32'd1 << SMB_QOP_ATTR_IEN_SHIFT));
+    pfw.write(16'(SMB_APB_QOP_CMD), 32'(QOP_CREATE_CQ) | (32'(STALE_QID) << SMB_QOP_CMD_QID_SHIFT));
+    pfw.write(16'(tb_recovery_reg::ABORT_REQ), {c.cid, 8'd0, 8'd0});
+    if (with_cpl) pfw.complete(pfw.parked_tag, 0, 0);
+    env.drv.wait_cycles(200);
+    expect_idle(SMB_APB_MOVE_CMD, 32'h8000, "MOVE_CMD", what);
+    expect_idle(tb_recovery_reg::ABORT_REQ, tb_recovery_reg::BUSY_MASK, "ABORT_REQ", what);
+    expect_idle(SMB_APB_QOP_STATUS, SMB_QOP_STATUS_BUSY_MASK | SMB_QOP_STATUS_DONE_MASK, "QOP_STATUS", what);
+    pfw.write(16'(SMB_APB_QOP_STATUS), SMB_QOP_STATUS_DONE_MASK);
+
+    // Enable again, clearing CC.EN first after a shutdown
+    if (stop == SHUTDOWN) env.disable_controller(20000, cycles);
+    env.sb.writes_forbidden = 0;
+    env.drv.enable(32, 32, 0, ok);
+    tb_log::info($sformatf("%s: enabled again", what));
+    env.drv.wait_cycles(WATCH);
+
+    // Expect nothing of the stale requests after the enable
+    host_watch.report = "";
+    dram_watch.report = "";
+    pfw.read(16'(SMB_APB_MOVE_DONE), value);
+    if (value & SMB_MOVE_DONE_VALID_MASK)
+      tb_log::error($sformatf("%s: MOVE_DONE reads %h after the enable, a result of a move written while stopped", what, value));
+    pfw.read(16'(tb_recovery_reg::ABORT_ANS), value);
+    if (value & tb_recovery_reg::VALID_MASK)
+      tb_log::error($sformatf("%s: ABORT_ANS reads %h after the enable, an answer to a request written while stopped", what, value));
+    expect_idle(SMB_APB_MOVE_CMD, 32'h8000, "MOVE_CMD", {what, ", after the enable"});
+    expect_idle(tb_recovery_reg::ABORT_REQ, tb_recovery_reg::BUSY_MASK, "ABORT_REQ", {what, ", after the enable"});
+
+    // Expect the queue of the stale request to be free, and to work
+    env.drv.create_cq(STALE_QID, 64, 1, 1, 0);
+    if (!env.drv.cqs[STALE_QID].created)
+      tb_log::error($sformatf("%s: Create CQ %0d failed after the enable at cycle %0d", what, STALE_QID, env.ctl.cycle));
+    else begin
+      env.drv.create_sq(STALE_QID, 64, STALE_QID);
+      queues = '{STALE_QID};
+      run_traffic(12, 20);
+      env.drain(50000);
+    end
+  endtask
+
+  virtual task body();
+    env.hw_reset();
+    env.bringup(0, 4);
+
+    // Run the moves and completions last, since a checker may stop the run at them
+    one_round(QUIESCE, -1, 0);
+    one_round(SHUTDOWN, -1, 0);
+    one_round(QUIESCE, 1, 0);
+    one_round(SHUTDOWN, 0, 0);
+    one_round(SHUTDOWN, 1, 0);
+    one_round(QUIESCE, 0, 0);
+    one_round(QUIESCE, -1, 1);
+    one_round(SHUTDOWN, -1, 1);
+  endtask
+endclass
+
 function automatic tb_test tb_create_order_test(string name, tb_env env);
   test_bar0_back_to_back t_bar0_back_to_back;
   test_timeout_handshake t_timeout_handshake;
   test_write_after_handover t_write_after_handover;
   test_cpl_datadone_same_cycle t_cpl_datadone_same_cycle;
+  test_fw_after_disable t_fw_after_disable;
   case (name)
     "bar0_back_to_back": begin
       t_bar0_back_to_back = new(env);
@@ -454,6 +638,10 @@ function automatic tb_test tb_create_order_test(string name, tb_env env);
     "cpl_datadone_same_cycle": begin
       t_cpl_datadone_same_cycle = new(env);
       return t_cpl_datadone_same_cycle;
+    end
+    "fw_after_disable": begin
+      t_fw_after_disable = new(env);
+      return t_fw_after_disable;
     end
     default: return null;
   endcase
