@@ -37,4 +37,5 @@ package tb_pkg;
 `include "tb_tests_copy_pi.svh"
 `include "tb_tests_copy_stop.svh"
 `include "tb_tests_copy_cov.svh"
+`include "tb_tests_fault.svh"
 endpackage

@@ -1726,6 +1726,7 @@ function automatic tb_test tb_create_test(string name, tb_env env);
       if (t == null) t = tb_create_copy_pi_test(name, env);
       if (t == null) t = tb_create_copy_stop_test(name, env);
       if (t == null) t = tb_create_copy_cov_test(name, env);
+      if (t == null) t = tb_create_fault_test(name, env);
       return t;
     end
   endcase
