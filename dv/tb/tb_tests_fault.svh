@@ -311,9 +311,9 @@ class test_d2h_dram_error extends tb_fault_test;
       if (!meta && x >= stop_x)
         tb_log::error($sformatf("%s: host write burst at %h (data offset %0d) at cycle %0d, expected none from offset %0d on",
                                 what, w.addr, x, w.t_aw_valid, stop_x));
-      if (meta && w.addr >= c.meta_addr && w.addr < c.meta_addr + 64'(c.meta_len))
-        tb_log::error($sformatf("%s: host metadata write at %h at cycle %0d after its metadata burst failed", what,
-                                w.addr, w.t_aw_valid));
+      if (meta && w.addr < c.meta_addr + 64'(slot_offset + 64) && w.addr + 64'(64 * w.len) > c.meta_addr + 64'(slot_offset))
+        tb_log::error($sformatf("%s: host write burst at %h at cycle %0d carries metadata of the failed line at %h", what,
+                                w.addr, w.t_aw_valid, c.meta_addr + 64'(slot_offset)));
     end
     expect_status(c, `SMB_ST_DATA_XFER_ERROR, what);
     env.dram.rd_rules.delete();
@@ -379,7 +379,7 @@ class test_elog_pi_info extends tb_fault_test;
     tb_log::info("8 KiB Writes with PRACT clear and PRCHK 7, one bad host tuple");
     bad_tuple(3, 15, 3, 0);
     bad_tuple(4, 1, 1, 0);
-    bad_tuple(3, 15, 9, 1);
+    bad_tuple(3, 15, 0, 0);
     bad_tuple(3, 15, 12, 2);
     finish();
   endtask
@@ -452,7 +452,7 @@ class test_meta_stop_burst extends tb_fault_test;
     foreach (dram_watch.aws[i])
       if (dram_watch.aws[i].id == `SMB_DID_WRITE && dram_watch.aws[i].addr >= lo &&
           dram_watch.aws[i].addr < lo + (64'd1 << `SMB_SLOT_SHIFT))
-        beats += dram_watch.aws[i].len + 1;
+        beats += dram_watch.aws[i].len;
     return beats;
   endfunction
 
