@@ -84,6 +84,7 @@ module smb_regs_chk (
     input wire                  mbx_pop_valid,
     input wire                  qsc_start,
     input wire                  quiescing,
+    input wire                  req_closed,
     input wire                  qop_valid_held,
     input wire                  qop_busy,
     input wire                  qop_cancel,
@@ -172,11 +173,10 @@ module smb_regs_chk (
   logic                  w_open;
   logic [           1:0] b_owed;
   logic [`SMB_SID_W-1:0] w_id;
-  logic [`SMB_SID_W-1:0] b_ids    [$];
+  logic [`SMB_SID_W-1:0] b_ids     [$];
   logic [  `SMB_LEN_W:0] r_beats;
-  logic [  `SMB_LEN_W:0] r_expect;
-  logic                  r_open;
-  logic [`SMB_SID_W-1:0] r_id;
+  logic [  `SMB_LEN_W:0] r_expect_q[$];
+  logic [`SMB_SID_W-1:0] r_id_q    [$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,19 +185,22 @@ module smb_regs_chk (
       b_owed  <= '0;
       b_ids.delete();
       r_beats <= '0;
-      r_open  <= 1'b0;
+      r_expect_q.delete();
+      r_id_q.delete();
     end else begin
-      if (s_axi_awvalid && s_axi_awready) begin
-        w_open   <= 1'b1;
-        w_beats  <= '0;
-        w_expect <= s_axi_awlen + 1'b1;
-        w_id     <= s_axi_awid;
-      end
+      // Apply the beat before the address, so that a burst opened in the cycle of the
+      // previous burst's last beat is kept
       if (s_axi_wvalid && s_axi_wready) begin
         w_beats <= w_beats + 1'b1;
         if (s_axi_wlast) begin
           w_open <= 1'b0;
         end
+      end
+      if (s_axi_awvalid && s_axi_awready) begin
+        w_open   <= 1'b1;
+        w_beats  <= '0;
+        w_expect <= s_axi_awlen + 1'b1;
+        w_id     <= s_axi_awid;
       end
       b_owed <= b_owed + (s_axi_wvalid && s_axi_wready && s_axi_wlast) -
                 (s_axi_bvalid && s_axi_bready);
@@ -207,17 +210,20 @@ module smb_regs_chk (
       if (s_axi_wvalid && s_axi_wready && s_axi_wlast) begin
         b_ids.push_back(w_id);
       end
-      if (s_axi_arvalid && s_axi_arready) begin
-        r_open   <= 1'b1;
-        r_beats  <= '0;
-        r_expect <= s_axi_arlen + 1'b1;
-        r_id     <= s_axi_arid;
-      end
+
+      // Queue the read bursts. An address is taken once the previous burst's last beat
+      // is formed, which can be before that beat is taken, so the beat ends the oldest
+      // burst before a new one is added.
       if (s_axi_rvalid && s_axi_rready) begin
-        r_beats <= r_beats + 1'b1;
-        if (s_axi_rlast) begin
-          r_open <= 1'b0;
+        r_beats <= s_axi_rlast ? '0 : r_beats + 1'b1;
+        if (s_axi_rlast && r_expect_q.size() != 0) begin
+          void'(r_expect_q.pop_front());
+          void'(r_id_q.pop_front());
         end
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        r_expect_q.push_back(s_axi_arlen + 1'b1);
+        r_id_q.push_back(s_axi_arid);
       end
     end
   end
@@ -237,12 +243,16 @@ module smb_regs_chk (
   a_one_write_burst :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_awready |-> !w_open);
   a_r_needs_ar :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> r_open);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_rvalid |-> r_expect_q.size() != 0);
   a_rlast_at_arlen :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-    s_axi_rvalid |-> s_axi_rlast == (r_beats + 1'b1 == r_expect));
+    s_axi_rvalid && r_expect_q.size() != 0 |-> s_axi_rlast == (r_beats + 1'b1 == r_expect_q[0]));
   a_rid :
-  assert property (@(posedge clk) disable iff (!rst_n_sampled) s_axi_rvalid |-> s_axi_rid == r_id);
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    s_axi_rvalid && r_id_q.size() != 0 |-> s_axi_rid == r_id_q[0]);
+  a_r_two_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) r_expect_q.size() <= 2);
 
   // APB reads never wait and errors are never signaled. An access held through a reset
   // sees pready low in the cycle the reset ends, so the sampled reset is in each
@@ -354,6 +364,11 @@ module smb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
     quiescing |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held &&
     !mbx_pop_valid);
+  // No request is held while the controller is not enabled and ready, so none written
+  // then is taken
+  a_closed_requests :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+    req_closed |=> !fwm_valid && !fwc_valid && !abr_valid && !qop_valid_held);
   a_qop_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
     qop_cancel |=> qop_status == `SMB_QOPST_CANCELLED && qop_done_bit);
@@ -554,6 +569,7 @@ bind smb_regs smb_regs_chk u_chk (
     .mbx_pop_valid (mbx_pop_valid),
     .qsc_start     (u_apb.qsc_start),
     .quiescing     (u_apb.quiescing),
+    .req_closed    (u_apb.req_closed),
     .qop_valid_held(u_apb.u_qop.qop_valid_reg),
     .qop_busy      (u_apb.u_qop.qop_busy),
     .qop_cancel    (u_apb.qop_cancel),
