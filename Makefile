@@ -57,7 +57,7 @@ coverage:
 	verilator_coverage --write $(COV_DIR)/coverage.dat $(COV_DIR)/cov/*.dat
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat
 	dv/verilator/report.sh $(COV_DIR)/coverage.info $(COV_DIR)/coverage.dat dv/verilator/exclusions.list 90 \
-	  dv/verilator/unreachable_bins.list
+	  dv/verilator/unreachable_bins.list dv/verilator/unreached_covers.list
 
 # Random top-level tests on fresh seeds, outside CI
 SOAK_RUNS ?= 200

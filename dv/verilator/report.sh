@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Line and branch coverage of the RTL, per file and per unit
-#   report.sh COVERAGE_INFO COVERAGE_DAT [EXCLUSIONS] [GOAL_PERCENT] [UNREACHABLE_BINS]
+# Coverage report and gate
+#   report.sh COVERAGE_INFO COVERAGE_DAT [EXCLUSIONS] [GOAL_PERCENT] [UNREACHABLE_BINS] [UNREACHED_COVERS]
 # Lines come from the lcov file. Branches, cover points and covergroup bins come from
 # the merged coverage data, where each point is counted once over all instances and benches.
 # Verilator files case arms and if-else chains as line points, so a branch here
@@ -11,14 +11,17 @@ dat=$2
 exclusions=${3:-/dev/null}
 goal=${4:-90}
 unreachable=${5:-/dev/null}
+unreached=${6:-/dev/null}
 
 # Refuse an exclusion without a reason
 awk '!/^[[:space:]]*(#|$)/ && NF < 3 {print FILENAME ":" FNR ": exclusion without a reason" > "/dev/stderr"; bad = 1}
   END {exit bad}' "$exclusions" || exit 1
 awk '!/^[[:space:]]*(#|$)/ && NF < 2 {print FILENAME ":" FNR ": unreachable bin without a reason" > "/dev/stderr"; bad = 1}
   END {exit bad}' "$unreachable" || exit 1
+awk '!/^[[:space:]]*(#|$)/ && NF < 2 {print FILENAME ":" FNR ": unreached cover point without a reason" > "/dev/stderr"; bad = 1}
+  END {exit bad}' "$unreached" || exit 1
 
-tr '\001\002' '|=' <"$dat" | awk -v goal="$goal" -v info="$info" -v exclusions="$exclusions" -v unreachable="$unreachable" '
+tr '\001\002' '|=' <"$dat" | awk -v goal="$goal" -v info="$info" -v exclusions="$exclusions" -v unreachable="$unreachable" -v unreached="$unreached" '
 # Name the unit a file belongs to
 function unit_of(path,    name) {
   name = path
@@ -44,6 +47,21 @@ function verdict(lh, lf, bh, bf) {
   return (lf && 100 * lh < goal * lf) || (bf && 100 * bh < goal * bf) ? "below" : "met"
 }
 
+function fail(message) {
+  gsub(/  +/, " ", message)
+  failures[++failure_count] = message
+}
+
+function read_reasons(path, reasons,    row, name, word) {
+  while ((getline row < path) > 0) {
+    if (row ~ /^[[:space:]]*(#|$)/) continue
+    split(row, word, " ")
+    name = word[1]
+    sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+/, "", row)
+    reasons[name] = row
+  }
+}
+
 BEGIN {
   # Read the exclusions
   while ((getline row < exclusions) > 0) {
@@ -56,14 +74,9 @@ BEGIN {
     excl_last[excl_count] = (span[2] == "") ? span[1] + 0 : span[2] + 0
   }
 
-  # Read the bins that no test can reach
-  while ((getline row < unreachable) > 0) {
-    if (row ~ /^[[:space:]]*(#|$)/) continue
-    split(row, word, " ")
-    reason = row
-    sub(/^[[:space:]]*[^[:space:]]+[[:space:]]+/, "", reason)
-    unreachable_reason[word[1]] = reason
-  }
+  # Read the bins that no test can reach and the cover points that none reaches
+  read_reasons(unreachable, unreachable_reason)
+  read_reasons(unreached, unreached_reason)
 
   # Count source lines from the lcov file
   while ((getline row < info) > 0) {
@@ -117,10 +130,12 @@ BEGIN {
     if (count > 0) branch_hit[id] = 1
     else if (!(id in branch_hit)) branch_hit[id] = 0
   } else if (attr["t"] == "user") {
-    sub(/^.*\//, "", attr["f"])
-    cover_name[id] = attr["f"] ":" attr["l"] " " attr["o"]
-    if (count > 0) cover_hit[id] = 1
-    else if (!(id in cover_hit)) cover_hit[id] = 0
+    name = attr["f"]
+    sub(/^.*\//, "", name)
+    sub(/\.sv$/, "", name)
+    name = name "." attr["o"]
+    if (count > 0) cover_hit[name] = 1
+    else if (!(name in cover_hit)) cover_hit[name] = 0
   }
 }
 
@@ -160,12 +175,18 @@ END {
     unit = units[i]
     if (unit == "common" && i < unit_count) continue
     if (!(unit in unit_lf)) continue
+    result = verdict(unit_lh[unit], unit_lf[unit], unit_bh[unit], unit_bf[unit])
     printf "%-12s %6s %8s %6s %8s  %s\n", unit, pct(unit_lh[unit], unit_lf[unit]), unit_lh[unit] "/" unit_lf[unit],
-      pct(unit_bh[unit], unit_bf[unit]), unit_bh[unit] "/" unit_bf[unit],
-      verdict(unit_lh[unit], unit_lf[unit], unit_bh[unit], unit_bf[unit])
+      pct(unit_bh[unit], unit_bf[unit]), unit_bh[unit] "/" unit_bf[unit], result
+    if (result != "met")
+      fail("unit " unit " below the goal of " goal "%: lines " pct(unit_lh[unit], unit_lf[unit]) ", branches " \
+        pct(unit_bh[unit], unit_bf[unit]))
   }
+  result = verdict(total_lh, total_lf, total_bh, total_bf)
   printf "%-12s %6s %8s %6s %8s  %s\n", "total", pct(total_lh, total_lf), total_lh "/" total_lf,
-    pct(total_bh, total_bf), total_bh "/" total_bf, verdict(total_lh, total_lf, total_bh, total_bf)
+    pct(total_bh, total_bf), total_bh "/" total_bf, result
+  if (!total_lf || !total_bf) fail("no RTL coverage found")
+  else if (result != "met") fail("total below the goal of " goal "%")
   excluded_branches = 0
   for (id in skipped_branches) excluded_branches++
   printf "excluded: %d lines, %d branches\n", skipped_lines, excluded_branches
@@ -173,13 +194,27 @@ END {
   # List the cover points never hit
   cover_total = 0
   covers_hit = 0
-  for (id in cover_hit) {
+  for (name in cover_hit) {
     cover_total++
-    covers_hit += cover_hit[id]
+    covers_hit += cover_hit[name]
   }
   printf "\ncover points: %d of %d hit\n", covers_hit, cover_total
-  for (id in cover_hit)
-    if (!cover_hit[id]) printf "  never hit: %s\n", cover_name[id]
+  for (name in cover_hit) {
+    if (cover_hit[name]) continue
+    if (name in unreached_reason) {
+      printf "  never hit, listed: %s (%s)\n", name, unreached_reason[name]
+    } else {
+      printf "  never hit: %s\n", name
+      fail("cover point never hit: " name)
+    }
+  }
+  if (!cover_total) fail("no cover points found")
+
+  # A listed cover point that is hit must leave the list
+  for (name in unreached_reason) {
+    if (!(name in cover_hit)) fail("listed as unreached but not a cover point: " name)
+    else if (cover_hit[name]) fail("listed as unreached but hit: " name)
+  }
 
   # Report each covergroup and its missed bins
   group_count = 0
@@ -212,6 +247,7 @@ END {
       printf "  missed, unreachable: %s (%s)\n", missed[i], unreachable_reason[missed[i]]
     } else {
       printf "  missed: %s\n", missed[i]
+      fail("covergroup bin missed: " missed[i])
       open_bins++
     }
   }
@@ -219,25 +255,18 @@ END {
     bins_total - bins_hit, bins_total - bins_hit - open_bins
 
   # A bin listed as unreachable must never be hit
-  wrong = 0
   for (name in unreachable_reason) {
-    if (name in bin_hit && bin_hit[name]) {
-      printf "listed as unreachable but hit: %s\n", name
-      wrong++
-    } else if (!(name in bin_hit)) {
-      printf "listed as unreachable but not a bin: %s\n", name
-      wrong++
-    }
+    if (!(name in bin_hit)) fail("listed as unreachable but not a bin: " name)
+    else if (bin_hit[name]) fail("listed as unreachable but hit: " name)
   }
-  if (!bins_total) {
-    print "no covergroup bins found"
-    exit 1
-  }
-  if (wrong) exit 1
+  if (!bins_total) fail("no covergroup bins found")
 
-  if (!total_lf || !total_bf) {
-    print "no RTL coverage found"
-    exit 1
+  # Fail on every gate missed
+  if (!failure_count) {
+    print "\ncoverage gate passed"
+    exit 0
   }
-  exit verdict(total_lh, total_lf, total_bh, total_bf) == "met" ? 0 : 1
+  printf "\ncoverage gate failed:\n"
+  for (i = 1; i <= failure_count; i++) printf "  %s\n", failures[i]
+  exit 1
 }'
