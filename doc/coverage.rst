@@ -12,12 +12,26 @@ Verilator, which measures the coverage, ignores ``binsof`` and returns 0 from
 ``make test``, which does not report them.
 
 ``make coverage`` builds the testbench with Verilator's user coverage, runs every test
-of ``dv/tests.list`` and merges the coverage data of all runs. The report lists, after
-the line and branch coverage of the RTL, the hit and total bins of each covergroup and
-every missed bin. A missed bin that no test can reach is listed in
-``dv/verilator/unreachable_bins.list`` with its reason, and the report marks it so.
-The report fails if such a bin is ever hit, or if the coverage data holds no
-covergroup bins.
+of ``dv/tests.list`` and merges the coverage data of all runs. The report gives the line
+and branch coverage of the RTL by file and by unit, the cover points of the checkers
+that were never hit, the hit and total bins of each covergroup and every missed bin.
+A missed bin that no test can reach is listed in ``dv/verilator/unreachable_bins.list``,
+and a cover point that no test of the regression reaches is listed in
+``dv/verilator/unreached_covers.list``, each with its reason, and the report marks them
+so.
+
+The target fails, and the report ends by naming each unit, cover point or bin at
+fault, when any of these holds:
+
+- The tests cover less than 90% of the lines or of the branches of a unit, or of the
+  RTL as a whole.
+- A cover point is never hit, or a covergroup bin is missed, and it is not listed.
+- A listed cover point or bin is hit, or is not found in the coverage data.
+- A line of ``dv/verilator/exclusions.list`` or of either list has no reason.
+- The coverage data holds no RTL lines, cover points or covergroup bins.
+
+Because a listed cover point that a test comes to hit fails the target, you remove its
+line in the same commit as that test.
 
 Covergroups
 -----------
