@@ -534,7 +534,8 @@ move. A host-to-slot move writes
 exactly the bytes moved, with byte strobes at its ends. A move neither reserves nor
 consumes back-end credit and sends no descriptor. A move whose data pointer fails
 (a bad PRP offset, an SGL error, or a list or segment read that fails twice) ends
-with that status in MOVE_DONE.
+with that status in MOVE_DONE. A PRP1 whose bits 1:0 are not 0 fails the move with
+0/13h before any data moves.
 
 The result of a move enters MOVE_DONE only after every write response of the move is
 back, so a completion that firmware writes after the move-done cannot pass the
@@ -1839,8 +1840,14 @@ counted in QSC_DROP. A queue operation in progress ends with QOP_STATUS status 6
 sets done. A move in progress ends with no MOVE_DONE result, and move results not yet
 read are discarded. An open Abort request ends with no answer. MOVE_CMD, ABORT_REQ and
 QOP_STATUS read not busy once the quiesce completes, and QSC_DROP records what was
-dropped. Firmware completions and move, queue operation and Abort requests written
-while the quiesce runs are ignored.
+dropped.
+
+Firmware completions and move, queue operation and Abort requests are taken only
+while CC.EN and CSTS.RDY are 1, CC.SHN is 00b and no quiesce has started. A request
+written at any other time (before CSTS.RDY rises, while a quiesce runs, after it, or
+after a shutdown) is ignored, and its register keeps its busy bit and fields. No admin
+command reaches the mailbox before CSTS.RDY rises, so firmware has no request to write
+then.
 
 No host read or write starts after CSTS.RDY has fallen. The consumed count is not reset,
 because the back end's limit is counted from the hardware reset.
