@@ -425,7 +425,7 @@ class test_cpl_datadone_same_cycle extends tb_recovery_test;
     env.host.arready_pct = 100;
     env.host.interleave = 0;
 
-    // Move the offer until each spacing has been hit twice
+    // Move the offer feed_end each spacing has been hit twice
     for (int delta = -1; delta <= 1; delta++)
       for (int tries = 0; tries < 12 && reached[delta+1] < 2; tries++) begin
         int seen;
@@ -616,12 +616,166 @@ class test_fw_after_disable extends tb_traffic_test;
   endtask
 endclass
 
+// Back-end completions of probe Reads, by cycle
+class tb_order_cpl_watch extends tb_be_observer;
+  tb_scoreboard sb;
+  longint cpl_t[int];
+
+  function new(tb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  virtual function void on_cpl(bit [95:0] cpl, longint now);
+    int tag = cpl[`SMB_CPL_TAG];
+    if (cpl[`SMB_CPL_QUIESCE] || !sb.by_tag.exists(tag)) return;
+    cpl_t[sb.by_tag[tag].serial] = now;
+  endfunction
+endclass
+
+// Fourteen SQs kept full of Flushes, completed a cycle after their descriptors, so that
+// completions come faster than CQEs leave. Probe Reads among them must each get their CQE
+// within 1,024 other CQEs of their last event, and every SQ must keep fetching.
+class test_cqe_fairness extends tb_traffic_test;
+  localparam int FEED = 40000;
+  localparam int BOUND = 1024;
+  localparam int PROBE_EVERY = 8;
+  int sq_ids[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 17, 18};
+  tb_order_cpl_watch cpl_watch;
+  tb_cmd probes[$];
+  longint cqe_t[$];
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 400_000;
+    cpl_watch = new(env.sb);
+    env.be.observers.push_back(cpl_watch);
+  endfunction
+
+  task feed(int q, longint feed_end);
+    int n = 0;
+    while (env.ctl.cycle < feed_end) begin
+      while (env.drv.sq_room(q) > 0) begin
+        tb_cmd c;
+        if (n++ % PROBE_EVERY == PROBE_EVERY - 1) begin
+          c = env.make_io(`SMB_OPC_READ, q, 1, 0);
+          probes.push_back(c);
+        end else c = env.make_io(`SMB_OPC_FLUSH, q, 1, 0);
+        env.drv.submit(c, 0);
+      end
+      env.drv.ring_sq(q);
+      env.drv.wait_cycles(30);
+    end
+  endtask
+
+  // CQE write addresses issued before cycle t
+  function int posted_before(longint t);
+    int lo = 0;
+    int hi = cqe_t.size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (cqe_t[mid] < t) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  virtual task body();
+    longint feed_end;
+    longint worst = 0;
+    int late = 0;
+    env.hw_reset();
+    env.bringup(0, 16);
+    env.drv.set_features(8'h01, 32'd2);
+    foreach (sq_ids[i]) begin
+      env.drv.create_cq(sq_ids[i], 64, sq_ids[i] % 16);
+      env.drv.create_sq(sq_ids[i], 128, sq_ids[i]);
+    end
+
+    // Fast host and back end, so the CQE writes are the bottleneck
+    env.host.fixed_mode = 0;
+    env.host.rd_lat_min = 20;
+    env.host.rd_lat_max = 20;
+    env.host.rvalid_pct = 100;
+    env.host.arready_pct = 100;
+    env.host.awready_pct = 100;
+    env.host.wready_pct = 100;
+    env.host.bvalid_pct = 100;
+    env.host.b_lat_min = 2;
+    env.host.b_lat_max = 2;
+    env.be.set_at_once();
+    env.be.lat_min = 1;
+    env.be.lat_max = 1;
+    env.be.at_once = 0;
+    env.drv.cq_db_delay_max = 0;
+
+    feed_end = env.ctl.cycle + FEED;
+    tb_log::info($sformatf("feeding %0d SQs for %0d cycles", sq_ids.size(), FEED));
+    foreach (sq_ids[i]) begin
+      fork
+        automatic int q = sq_ids[i];
+        feed(q, feed_end);
+      join_none
+    end
+    while (env.ctl.cycle < feed_end) begin
+      env.drv.wait_cycles(5000);
+      tb_log::info($sformatf("%0d CQEs, %0d commands outstanding", env.sb.cqes, env.outstanding()));
+    end
+    env.drv.wait_cycles(100);
+    env.drain(100000);
+    foreach (env.sb.all_cmds[i]) if (env.sb.all_cmds[i].cqe_seen) cqe_t.push_back(env.sb.all_cmds[i].t_cqe);
+    cqe_t.sort();
+
+    // Count the CQEs posted between each probe's last event and its own CQE
+    foreach (probes[i]) begin
+      tb_cmd c = probes[i];
+      longint ready;
+      longint others;
+      if (!c.cqe_seen || !cpl_watch.cpl_t.exists(c.serial)) continue;
+      ready = cpl_watch.cpl_t[c.serial];
+      if (c.last_b > ready) ready = c.last_b;
+      others = posted_before(c.t_cqe) - posted_before(ready + 1);
+      if (others > worst) worst = others;
+      if (others > BOUND && late++ < 10)
+        tb_log::error($sformatf("%s on tag %0d: ready at cycle %0d (completion %0d, last data response %0d), CQE at cycle %0d after %0d other CQEs, expected at most %0d",
+                                c.name(), c.tag, ready, cpl_watch.cpl_t[c.serial], c.last_b, c.t_cqe, others, BOUND));
+    end
+    tb_log::info($sformatf("%0d probe Reads, at most %0d other CQEs before a ready probe's CQE, %0d over %0d", probes.size(),
+                           worst, late, BOUND));
+    report_fetches();
+  endtask
+
+  // Commands of each SQ completed in the feed, which round robin must share out evenly
+  function void report_fetches();
+    int done[int];
+    int total = 0;
+    int lo = -1;
+    int hi = 0;
+    foreach (env.sb.all_cmds[i]) begin
+      tb_cmd c = env.sb.all_cmds[i];
+      if (c.admin || !c.cqe_seen) continue;
+      done[c.sqid] = done.exists(c.sqid) ? done[c.sqid] + 1 : 1;
+    end
+    foreach (sq_ids[i]) begin
+      int n = done.exists(sq_ids[i]) ? done[sq_ids[i]] : 0;
+      total += n;
+      if (lo < 0 || n < lo) lo = n;
+      if (n > hi) hi = n;
+    end
+    foreach (sq_ids[i])
+      tb_log::info($sformatf("SQ %0d: %0d commands completed", sq_ids[i], done.exists(sq_ids[i]) ? done[sq_ids[i]] : 0));
+    if (lo * 2 < total / sq_ids.size())
+      tb_log::error($sformatf("SQs always holding entries completed between %0d and %0d commands, mean %0d", lo, hi,
+                              total / sq_ids.size()));
+  endfunction
+endclass
+
 function automatic tb_test tb_create_order_test(string name, tb_env env);
   test_bar0_back_to_back t_bar0_back_to_back;
   test_timeout_handshake t_timeout_handshake;
   test_write_after_handover t_write_after_handover;
   test_cpl_datadone_same_cycle t_cpl_datadone_same_cycle;
   test_fw_after_disable t_fw_after_disable;
+  test_cqe_fairness t_cqe_fairness;
   case (name)
     "bar0_back_to_back": begin
       t_bar0_back_to_back = new(env);
@@ -642,6 +796,10 @@ function automatic tb_test tb_create_order_test(string name, tb_env env);
     "fw_after_disable": begin
       t_fw_after_disable = new(env);
       return t_fw_after_disable;
+    end
+    "cqe_fairness": begin
+      t_cqe_fairness = new(env);
+      return t_cqe_fairness;
     end
     default: return null;
   endcase
