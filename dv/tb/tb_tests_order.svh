@@ -158,7 +158,8 @@ class test_bar0_back_to_back extends tb_test;
     env.hw_reset();
     env.bringup(0, VECTORS, 16);
     for (int align = 0; align < 2; align++) begin
-      string mode = align ? "aligned" : "offered at once";
+      string mode = "offered at once";
+      if (align) mode = "aligned";
       run_series($sformatf("CSTS singles, %s, RREADY high", mode), 0, 100, align);
       run_series($sformatf("CAP bursts, %s, RREADY high", mode), 1, 100, align);
       run_series($sformatf("MSI-X table reads, %s, RREADY high", mode), 2, 100, align);
@@ -340,7 +341,9 @@ class test_cpl_datadone_same_cycle extends tb_recovery_test;
   endfunction
 
   function string case_name(int delta);
-    return delta < 0 ? "completion a cycle ahead" : delta > 0 ? "completion a cycle behind" : "completion in the same cycle";
+    if (delta < 0) return "completion a cycle ahead";
+    if (delta > 0) return "completion a cycle behind";
+    return "completion in the same cycle";
   endfunction
 
   // Run one 6 KiB Write whose last line fails twice and offer its 280h completion lag
@@ -495,9 +498,7 @@ class test_fw_after_disable extends tb_traffic_test;
   // host, 1 host to slot) and completion
   task one_round(int stop, int move, bit with_cpl);
     bit from_host = move == 1;
-    string what = $sformatf("%s, queue operation, Abort%s%s", stop == SHUTDOWN ? "after shutdown" : "after quiesce",
-                            move < 0 ? "" : from_host ? ", host-to-slot move" : ", slot-to-host move",
-                            with_cpl ? ", completion" : "");
+    string what = "after quiesce";
     tb_cmd c = env.drv.new_admin(8'h02, {16'd1023, 16'h0001}, 0);
     bit [63:0] qbase = env.drv.qalloc.pages(1);
     bit [63:0] slot;
@@ -507,6 +508,13 @@ class test_fw_after_disable extends tb_traffic_test;
     longint t_stop;
     int waited = 0;
     bit ok;
+
+    // Name the round
+    if (stop == SHUTDOWN) what = "after shutdown";
+    what = {what, ", queue operation, Abort"};
+    if (move == 0) what = {what, ", slot-to-host move"};
+    if (move == 1) what = {what, ", host-to-slot move"};
+    if (with_cpl) what = {what, ", completion"};
 
     // Leave an admin command with a 4 KiB buffer with firmware
     c.to_host = !from_host;
@@ -639,7 +647,7 @@ class test_cqe_fairness extends tb_traffic_test;
   localparam int FEED = 40000;
   localparam int BOUND = 1024;
   localparam int PROBE_EVERY = 8;
-  int sq_ids[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 17, 18};
+  int sq_ids[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 17, 18};
   tb_order_cpl_watch cpl_watch;
   tb_cmd probes[$];
   longint cqe_t[$];
