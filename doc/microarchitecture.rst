@@ -526,7 +526,11 @@ RLEN at 0.
 The join accepts a back-end completion, a host-to-device done, a device-to-host done,
 a firmware completion and an admission error in the same cycle, for different tags.
 Each event writes its status RAM and sets the tag's bit in a pending vector of 1,024
-bits. Completions are picked from that vector round robin over 32 groups of 32 tags.
+bits. Completions are picked from that vector in two levels of round robin over 32
+groups of 32 tags. The group is chosen from the pending vector a cycle ahead and held
+in a register while the output FIFO has no room. Each group keeps its own pointer past
+the tag it gave last, so a tag is reached within 32 picks of its group. The pick itself
+is then only a lookup of the held group's choice.
 
 Two 1,024-bit registers serve Zone Append and every Zone Management Send: a place bit
 written at admission (``adm_place``) and a placed bit, set by a back-end completion with

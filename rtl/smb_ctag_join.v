@@ -141,25 +141,38 @@ module smb_ctag_join (
   // Pick one pending tag per cycle. Picking stops from the second cycle of a quiesce,
   // because the stop reaches every tag through the pick. A completion picked in the first
   // cycle is held, and the clear drops it.
-  reg [NGROUP-1:0] group_nz_reg;
   reg out_pend_reg;
   reg out_aer_reg;
   wire [2:0] out_count;
   wire [3:0] aer_count;
   wire pick_room = ({1'b0, out_count} + {3'b000, out_pend_reg}) < 4'd4;
+  wire pick_go = !stop_seen && pick_room;
 
   // Leave event requests pending while their holding place is full, the rest still go
   wire aer_block = ({1'b0, aer_count} + {4'b0000, out_pend_reg && out_aer_reg}) >= AER_DEPTH;
   wire [NTAG-1:0] pick_pending = pending_reg & ~(aer_reg &{NTAG{aer_block}});
+  reg [NGROUP-1:0] group_nz;
+  reg group_valid_reg;
+  reg [GROUP_W-1:0] group_reg;
   wire group_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NGROUP-1:0] group_grant;  // the index is used
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GROUP_W-1:0] group_idx;
-  wire [GROUP_SIZE-1:0] group_word = pick_pending[group_idx*GROUP_SIZE+:GROUP_SIZE];
-  reg word_found;
-  reg [GROUP_W-1:0] word_idx;
+  wire [NGROUP-1:0] word_found_all;
+  wire [NGROUP*GROUP_W-1:0] word_idx_all;
   integer i;
+  genvar g;
+
+  // Choose the group a cycle ahead of the tag and hold it while picking waits. Its pick
+  // then needs only a lookup of that group's own round robin.
+  wire group_load = !(group_valid_reg && !pick_go);
+
+  always @(*) begin
+    for (i = 0; i < NGROUP; i = i + 1) begin
+      group_nz[i] = |pick_pending[i*GROUP_SIZE+:GROUP_SIZE];
+    end
+  end
 
   smb_rr_pick #(
       .N    (NGROUP),
@@ -167,37 +180,53 @@ module smb_ctag_join (
   ) u_group_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (group_nz_reg & {NGROUP{!stop_seen && pick_room}}),
-      .advance    (1'b1),
+      .req        (group_nz),
+      .advance    (group_load),
       .grant_valid(group_valid),
       .grant      (group_grant),
       .grant_idx  (group_idx)
   );
 
-  always @(*) begin
-    word_found = 1'b0;
-    word_idx   = {GROUP_W{1'b0}};
-    for (i = GROUP_SIZE - 1; i >= 0; i = i - 1) begin
-      if (group_word[i]) begin
-        word_found = 1'b1;
-        word_idx   = i[GROUP_W-1:0];
-      end
-    end
-  end
-
-  // The group summary is one cycle old, so a stale group picks nothing
-  wire             pick = group_valid && word_found;
-  wire [TAG_W-1:0] pick_tag = {group_idx, word_idx};
-
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      group_nz_reg <= {NGROUP{1'b0}};
-    end else begin
-      for (i = 0; i < NGROUP; i = i + 1) begin
-        group_nz_reg[i] <= |pick_pending[i*GROUP_SIZE+:GROUP_SIZE];
-      end
+      group_valid_reg <= 1'b0;
+      group_reg       <= {GROUP_W{1'b0}};
+    end else if (group_load) begin
+      group_valid_reg <= group_valid;
+      group_reg       <= group_idx;
     end
   end
+
+  // Take the tags of each group in turn, starting past the one taken last
+  wire pick;
+
+  generate
+    for (g = 0; g < NGROUP; g = g + 1) begin : g_word
+      localparam [GROUP_W-1:0] GROUP = g;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [GROUP_SIZE-1:0] word_grant;  // the index is used
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      smb_rr_pick #(
+          .N    (GROUP_SIZE),
+          .IDX_W(GROUP_W)
+      ) u_word_pick (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (pick_pending[g*GROUP_SIZE+:GROUP_SIZE]),
+          .advance    (pick && (group_reg == GROUP)),
+          .grant_valid(word_found_all[g]),
+          .grant      (word_grant),
+          .grant_idx  (word_idx_all[g*GROUP_W+:GROUP_W])
+      );
+    end
+  endgenerate
+
+  // The group was chosen from the previous cycle, so a group emptied since picks nothing
+  wire [GROUP_W-1:0] word_idx = word_idx_all[group_reg*GROUP_W+:GROUP_W];
+  assign pick = group_valid_reg && pick_go && word_found_all[group_reg];
+  wire [TAG_W-1:0] pick_tag = {group_reg, word_idx};
 
   // Update the per-tag state
   always @(posedge clk) begin

@@ -2402,6 +2402,88 @@ module tb_smb_ctag;
     finish_case("random", e0);
   endtask
 
+  // Keep the low tags of one group completing and reused while an upper tag of that group
+  // waits. Every other tag is held by the back end, so only the low tags come back from
+  // the free list. The output takes one completion in four cycles, so the low tags are
+  // always pending when the join picks.
+  task automatic test_group_fairness();
+    int e0 = errors;
+    int group_base;
+    int target;
+    int target_cid;
+    int warm_count;
+    int count_at_event;
+    int passed_over;
+    bit event_seen = 1'b0;
+    $display("[%0d] test: upper tag of a busy group against its reused low tags", cycle);
+    quiet_traffic();
+    be_hold        = 1'b1;
+    gen_flush_only = 1;
+    ready_pct      = 100;
+    gen_limit      = 0;
+    gen_made       = 0;
+    gen_on         = 1'b1;
+    while (in_use_count < NTAG && cycle < WATCHDOG - 1000) @(tick);
+    if (in_use_count != NTAG) fail($sformatf("only %0d tags in use", in_use_count));
+
+    // Release the low tags of group 3 and keep every other tag held
+    group_base = 3 * 32;
+    target = group_base + 31;
+    target_cid = tag_cid[target];
+    warm_count = cpl_count;
+    repeat (600) begin
+      @(tick);
+      cpl_hold = (cycle % 4) != 0;
+      foreach (evq[EV_BEC][k]) begin
+        if (evq[EV_BEC][k].due < 0 && evq[EV_BEC][k].tag >= group_base &&
+            evq[EV_BEC][k].tag < target)
+          evq[EV_BEC][k].due = cycle + 1;
+      end
+    end
+    if (cpl_count - warm_count < 100)
+      fail($sformatf("only %0d low-tag completions while warming up", cpl_count - warm_count));
+
+    // Let the upper tag complete and count the completions that pass it
+    foreach (evq[EV_BEC][k]) begin
+      if (evq[EV_BEC][k].tag == target) evq[EV_BEC][k].due = cycle + 1;
+    end
+    passed_over = 0;
+    while (!seen_status.exists(target_cid) && passed_over <= NTAG &&
+           cycle < WATCHDOG - 1000) begin
+      @(tick);
+      cpl_hold = (cycle % 4) != 0;
+      foreach (evq[EV_BEC][k]) begin
+        if (evq[EV_BEC][k].due < 0 && evq[EV_BEC][k].tag >= group_base &&
+            evq[EV_BEC][k].tag < target)
+          evq[EV_BEC][k].due = cycle + 1;
+      end
+      if (!event_seen && cmds[target_cid].bec_done) begin
+        event_seen = 1'b1;
+        count_at_event = cpl_count;
+      end
+      if (event_seen) passed_over = cpl_count - count_at_event;
+    end
+
+    // Leave out the target's own completion
+    if (!event_seen) fail($sformatf("tag %0d never received its back-end completion", target));
+    if (seen_status.exists(target_cid)) begin
+      passed_over = passed_over - 1;
+      $display("[%0d]   tag %0d completed after %0d other completions", cycle, target,
+               passed_over);
+    end
+    if (!seen_status.exists(target_cid) || passed_over > NTAG)
+      fail($sformatf("tag %0d passed over by more than %0d completions", target, NTAG));
+
+    // Let everything else complete
+    gen_on   = 1'b0;
+    cpl_hold = 1'b0;
+    release_back_end(200, 60000);
+    gen_flush_only = 0;
+    ready_pct      = 70;
+    normal_traffic();
+    finish_case("group_fairness", e0);
+  endtask
+
   // Slow data queues so the lanes and the free list spill into RAM
   task automatic test_deep_queues();
     int e0 = errors;
@@ -4403,6 +4485,7 @@ module tb_smb_ctag;
     test_ns_validity();
     test_random(3000);
     test_full_pool();
+    test_group_fairness();
     test_deep_queues();
     test_urgent_order();
     test_move_directions();
