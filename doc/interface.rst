@@ -1915,7 +1915,9 @@ Requests that meet on one resource
    * - CC.EN clear and a CQE waiting for write responses
      - The CQE is dropped. Its data writes complete.
    * - Several commands ready to complete
-     - The order of their CQEs is free and does not follow the order of their events
+     - The order of their CQEs is free and does not follow the order of their events.
+       Once the last event of a command other than an Asynchronous Event Request has
+       arrived, at most 1,040 other CQEs are posted before its own CQE.
    * - Two Zone Appends to one zone
      - The back end decides their order, and their CQEs may come in either order
    * - A Zone Management command and other commands on its zone

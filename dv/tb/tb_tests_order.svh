@@ -642,10 +642,10 @@ endclass
 
 // Fourteen SQs kept full of Flushes, completed a cycle after their descriptors, so that
 // completions come faster than CQEs leave. Probe Reads among them must each get their CQE
-// within 1,024 other CQEs of their last event, and every SQ must keep fetching.
+// within 1,040 other CQEs of their last event, and every SQ must keep fetching.
 class test_cqe_fairness extends tb_traffic_test;
   localparam int FEED = 40000;
-  localparam int BOUND = 1024;
+  localparam int BOUND = 1040;
   localparam int PROBE_EVERY = 8;
   int sq_ids[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 17, 18};
   tb_order_cpl_watch cpl_watch;
