@@ -325,6 +325,10 @@ module smb_h2d_stream #(
   wire clean_meta = clean && head_meta;
   wire rollback = fail_hit && !fail_retried;
   wire second_failure = fail_hit && fail_retried;
+
+  // Log the status of a failed tuple check, else the page address
+  wire [31:0] fail_info = check_hit ? {{(32 - `SMB_STATUS_W) {1'b0}}, check_status} :
+      page_addr_reg[fail_page][31:0];
   wire page_commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
 
   // Put every page from the boundary to the failing one on its second attempt when
@@ -685,7 +689,7 @@ module smb_h2d_stream #(
         issue_meta_done_reg <= 1'b0;
         ev_valid_reg        <= 1'b1;
         ev_code_reg         <= check_hit ? `SMB_EVC_H2D_PI_ROLLBACK : `SMB_EVC_H2D_ROLLBACK;
-        ev_info_reg         <= page_addr_reg[fail_page][31:0];
+        ev_info_reg         <= fail_info;
         for (retry = 0; retry < NPAGE; retry = retry + 1) begin
           if (retry_mark[retry]) begin
             page_retried_reg[retry] <= 1'b1;
@@ -716,7 +720,7 @@ module smb_h2d_stream #(
         if (second_failure) begin
           ev_valid_reg <= 1'b1;
           ev_code_reg  <= check_hit ? `SMB_EVC_H2D_PI_FAIL : `SMB_EVC_H2D_FAIL;
-          ev_info_reg  <= page_addr_reg[fail_page][31:0];
+          ev_info_reg  <= fail_info;
         end
       end
 
