@@ -108,6 +108,7 @@ module smb_h2d_stream #(
   // Freed page records and the walk restart
   reg mark_far_reg;
   reg boundary_far_reg;
+  reg boundary_mid_reg;
   reg rewalk_reg;
   reg retry_valid_reg;
   reg [POS_W-1:0] retry_end_reg;
@@ -205,7 +206,8 @@ module smb_h2d_stream #(
 
   // Resume the page that holds the boundary from the boundary
   wire [1:0] load_page = page_issue_reg[1:0];
-  wire resume_head = sector_reg && !boundary_far_reg && (page_issue_reg == page_head_reg);
+  wire resume_head = (sector_reg || boundary_mid_reg) && !boundary_far_reg &&
+      (page_issue_reg == page_head_reg);
   wire [POS_W-1:0] resume_skip = resume_head ?
       ({boundary_ptr_reg, boundary_fill_reg} - page_pos_reg[load_page]) : {POS_W{1'b0}};
   wire [`SMB_PGLEN_W-1:0] resume_len = {
@@ -329,6 +331,7 @@ module smb_h2d_stream #(
   // Log the status of a failed tuple check, else the page address
   wire [31:0] fail_info = check_hit ? {{(32 - `SMB_STATUS_W) {1'b0}}, check_status} :
       page_addr_reg[fail_page][31:0];
+
   wire page_commit = active && check2_valid_reg && check2_end_reg && !fail_hit;
 
   // Put every page from the boundary to the failing one on its second attempt when
@@ -416,6 +419,17 @@ module smb_h2d_stream #(
   wire [SEG_W:0] boundary_ptr_now = commit ? commit_ptr : boundary_ptr_reg;
   wire [5:0] boundary_fill_now = commit ? commit_fill : boundary_fill_reg;
 
+  // Commit the entries below a closing read that waits for room
+  // A page that starts partway into an entry spans 65 entries, so a command that ends
+  // inside the last of them would wait for the room that only its own page commit
+  // frees. Once every beat before the closing read has been checked, the boundary moves
+  // up to that read, which lets those entries drain and the room reach the last entry.
+  wire close_wait = active && !sector_reg && issue_loaded_reg && closes_in_entry && !fits &&
+      (issue_pos_reg[5:0] == 6'd0) && (issue_pos_reg != boundary_pos) &&
+      (out_reads_reg == 4'd0) && !check1_valid_reg && !check2_valid_reg;
+  wire [`SMB_BYTES_W-1:0] wait_bytes = boundary_bytes_reg +
+      {{(`SMB_BYTES_W - POS_W) {1'b0}}, issue_pos_reg - boundary_pos};
+
   // Clear everything in flight on a rollback or stop
   wire flush = rollback || stopping;
 
@@ -491,6 +505,7 @@ module smb_h2d_stream #(
       mark_page_reg        <= 3'd0;
       mark_far_reg         <= 1'b0;
       boundary_far_reg     <= 1'b0;
+      boundary_mid_reg     <= 1'b0;
       rewalk_reg           <= 1'b0;
       retry_valid_reg      <= 1'b0;
       host_reg             <= 1'b0;
@@ -557,6 +572,7 @@ module smb_h2d_stream #(
         mark_page_reg       <= 3'd0;
         mark_far_reg        <= 1'b0;
         boundary_far_reg    <= 1'b0;
+        boundary_mid_reg    <= 1'b0;
         retry_valid_reg     <= 1'b0;
         lba4k_reg           <= start_lba4k;
         tuple16_reg         <= start_tuple16;
@@ -656,6 +672,13 @@ module smb_h2d_stream #(
         boundary_bytes_reg <= whole ? end_bytes : mark_bytes;
         boundary_far_reg   <= free_records;
         page_head_reg      <= commit_page;
+        boundary_mid_reg   <= 1'b0;
+      end
+      if (close_wait && !stopping) begin
+        boundary_ptr_reg   <= issue_pos_reg[POS_W-1:6];
+        boundary_fill_reg  <= 6'd0;
+        boundary_bytes_reg <= wait_bytes;
+        boundary_mid_reg   <= 1'b1;
       end
       if (closing || empty_close) begin
         state_reg <= ST_IDLE;

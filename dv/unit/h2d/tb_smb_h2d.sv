@@ -2210,6 +2210,56 @@ module tb_smb_h2d;
     retract_pass(errors_before);
   endtask
 
+  // Move laid out from PRP1 at a page offset, one host page after another
+  function automatic Cmd make_laid_move(int prp_offset, int offset, int bytes, int mode);
+    Cmd c = make_cmd(bytes, 1, mode, 1, 0);
+    longint unsigned a = new_frame() + prp_offset;
+    int left = bytes;
+    c.offset = offset;
+    c.pg_addr.delete();
+    c.pg_len.delete();
+    c.pg_off.delete();
+    while (left > 0) begin
+      int len = 4096 - int'(a % 4096);
+      if (len > left) len = left;
+      add_page(c, a, len, offset + bytes - left);
+      left -= len;
+      a = new_frame();
+    end
+    c.tag = -1;
+    return c;
+  endfunction
+
+  // Moves whose last byte lies in the last host line of a page that spans 65 entries
+  // The line straddles two slot lines and the move reaches into the second, so the
+  // closing read lands in the entry one past a whole segment from the page start. Each
+  // move must complete with its data in the slot, also when its last line is read again.
+  task automatic move_last_line_cases();
+    int layout[6][3] = '{
+        '{800, 0, 7376},
+        '{32, 0, 8144},
+        '{0, 32, 4080},
+        '{1000, 12, 3096 + 4096 - 20},
+        '{32, 0, 4064 + 8192 - 4},
+        '{2044, 4, 2052 + 4096 - 8}
+    };
+    start_phase("move_last_line");
+    for (int i = 0; i < 6; i++) begin
+      for (int retry = 0; retry < 2; retry++) begin
+        Cmd c = make_laid_move(layout[i][0], layout[i][1], layout[i][2],
+                               retry ? MODE_SINGLE : MODE_NONE);
+        if (retry) begin
+          c.inj_page = c.pg_addr.size() - 1;
+          poison_last_beat(c);
+          c.inj_left = 1;
+          c.inj_sent = 1;
+        end
+        feed_q.push_back(c);
+      end
+    end
+    finish_phase("move_last_line", 200000, pass, failed);
+  endtask
+
   // Cases of the later design reviews, run alone under +REVIEW
   task automatic review_phases();
     for (int cause = 0; cause < 6; cause++) same_stream_after_failure(cause);
@@ -2341,6 +2391,8 @@ module tb_smb_h2d;
     end
     finish_phase("moves_dword", 200000, pass, failed);
     move_dword = 0;
+
+    move_last_line_cases();
 
     start_phase("protection");
     add_pi_cmds(6, MODE_NONE, 0, 0);
