@@ -355,6 +355,9 @@ module smb_h2d (
   wire [         `SMB_NSTREAM*6-1:0] head_hi;
   wire [         `SMB_NSTREAM*2-1:0] head_slot;
   wire                               meta_take_valid;
+  wire                               meta_drop_valid;
+  wire [                        4:0] meta_drop_slot;
+  wire [                       31:0] slot_failed;
   wire [                        2:0] meta_take_stream;
   wire                               meta_take_skip;
   wire [                        3:0] meta_take_count;
@@ -419,6 +422,9 @@ module smb_h2d (
       .meta_take_stream (meta_take_stream),
       .meta_take_skip   (meta_take_skip),
       .meta_take_count  (meta_take_count),
+      .meta_drop_valid  (meta_drop_valid),
+      .meta_drop_slot   (meta_drop_slot),
+      .slot_failed      (slot_failed),
       .head_valid       (head_valid),
       .head_failed      (head_failed),
       .head_closed      (head_closed),
@@ -506,6 +512,7 @@ module smb_h2d (
       .head_tuple16  (meta_head_tuple16),
       .head_slot     (meta_head_slot),
       .head_end      (meta_head_end),
+      .slot_failed   (slot_failed),
       .take_valid    (meta_take_valid),
       .take_stream   (meta_take_stream),
       .take_skip     (meta_take_skip),
@@ -516,7 +523,9 @@ module smb_h2d (
       .block_strb    (block_strb),
       .block_data    (block_data),
       .block_take    (block_take),
-      .block_pull    (block_pull)
+      .block_pull    (block_pull),
+      .drop_valid    (meta_drop_valid),
+      .drop_slot     (meta_drop_slot)
   );
 
   // Drain

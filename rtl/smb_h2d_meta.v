@@ -55,6 +55,7 @@ module smb_h2d_meta (
     input wire [           `SMB_NSTREAM-1:0] head_tuple16,
     input wire [         `SMB_NSTREAM*2-1:0] head_slot,
     input wire [         `SMB_NSTREAM*6-1:0] head_end,
+    input wire [                       31:0] slot_failed,
 
     output wire                     take_valid,
     output wire [`SMB_STREAM_W-1:0] take_stream,
@@ -68,7 +69,9 @@ module smb_h2d_meta (
     output wire [ `SMB_STRB_W-1:0] block_strb,
     output wire [ `SMB_DATA_W-1:0] block_data,
     input  wire                    block_take,
-    input  wire                    block_pull
+    input  wire                    block_pull,
+    output wire                    drop_valid,
+    output wire [             4:0] drop_slot
 );
 
   // Take the staging write a cycle late so the guard has a whole cycle. Start, commit
@@ -362,7 +365,13 @@ module smb_h2d_meta (
     end
   end
 
-  assign block_valid = (block_state_reg == BLOCK_FULL);
+  // Drop a full block whose command has failed before the drain took it. The slot's
+  // failed bit is the one that stops the data bursts, so both stop in the same cycle.
+  wire block_full = (block_state_reg == BLOCK_FULL);
+  wire block_stopped = slot_failed[block_slot_reg];
+  assign block_valid = block_full && !block_stopped;
+  assign drop_valid  = block_full && block_stopped;
+  assign drop_slot   = block_slot_reg;
   assign block_slot  = block_slot_reg;
   assign block_addr  = block_addr_reg;
   assign block_strb  = strb;
@@ -408,6 +417,8 @@ module smb_h2d_meta (
         BLOCK_FULL: begin
           if (block_take) begin
             block_state_reg <= BLOCK_SENT;
+          end else if (block_stopped) begin
+            block_state_reg <= BLOCK_IDLE;
           end
         end
         default: begin

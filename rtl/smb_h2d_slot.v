@@ -61,6 +61,9 @@ module smb_h2d_slot (
     input  wire [          `SMB_STREAM_W-1:0] meta_take_stream,
     input  wire                               meta_take_skip,
     input  wire [                        3:0] meta_take_count,
+    input  wire                               meta_drop_valid,
+    input  wire [                        4:0] meta_drop_slot,
+    output wire [                       31:0] slot_failed,
 
     // Drain heads and progress
     output wire [           `SMB_NSTREAM-1:0] head_valid,
@@ -139,6 +142,8 @@ module smb_h2d_slot (
   reg [2:0] drain_ptr_reg[0:`SMB_NSTREAM-1];
   reg [2:0] done_ptr_reg[0:`SMB_NSTREAM-1];
   reg [2:0] meta_ptr_reg[0:`SMB_NSTREAM-1];
+
+  assign slot_failed = slot_failed_reg;
 
   // Export the pointers and the failed bit of each open slot
   genvar g;
@@ -411,7 +416,8 @@ module smb_h2d_slot (
       for (k = 0; k < NSLOT; k = k + 1) begin
         slot_pending_reg[k] <= slot_pending_reg[k] + {4'd0, take_valid && (take_slot == k[4:0])} +
             {4'd0, meta_take_valid && !meta_take_skip && (meta_take_slot == k[4:0])} -
-            {4'd0, ret_valid && (ret_slot == k[4:0])} - {4'd0, skip_valid && (skip_slot == k[4:0])};
+            {4'd0, ret_valid && (ret_slot == k[4:0])} - {4'd0, skip_valid && (skip_slot == k[4:0])} -
+            {4'd0, meta_drop_valid && (meta_drop_slot == k[4:0])};
       end
 
       // Allocate at the walk handshake

@@ -22,6 +22,7 @@ module tb_smb_h2d;
 
   // A deletion must stop a Write within 32 cycles, seen here two cycles late
   localparam int DELETE_BOUND = 34;
+  int meta_after_stop = 0;
 
   // Tuple faults
   localparam int FAULT_NONE = 0;
@@ -1000,6 +1001,21 @@ module tb_smb_h2d;
                off,
                aw_seen_cycle - c.stop_cycle
                ));
+      end
+      // A metadata burst obeys the same stop bounds as a data burst
+      if (aw.meta && (m_dram_awaddr >= META_BASE) && by_tag.exists(
+              (m_dram_awaddr - META_BASE) >> 12
+          )) begin
+        Cmd c = by_tag[(m_dram_awaddr-META_BASE)>>12];
+        if (c.stop_sent && c.stop_walked && (aw_seen_cycle > c.stop_cycle + 2)) begin
+          fail($sformatf("tag %0d metadata burst presented %0d cycles after its stop", c.tag,
+                         aw_seen_cycle - c.stop_cycle));
+        end
+        if ((c.delete_cycle >= 0) && (aw_seen_cycle > c.delete_cycle + DELETE_BOUND)) begin
+          fail($sformatf("tag %0d metadata burst presented %0d cycles after its deletion",
+                         c.tag, aw_seen_cycle - c.delete_cycle));
+        end
+        if (c.stop_sent || (c.delete_cycle >= 0)) meta_after_stop++;
       end
       if ((m_dram_awsize != 3'd6) || (m_dram_awburst != 2'b01))
         fail("DRAM burst not INCR of 64 bytes");
@@ -2260,6 +2276,38 @@ module tb_smb_h2d;
     finish_phase("move_last_line", 200000, pass, failed);
   endtask
 
+  // Stop or delete Writes with generated or host tuples just after their first page has
+  // reached the slot, while a tuple block of that page may be on its way. No metadata
+  // burst may be presented after the stop, or later than the deletion bound.
+  task automatic stop_meta_block_cases();
+    open_knobs(300, 20);
+    w_ready_pct = 50;
+    start_phase("stop_meta_block");
+    meta_after_stop = 0;
+    for (int i = 0; i < 16; i++) begin
+      Cmd c;
+      bit deleting = (i >= 12);
+      int mode = deleting ? MODE_DELETE : MODE_STOP;
+      if (i % 2 == 0) begin
+        c = make_cmd(61440, 1, mode, 0, 0);
+        c.pi = 1;
+        c.pitype = 1;
+        pick_format(c, i % 3);
+        c.apptag = $urandom;
+        c.tag = -1;
+      end else begin
+        c = make_host_cmd(61440, 0, (i % 4 == 1) ? 1 : 0, mode, FAULT_NONE, 0, 0);
+      end
+      c.del_delay = deleting ? $urandom_range(300, 900) : 0;
+      c.stop_beat = deleting ? 0 : 64 + $urandom_range(0, 8);
+      feed_q.push_back(c);
+    end
+    finish_phase("stop_meta_block", 400000, pass, failed);
+    $display("[%0t] stop_meta_block: %0d metadata bursts presented after a stop or deletion, within its bound",
+             $time, meta_after_stop);
+    default_knobs();
+  endtask
+
   // Cases of the later design reviews, run alone under +REVIEW
   task automatic review_phases();
     for (int cause = 0; cause < 6; cause++) same_stream_after_failure(cause);
@@ -2393,6 +2441,7 @@ module tb_smb_h2d;
     move_dword = 0;
 
     move_last_line_cases();
+    stop_meta_block_cases();
 
     start_phase("protection");
     add_pi_cmds(6, MODE_NONE, 0, 0);
