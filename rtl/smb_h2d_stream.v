@@ -425,8 +425,10 @@ module smb_h2d_stream #(
   // frees. Once every beat before the closing read has been checked, the boundary moves
   // up to that read, which lets those entries drain and the room reach the last entry.
   wire close_wait = active && !sector_reg && issue_loaded_reg && closes_in_entry && !fits &&
+      ({wr_ptr_reg, fill_reg} == {issue_pos_reg[POS_W-1:6], 6'd0}) &&
       (issue_pos_reg[5:0] == 6'd0) && (issue_pos_reg != boundary_pos) &&
       (out_reads_reg == 4'd0) && !check1_valid_reg && !check2_valid_reg;
+  wire close_commit = close_wait && !stopping;
   wire [`SMB_BYTES_W-1:0] wait_bytes = boundary_bytes_reg +
       {{(`SMB_BYTES_W - POS_W) {1'b0}}, issue_pos_reg - boundary_pos};
 
@@ -674,7 +676,7 @@ module smb_h2d_stream #(
         page_head_reg      <= commit_page;
         boundary_mid_reg   <= 1'b0;
       end
-      if (close_wait && !stopping) begin
+      if (close_commit) begin
         boundary_ptr_reg   <= issue_pos_reg[POS_W-1:6];
         boundary_fill_reg  <= 6'd0;
         boundary_bytes_reg <= wait_bytes;

@@ -237,7 +237,10 @@ module stage_harness #(
   logic        hold_past;
   logic        taken_1;
   logic        taken_2;
-  wire  [SEG_W+6:0] mark_now = beat_commit ? pos_past : start_take ? {wr_ptr, start_lane} : mark_reg;
+  // A move whose closing read waits for room also commits the entries below that read,
+  // with nothing in flight, so it is modelled as a commit at the write position.
+  wire              any_commit = beat_commit || u_stream.close_commit;
+  wire  [SEG_W+6:0] mark_now = any_commit ? pos_past : start_take ? {wr_ptr, start_lane} : mark_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -254,7 +257,7 @@ module stage_harness #(
       mark_reg      <= mark_now;
       bnd_past      <= bnd_ptr;
       rollback_past <= beat_rollback || discard;
-      commit_past   <= beat_commit;
+      commit_past   <= any_commit;
       hold_past     <= 1'b1;
       taken_1       <= beat_accept && !discard;
       taken_2       <= taken_1 && !discard;

@@ -15,6 +15,7 @@ module stage_sva (
     input logic        meta_accept,
     input logic        beat_rollback,
     input logic        beat_commit,
+    input logic        any_commit,
     input logic        discard,
     input logic        head_stale,
     input logic        issuing,
@@ -65,9 +66,9 @@ module stage_sva (
 
   // Boundary movement
   p_bnd_commit :
-  assert property (!beat_commit && !clear |=> $stable(bnd_ptr));
+  assert property (!any_commit && !clear |=> $stable(bnd_ptr));
   p_commit_end :
-  assert property (beat_commit && !clear |=> bnd_ptr == $past(pos_past[12:6]));
+  assert property (any_commit && !clear |=> bnd_ptr == $past(pos_past[12:6]));
   p_commit_clean :
   assert property (beat_commit |-> taken_2);
   p_fail_cancels :
