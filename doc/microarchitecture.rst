@@ -934,7 +934,11 @@ committed boundary and a read pointer. On rollback the write pointer reloads fro
 boundary in one cycle, and reads whose beats will be dropped stay counted against the
 eight outstanding reads and the staging room. A move starts at the fill level of its
 dword offset. A read that would carry the last bytes of a move past an entry boundary
-is cut at that boundary, so the closing beat writes its partial entry at once. The
+is cut at that boundary, so the closing beat writes its partial entry at once. That
+entry must lie inside the room. A page that starts partway into an entry spans 65
+entries, so the room reaches its last entry only after the page has committed. Once
+every beat before a closing read that waits for room has been checked, the stream
+therefore commits up to that read, and a rollback then resumes the page from there. The
 drain serves committed beats of all streams, one beat per cycle, in bursts of up to 16
 beats, and masks the lanes of a move's first and last block that lie outside the move.
 It picks one stream per cycle in round robin. While ``qsc_stop`` is high it takes only
@@ -1120,7 +1124,10 @@ META_BASE + tag x 4 KiB. Block b of the slot holds entries 8b to 8b + 7 of 8 byt
 committed, with strobes over the entries present. A command therefore writes and
 consumes ceil(sectors x entry size / 64) metadata blocks, which is what the intake
 reserves. Because META_BASE is 4 KiB aligned and every write is a single beat, no
-metadata write crosses a 4 KiB boundary.
+metadata write crosses a 4 KiB boundary. A block whose command place is marked failed
+before the drain takes it is dropped, and its pending write response is taken off the
+place, so no tuple burst of a stopped command starts after its data bursts have
+stopped.
 
 A deletion sweep visits one command place per cycle, so a command of a deleting SQ is
 marked failed within 32 cycles. A stop from ``smb_ctag``, for an Abort or a command
