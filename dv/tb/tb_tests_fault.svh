@@ -601,10 +601,18 @@ class test_quiesce_idle extends tb_review_test;
     max_nlb_512 = 63;
     max_nlb_4k = 7;
 
+    // Vary the back end's answer time and the host's write responses from round to round
+    env.be.lat_min = 0;
+    env.be.lat_max = (index % 2 == 1) ? 3 : 150;
+    env.host.b_lat_min = 2;
+    env.host.b_lat_max = tb_urand_range(10, 200);
+    read_pct = 60 + 5 * (index % 5);
+    write_pct = 90 - read_pct;
+
     // Mixed traffic, then the admin commands left in the mailbox
     queues = '{1, 2, 3, 4, 5, 6, 7, 8};
     run_traffic(44, 0);
-    env.drv.wait_cycles(tb_urand_range(200, 1200));
+    env.drv.wait_cycles(tb_urand_range(0, 400));
     rfw.hold_mailbox = 1;
     for (int i = 0; i < 5; i++) begin
       tb_cmd a = env.drv.new_admin(8'h0A, 32'h7, 0);
@@ -612,15 +620,17 @@ class test_quiesce_idle extends tb_review_test;
       env.drv.submit(a);
     end
 
-    // A Read of SQ 9 held at the back end, and its SQ deleted
+    // A Read of SQ 9 that the back end keeps, while the others complete
     env.be.hold = 1;
     held = env.make_io(`SMB_OPC_READ, 9, 1, 15);
     env.drv.submit(held);
     while (!held.desc_seen && waited < 40000) begin
-      env.drv.wait_cycles(4);
-      waited += 4;
+      env.drv.wait_cycles(2);
+      waited += 2;
     end
     if (!held.desc_seen) tb_log::error($sformatf("round %0d: the held Read sent no descriptor", index));
+    foreach (env.be.jobs[i]) if (env.be.jobs[i].tag == held.tag) env.be.jobs[i].held = 1;
+    env.be.hold = 0;
     held.exp_status.push_back(`SMB_ST_ABORT_SQ_DELETE);
     rfw.direct_qop = 1;
     rfw.write(16'(SMB_APB_QOP_CMD), 32'(QOP_DELETE_SQ) | (32'd9 << SMB_QOP_CMD_QID_SHIFT));
@@ -651,7 +661,7 @@ class test_quiesce_idle extends tb_review_test;
     env.host.awready_pct = 49;
     env.bringup(0, 4);
     round(0, 180);
-    for (int i = 1; i < 16; i++) round(i, tb_urand_range(100, 260));
+    for (int i = 1; i < 24; i++) round(i, 140 + 4 * i + tb_urand_range(0, 3));
     tb_log::info("enable and traffic after the quiesces");
     reenable();
     env.create_io_queues(9, 64, 64, 4);
