@@ -143,6 +143,7 @@ module smb_d2h_ctx #(
 
   wire [`SMB_STATUS_W-1:0] error_status[0:NCTX-1];
   wire [NCTX-1:0] error_hit;
+  wire [NCTX-1:0] read_bad;
   wire [2:0] error_events[0:NCTX-1];
 
   // Collect errors in a fixed order
@@ -158,6 +159,7 @@ module smb_d2h_ctx #(
       assign error_status[g] = (host_bad || dram_bad) ? `SMB_ST_DATA_XFER_ERROR :
           (pi_bad ? pc_pi_status : (page_bad ? head_status[g*`SMB_STATUS_W+:`SMB_STATUS_W] : `SMB_ST_ABORT_SQ_DELETE));
       assign error_events[g] = {pi_bad, dram_bad, host_bad};
+      assign read_bad[g] = busy_reg[g] && dram_bad;
     end
   endgenerate
 
@@ -268,9 +270,11 @@ module smb_d2h_ctx #(
           end
         end
 
-        // A failed page, a deleted queue or a stop ends the transfer
-        if ((page_drop[i] && head_err[i]) || (busy_reg[i] && deleting_reg[i] && !move_reg[i]) ||
-            stop_hit[i]) begin
+        // A failed page, a DRAM read error, a deleted queue or a stop ends the transfer
+        // A bad beat stops the context two cycles before the check stage counts it in, so the
+        // page that holds it never offers its host write address.
+        if ((page_drop[i] && head_err[i]) || read_bad[i] ||
+            (busy_reg[i] && deleting_reg[i] && !move_reg[i]) || stop_hit[i]) begin
           stop_reg[i] <= 1'b1;
         end
       end

@@ -253,6 +253,8 @@ module tb_smb_d2h;
     longint unsigned piece_addr[$];
     int piece_len[$];
     string kind;
+    int err_offset = -1;
+    logic [1:0] err_resp = `SMB_RESP_OKAY;
   endclass
 
   cmd_t live[int];
@@ -262,6 +264,8 @@ module tb_smb_d2h;
   int done_count = 0;
   int zero_bytes_checked = 0;
   int slot_bytes_checked = 0;
+  int error_beats = 0;
+  int error_events = 0;
 
   // Give each command host pages of its own
   function automatic longint unsigned new_page();
@@ -485,6 +489,16 @@ module tb_smb_d2h;
         dram_rid <= dram_q[0].id;
         dram_rdata <= beat;
         dram_rresp <= `SMB_RESP_OKAY;
+
+        // Fail the beat that holds a command's chosen slot offset
+        if (!dram_q[0].id[2] && base >= longint'(DATA_BASE)) begin
+          automatic int t = int'((base - longint'(DATA_BASE)) / SLOT_BYTES);
+          automatic int o = int'((base - longint'(DATA_BASE)) % SLOT_BYTES);
+          if (live.exists(t) && live[t].err_offset >= 0 && o == (live[t].err_offset & ~63)) begin
+            dram_rresp <= live[t].err_resp;
+            error_beats++;
+          end
+        end
         dram_rlast <= (dram_beat + 1 == dram_q[0].beats);
         if (dram_beat + 1 == dram_q[0].beats) begin
           void'(dram_q.pop_front());
@@ -576,12 +590,17 @@ module tb_smb_d2h;
         fail($sformatf("done for tag %0d, which is not open", t));
       end else begin
         automatic cmd_t c = live[t];
-        automatic int   bad = 0;
-        automatic int   offset = 0;
+        automatic int bad = 0;
+        automatic int offset = 0;
+        automatic
+        logic [`SMB_STATUS_W-1:0]
+        want = (c.err_offset >= 0) ? `SMB_ST_DATA_XFER_ERROR : `SMB_ST_SUCCESS;
+        automatic bit after_error = 1'b0;
         live.delete(t);
         done_count++;
-        if (done_status !== `SMB_ST_SUCCESS) begin
-          fail($sformatf("%s tag %0d finished with status %h", c.kind, t, done_status));
+        if (done_status !== want) begin
+          fail($sformatf(
+               "%s tag %0d finished with status %h, expected %h", c.kind, t, done_status, want));
         end
         if (done_move) fail("done reported a move");
         if (open_bursts.exists(t) && open_bursts[t] != 0) begin
@@ -592,7 +611,28 @@ module tb_smb_d2h;
         for (int p = 0; p < c.piece_addr.size(); p++) begin
           for (int k = 0; k < c.piece_len[p]; k++) begin
             automatic longint unsigned a = c.piece_addr[p] + 64'(k);
-            if (!host_mem.exists(a)) begin
+
+            // A page that reads the failed beat, and every later page, sends nothing
+            if (c.err_offset >= 0 && (k == 0 || a % PAGE_BYTES == 0)) begin
+              automatic int page_len = PAGE_BYTES - int'(a % PAGE_BYTES);
+              if (page_len > c.piece_len[p] - k) page_len = c.piece_len[p] - k;
+              if (offset + page_len > (c.err_offset & ~63)) after_error = 1'b1;
+            end
+            if (after_error) begin
+              if (host_mem.exists(a)) begin
+                bad++;
+                if (bad <= 4)
+                  fail($sformatf(
+                       "%s tag %0d: byte %0d written after the DRAM read error at %0d",
+                       c.kind,
+                       t,
+                       offset,
+                       c.err_offset
+                       ));
+              end
+            end else if (c.err_offset >= 0 && !host_mem.exists(a)) begin
+              // A page before the failed one may be dropped with the rest
+            end else if (!host_mem.exists(a)) begin
               bad++;
               if (bad <= 4)
                 fail($sformatf("%s tag %0d: byte %0d never written", c.kind, t, offset));
@@ -621,6 +661,13 @@ module tb_smb_d2h;
         if (offset != c.bytes) fail($sformatf("bench laid out %0d of %0d bytes", offset, c.bytes));
         if (bad == 0) passed++;
       end
+    end
+  end
+
+  // Count DRAM read error events
+  always @(posedge clk) begin
+    if (rst_n && d2h_ev_valid && (d2h_ev_data[`SMB_EV_CODE] == `SMB_EVC_DRAM_READ_ERR)) begin
+      error_events++;
     end
   end
 
@@ -776,6 +823,27 @@ module tb_smb_d2h;
           0, 2) : 4 * $urandom_range(0, 1023));
     end
     drain("random reports", start, RANDOM_CMDS);
+
+    // DRAM read errors: the failed page and every later page send nothing, the command
+    // finishes with Data Transfer Error after the responses of what was sent
+    $display("[%0t] DRAM read errors", $time);
+    start = done_count;
+    for (int k = 0; k < 24; k++) begin
+      automatic cmd_t c;
+      automatic bit   report = (k % 4 == 3);
+      automatic int   bytes = (k < 4) ? 32768 : 4 * $urandom_range(2, 32768);
+      add(report ? "failed report" : "failed read", bytes, report, report ? pick_rlen(bytes) : 0,
+          (k % 3 == 2), (k < 4) ? 0 : ((k % 3 == 2) ? k % 3 : 4 * $urandom_range(0, 1023)));
+      c = pending[$];
+      c.err_offset = (k < 4) ? 'h3500 : 4 * $urandom_range(0, bytes / 4 - 1);
+      c.err_resp = (k % 2 == 0) ? `SMB_RESP_SLVERR : `SMB_RESP_DECERR;
+      if (k % 6 == 5)
+        add("read beside a failed one", 512 * $urandom_range(1, 64), 1'b0, 0, 1'b0, 0);
+    end
+    drain("DRAM read errors", start, 28);
+    if (error_beats == 0 || error_events == 0) begin
+      fail($sformatf("%0d failed beats gave %0d error events", error_beats, error_events));
+    end
 
     repeat (100) @(posedge clk);
     if (aw_count != b_count) fail($sformatf("%0d bursts, %0d responses", aw_count, b_count));
