@@ -912,6 +912,8 @@ module smb_ctag (
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = !admit_busy && !xfer_busy && !join_busy && !d2h_done_valid_reg && !rdq_valid_reg;
+  // Count every event taken and not yet acted on, Copy completions and move results included
+  assign idle = !admit_busy && !xfer_busy && !join_busy && !d2h_done_valid_reg && !rdq_valid_reg &&
+      !cpe_valid_reg && !mvd_valid;
 
 endmodule

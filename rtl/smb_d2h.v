@@ -437,11 +437,14 @@ module smb_d2h (
 
   // Hand a command to the response tracker once the sequencer has read its last beat from the
   // ring and its DRAM reads are back, so the context can take the next record while the write
-  // responses are still on their way
+  // responses are still on their way. No command is handed over during a quiesce, so the only
+  // completions left then are those already waiting for write responses, and the idle flag
+  // can cover them all.
   generate
     for (g = 0; g < NCTX; g = g + 1) begin : g_retire
       assign b_current[g] = b_valid && (b_ctx == g) && !pend_valid[g];
       assign retire_offer[g] = ctx_busy[g] && ctx_pages_done[g] && !b_current[g] && !stop_hit[g] &&
+          !qsc_stop &&
           (unsent_all[g*BCNT_W+:BCNT_W] == {BCNT_W{1'b0}}) &&
           !(aw_held && (aw_ctx == g)) && !(walk_held && (walk_ctx == g)) &&
           !ar_pending[g] && (arr_beat_all[g*BEAT_W+:BEAT_W] == req_beat[g]) && (!meta_issued[g] || meta_done[g]);
@@ -571,6 +574,8 @@ module smb_d2h (
     end
   endgenerate
 
+  wire event_busy;
+
   smb_d2h_event u_event (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -585,7 +590,8 @@ module smb_d2h (
       .host_err_tag  (host_err_tag),
       .host_err_qid  (host_err_qid),
       .ev_valid      (ev_valid),
-      .ev_data       (ev_data)
+      .ev_data       (ev_data),
+      .pending       (event_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -612,7 +618,7 @@ module smb_d2h (
     if (!rst_n) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= reads_quiet && writes_quiet;
+      idle_reg <= reads_quiet && writes_quiet && !event_busy;
     end
   end
 

@@ -21,7 +21,8 @@ module smb_d2h_event (
     input wire [`SMB_QID_W-1:0] host_err_qid,
 
     output wire                 ev_valid,
-    output wire [`SMB_EV_W-1:0] ev_data
+    output wire [`SMB_EV_W-1:0] ev_data,
+    output wire                 pending
 );
 
   localparam NCTX = `SMB_NCTX;
@@ -118,5 +119,6 @@ module smb_d2h_event (
 
   assign ev_valid = ev_valid_reg;
   assign ev_data  = ev_data_reg;
+  assign pending  = ev_valid_reg || (|pend_reg);
 
 endmodule

@@ -90,7 +90,7 @@ module smb_err (
   wire                     all_idle;
 
   reg     [ `SMB_NSRC-1:0] hold_valid_reg;
-  reg     [ `SMB_EV_W-1:0] hold_data_reg      [0:`SMB_NSRC-1];
+  reg     [ `SMB_EV_W-1:0] hold_data_reg           [0:`SMB_NSRC-1];
   reg                      tev_valid_reg;
   reg     [ `SMB_EV_W-1:0] tev_data_reg;
   reg     [          31:0] lost_reg;
@@ -144,7 +144,7 @@ module smb_err (
   wire    [`SMB_TAG_W-1:0] abt_pick_tag;
 
   // Sequence enable, quiesce and shutdown
-  assign all_idle = &unit_idle;
+  wire                     units_idle = &unit_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,6 +234,24 @@ module smb_err (
   assign qsc_stop = qsc_stop_reg;
   assign qsc_desc_valid = qsc_desc_valid_reg;
   assign qsc_clear = qsc_clear_reg;
+
+  // Count idle cycles in a row from the stop
+  // A unit hands its last event to another one cycle or more before the receiver's idle
+  // falls, so a single cycle with every unit idle proves nothing. The drain and the clear
+  // wait for IDLE_HOLD more idle cycles, and idle flags from before the stop never count.
+  localparam [1:0] IDLE_HOLD = 2'd3;
+
+  reg [1:0] idle_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !qsc_stop_reg || !units_idle) begin
+      idle_run_reg <= 2'd0;
+    end else if (idle_run_reg != IDLE_HOLD) begin
+      idle_run_reg <= idle_run_reg + 2'd1;
+    end
+  end
+
+  assign all_idle = units_idle && (idle_run_reg == IDLE_HOLD);
 
   // Set CFS on a fatal event
   always @(*) begin
