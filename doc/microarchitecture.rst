@@ -405,7 +405,8 @@ needs no such care, because it always follows the Read's back-end completion and
 later event of the tag depends on it other than the completion pick. A stop mark or
 timeout that arrives in the extra cycle is applied before the pick, so the Abort
 answer and the CQE still agree. ``qsc_clear`` empties both registers, and the unit
-reads busy while either holds an event. Reset empties them at its first edge, even
+reads busy while either holds an event, as it does while the Copy completion register
+or a move-done FIFO holds one. Reset empties them at its first edge, even
 when a Read's back-end completion or data-done still arrives in the first cycle of the
 reset from a unit that the same edge resets. ``idle`` is therefore high from the second
 cycle of a reset, unless the join picked a completion in the first cycle, because the
@@ -1290,17 +1291,26 @@ other handling.
 A context takes its next record as soon as the previous command's last burst has left
 the ring and its DRAM reads are back. The finished command then waits in a
 per-context FIFO of 8 commands for its write responses. Metadata bursts are counted
-with the data bursts, so the done event follows all of them.
+with the data bursts, so the done event follows all of them. While ``qsc_stop`` is
+high no command is handed to that FIFO, so the only done events left in a quiesce
+belong to commands already waiting there. ``idle`` is registered and is high when no
+DRAM read is outstanding, no beat is in the check pipeline, no burst is waiting for its
+beats or its response, no command is waiting in the FIFO, no done event is on offer and
+no error-log event is pending.
 
-A context stops on an error page, on the deletion of its SQ, and on a stop from
-``smb_ctag`` whose tag matches its Read. A stop sets the status to
+A context stops on an error page, on a DRAM read beat with SLVERR or DECERR, on the
+deletion of its SQ, and on a stop from ``smb_ctag`` whose tag matches its Read. A bad
+DRAM beat stops the context two cycles before the check pipeline counts it into the
+ring, so the page that holds it never offers its host write address, and neither does
+a metadata page after a bad metadata beat. The same holds for moves and Zone Management
+Receive reports, which use the same contexts. A stop sets the status to
 ``stop_status`` unless an error came first. From the next cycle the context offers no
 host write address, withdraws one not yet taken by ``smb_hif``, issues no DRAM read and
 drops the remaining pages as they arrive. DRAM reads already issued and bursts already
-taken complete, and the command then waits for its write responses as usual. Stops for
-moves, for tags in no context and while ``qsc_stop`` is high are ignored. A quiesce
-does not withdraw a host write address. It stays up until ``qsc_clear``, and
-``smb_hif`` takes none while ``qsc_stop`` is high.
+taken complete, and the command then waits for its write responses as usual. Stops from
+``smb_ctag`` for moves, for tags in no context and while ``qsc_stop`` is high are
+ignored. A quiesce does not withdraw a host write address. It stays up until
+``qsc_clear``, and ``smb_hif`` takes none while ``qsc_stop`` is high.
 
 smb_pi
 ------
@@ -1627,9 +1637,12 @@ event, keeps the error log and sweeps the command timeouts.
      - Entries waiting for firmware
 
 The sequence moves through load, ready, drain, descriptor, wait for the quiesce
-completion, clear and finish. ``qsc_clear`` is a register, set in the cycle after the
-clear state saw every unit idle, so it comes in the finish state and in the same cycle
-as the CSTS.RDY update. Each of the ten event sources and the timeout sweep has
+completion, clear and finish. The drain and clear states go on only after every unit
+has read idle for four cycles in a row while ``qsc_stop`` is high. A unit can hand its
+last event to another a cycle before the receiver reads busy, so one cycle with every
+unit idle is not enough. ``qsc_clear`` is a register, set in the cycle after the clear
+state saw that run, so it comes in the finish state and in the same cycle as the
+CSTS.RDY update. Each of the ten event sources and the timeout sweep has
 a one-entry stage, and these stages and the lost-event record are picked round robin
 into the log. A source whose stage is still full when its next event comes loses that
 event, and the loss is counted into the lost-event record. The count saturates,
