@@ -12,6 +12,7 @@ module smb_be (
     input  wire                     cmd_valid,
     output wire                     cmd_ready,
     input  wire [  `SMB_DESC_W-1:0] cmd_desc,
+    input  wire                     cmd_write,
     input  wire                     dd_valid,
     output wire                     dd_ready,
     input  wire [   `SMB_TAG_W-1:0] dd_tag,
@@ -47,6 +48,15 @@ module smb_be (
     input  wire                     crd_free_valid,
     input  wire [   `SMB_BLK_W-1:0] crd_free_blocks,
 
+    // Handshakes on the back-end stream
+    output wire                     sent_valid,
+    output wire [   `SMB_TAG_W-1:0] sent_tag,
+    output wire                     sent_write,
+    output wire                     sent_urgent,
+    output wire                     dd_shown_valid,
+    output wire [   `SMB_TAG_W-1:0] dd_shown_tag,
+    output wire [`SMB_STATUS_W-1:0] dd_shown_status,
+
     // Completions to the join
     output wire                     bec_valid,
     output wire [   `SMB_TAG_W-1:0] bec_tag,
@@ -76,6 +86,9 @@ module smb_be (
   reg [`SMB_DESC_W-1:0] skid_data_reg;
   reg [NSRC-1:0] offer_reg;
   reg [`SMB_DESC_W-1:0] desc_next;
+  reg desc_write_reg;
+  reg desc_fresh_reg;
+  reg skid_write_reg;
 
   reg bec_valid_reg;
   reg [`SMB_TAG_W-1:0] bec_tag_reg;
@@ -97,6 +110,7 @@ module smb_be (
   wire [NSRC-1:0] taken = src_valid & offer_reg;
   wire take_any = |taken;
   wire push = taken[SRC_QSC] || (take_any && !qsc_stop);
+  wire write_next = offer_reg[SRC_CMD] && cmd_write;
 
   // Build the descriptor of the source taken
   always @(*) begin
@@ -132,12 +146,14 @@ module smb_be (
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_valid_reg   <= 1'b0;
+      desc_fresh_reg   <= 1'b0;
       skid_valid_reg   <= 1'b0;
       skid_quiesce_reg <= 1'b0;
     end else begin
       if (out_free) begin
         desc_valid_reg <= skid_keep || push;
       end
+      desc_fresh_reg <= out_free && (skid_keep || push);
       skid_valid_reg <= skid_next;
       if (push && (!out_free || skid_keep)) begin
         skid_quiesce_reg <= taken[SRC_QSC];
@@ -147,16 +163,58 @@ module smb_be (
 
   always @(posedge clk) begin
     if (out_free) begin
-      desc_data_reg <= skid_keep ? skid_data_reg : desc_next;
+      desc_data_reg  <= skid_keep ? skid_data_reg : desc_next;
+      desc_write_reg <= skid_keep ? skid_write_reg : write_next;
     end
     if (push && (!out_free || skid_keep)) begin
-      skid_data_reg <= desc_next;
+      skid_data_reg  <= desc_next;
+      skid_write_reg <= write_next;
     end
   end
 
   // Offer nothing in the first cycle of a reset
   assign m_desc_valid = rst_n && desc_valid_reg;
   assign m_desc_data  = desc_data_reg;
+
+  // Report command descriptors as they are taken, and data-done descriptors in their first
+  // cycle on the stream
+  // A data-done counts in its first cycle offered, whenever the back end takes it, so its
+  // report lines up with a completion taken at the end of that cycle.
+  reg                      sent_valid_reg;
+  reg  [   `SMB_TAG_W-1:0] sent_tag_reg;
+  reg                      sent_write_reg;
+  reg                      sent_urgent_reg;
+  reg                      dd_shown_valid_reg;
+  reg  [   `SMB_TAG_W-1:0] dd_shown_tag_reg;
+  reg  [`SMB_STATUS_W-1:0] dd_shown_status_reg;
+
+  wire [              3:0] desc_type = desc_data_reg[`SMB_DESC_TYPE];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid_reg     <= 1'b0;
+      dd_shown_valid_reg <= 1'b0;
+    end else begin
+      sent_valid_reg     <= desc_valid_reg && m_desc_ready && (desc_type == `SMB_DT_CMD);
+      dd_shown_valid_reg <= desc_valid_reg && desc_fresh_reg && (desc_type == `SMB_DT_DATA_DONE);
+    end
+  end
+
+  always @(posedge clk) begin
+    sent_tag_reg        <= desc_data_reg[`SMB_DESC_TAG];
+    sent_write_reg      <= desc_write_reg;
+    sent_urgent_reg     <= desc_data_reg[`SMB_DESC_URGENT];
+    dd_shown_tag_reg    <= desc_data_reg[`SMB_DESC_TAG];
+    dd_shown_status_reg <= desc_data_reg[`SMB_DESC_STATUS];
+  end
+
+  assign sent_valid      = sent_valid_reg;
+  assign sent_tag        = sent_tag_reg;
+  assign sent_write      = sent_write_reg;
+  assign sent_urgent     = sent_urgent_reg;
+  assign dd_shown_valid  = dd_shown_valid_reg;
+  assign dd_shown_tag    = dd_shown_tag_reg;
+  assign dd_shown_status = dd_shown_status_reg;
 
   // Alternate the command level between smb_ctag and smb_copy
   // The turn counts the take of this cycle, so a source taken now yields to the other.
@@ -293,6 +351,6 @@ module smb_be (
   // Report status
   assign ev_valid = 1'b0;
   assign ev_data = {`SMB_EV_W{1'b0}};
-  assign idle = !desc_valid_reg && !skid_valid_reg;
+  assign idle = !desc_valid_reg && !skid_valid_reg && !sent_valid_reg && !dd_shown_valid_reg;
 
 endmodule

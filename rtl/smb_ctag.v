@@ -51,6 +51,16 @@ module smb_ctag (
     output wire                   cmd_valid,
     input  wire                   cmd_ready,
     output wire [`SMB_DESC_W-1:0] cmd_desc,
+    output wire                   cmd_write,
+
+    // Descriptors taken or shown on the back-end stream
+    input wire                     sent_valid,
+    input wire [   `SMB_TAG_W-1:0] sent_tag,
+    input wire                     sent_write,
+    input wire                     sent_urgent,
+    input wire                     dd_shown_valid,
+    input wire [   `SMB_TAG_W-1:0] dd_shown_tag,
+    input wire [`SMB_STATUS_W-1:0] dd_shown_status,
 
     // Transfer queues
     output wire                 h2dq_valid,
@@ -375,6 +385,7 @@ module smb_ctag (
   );
 
   assign cmd_valid = cmd_stage_valid && !stop_seen_reg;
+  assign cmd_write = cmd_out_write;
 
   // Send admin entries to the mailbox
   assign mbx_valid = admit && adm_admin;
@@ -386,12 +397,11 @@ module smb_ctag (
   assign aer_return_valid = admit && adm_aer;
 
   // Queue transfers, urgent lane ahead of the normal lane
-  // A Write joins its queue only once the back end has taken the descriptor,
-  // so its data-done can never reach the back end ahead of the command.
-  wire             cmd_take = cmd_valid && cmd_ready;
-  wire             push_write = cmd_take && cmd_out_write;
-  wire             push_urgent = cmd_desc[`SMB_DESC_URGENT];
-  wire [TAG_W-1:0] push_tag = cmd_desc[`SMB_DESC_TAG];
+  // A Write joins its queue only once the back end has taken its descriptor on m_desc, as
+  // smb_be reports it, so no data moves and no data-done leaves ahead of the command.
+  wire             push_write = sent_valid && sent_write;
+  wire             push_urgent = sent_urgent;
+  wire [TAG_W-1:0] push_tag = sent_tag;
   wire             rdq_valid;
   wire [TAG_W-1:0] rdq_tag;
   wire             rdq_urgent;
@@ -801,9 +811,9 @@ module smb_ctag (
       .bec_valid      (bec_valid),
       .bec_tag        (bec_tag),
       .bec_status     (bec_status),
-      .h2d_valid      (h2d_done_valid && !h2d_done_move),
-      .h2d_tag        (h2d_done_tag),
-      .h2d_status     (h2d_done_status),
+      .h2d_valid      (dd_shown_valid),
+      .h2d_tag        (dd_shown_tag),
+      .h2d_status     (dd_shown_status),
       .d2h_valid      (d2h_done_valid_reg),
       .d2h_tag        (d2h_done_tag_reg),
       .d2h_status     (d2h_done_status_reg),

@@ -387,7 +387,11 @@ module smb_top (
   wire                           cp_desc_valid;
   wire                           cp_desc_ready;
   wire [        `SMB_DESC_W-1:0] cp_desc_data;
+  // The command flag of smb_copy is kept for its checker, because smb_be reports every
+  // command descriptor itself
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                           cp_desc_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                           k_ar_valid;
   wire                           k_ar_ready;
   wire [         `SMB_MID_W-1:0] k_ar_id;
@@ -411,8 +415,14 @@ module smb_top (
   wire [        `SMB_STRB_W-1:0] cp_dram_wstrb;
   wire                           cp_dram_wlast;
   wire                           cp_dram_bvalid;
-  wire                           cmd_taken;
-  wire                           cp_cmd_taken;
+  wire                           cmd_write;
+  wire                           sent_valid;
+  wire [         `SMB_TAG_W-1:0] sent_tag;
+  wire                           sent_write;
+  wire                           sent_urgent;
+  wire                           dd_shown_valid;
+  wire [         `SMB_TAG_W-1:0] dd_shown_tag;
+  wire [      `SMB_STATUS_W-1:0] dd_shown_status;
 
   // Completions
   wire                           cpl_valid;
@@ -824,6 +834,14 @@ module smb_top (
       .cmd_valid       (cmd_valid),
       .cmd_ready       (cmd_ready),
       .cmd_desc        (cmd_desc),
+      .cmd_write       (cmd_write),
+      .sent_valid      (sent_valid),
+      .sent_tag        (sent_tag),
+      .sent_write      (sent_write),
+      .sent_urgent     (sent_urgent),
+      .dd_shown_valid  (dd_shown_valid),
+      .dd_shown_tag    (dd_shown_tag),
+      .dd_shown_status (dd_shown_status),
       .h2dq_valid      (h2dq_valid),
       .h2dq_ready      (h2dq_ready),
       .h2dq_xfer       (h2dq_xfer),
@@ -1148,6 +1166,7 @@ module smb_top (
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd_desc       (cmd_desc),
+      .cmd_write      (cmd_write),
       .cp_desc_valid  (cp_desc_valid),
       .cp_desc_ready  (cp_desc_ready),
       .cp_desc_data   (cp_desc_data),
@@ -1181,6 +1200,13 @@ module smb_top (
       .bec_valid      (bec_valid),
       .bec_tag        (bec_tag),
       .bec_status     (bec_status),
+      .sent_valid     (sent_valid),
+      .sent_tag       (sent_tag),
+      .sent_write     (sent_write),
+      .sent_urgent    (sent_urgent),
+      .dd_shown_valid (dd_shown_valid),
+      .dd_shown_tag   (dd_shown_tag),
+      .dd_shown_status(dd_shown_status),
       .bec_lba        (bec_lba),
       .ev_valid       (ev_valid[`SMB_SRC_BE]),
       .ev_data        (ev_data[`SMB_SRC_BE*`SMB_EV_W+:`SMB_EV_W]),
@@ -1258,10 +1284,6 @@ module smb_top (
       .idle        (unit_idle[`SMB_SRC_COPY])
   );
 
-  // Command descriptors taken, for the timeout
-  assign cmd_taken    = cmd_valid && cmd_ready;
-  assign cp_cmd_taken = cp_desc_valid && cp_desc_ready && cp_desc_cmd;
-
   // Recovery manager
   smb_err u_err (
       .clk            (clk),
@@ -1284,8 +1306,8 @@ module smb_top (
       .elog_valid     (elog_valid),
       .elog_ready     (elog_ready),
       .elog_data      (elog_data),
-      .cmd_issue_valid(cmd_taken || cp_cmd_taken),
-      .cmd_issue_tag  (cp_cmd_taken ? cp_desc_data[`SMB_DESC_TAG] : cmd_desc[`SMB_DESC_TAG]),
+      .cmd_issue_valid(sent_valid),
+      .cmd_issue_tag  (sent_tag),
       .tag_free_valid (tag_free_valid),
       .tag_free_tag   (tag_free_tag),
       .bec_valid      (bec_valid),

@@ -52,9 +52,15 @@ module smb_be_chk (
     input wire [`SMB_STATUS_W-1:0] bec_status,
     input wire [             63:0] bec_lba,
 
-    input wire                 ev_valid,
-    input wire [`SMB_EV_W-1:0] ev_data,
-    input wire                 idle,
+    input wire                     ev_valid,
+    input wire [    `SMB_EV_W-1:0] ev_data,
+    input wire                     idle,
+    input wire                     sent_valid,
+    input wire [   `SMB_TAG_W-1:0] sent_tag,
+    input wire                     sent_urgent,
+    input wire                     dd_shown_valid,
+    input wire [   `SMB_TAG_W-1:0] dd_shown_tag,
+    input wire [`SMB_STATUS_W-1:0] dd_shown_status,
 
     // Internal signals, connected by name through the bind
     input wire [            5:0] offer_reg,
@@ -137,6 +143,37 @@ module smb_be_chk (
 
   assign desc_new = m_desc_valid && !desc_held;
 
+  // A command descriptor is reported in the cycle after its handshake, and a data-done in the
+  // cycle after its first cycle on the port, taken or not
+  wire [3:0] port_type = m_desc_data[`SMB_DESC_TYPE];
+  wire port_cmd = port_type == `SMB_DT_CMD;
+  wire port_dd = port_type == `SMB_DT_DATA_DONE;
+
+  a_sent_at_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) sent_valid == $past(
+      m_desc_valid && m_desc_ready && port_cmd
+  ));
+  a_sent_fields :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) sent_valid |-> sent_tag == $past(
+      m_desc_data[`SMB_DESC_TAG]
+  ) && sent_urgent == $past(
+      m_desc_data[`SMB_DESC_URGENT]
+  ));
+  a_dd_shown_first :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) dd_shown_valid == $past(
+      desc_new && port_dd
+  ));
+  a_dd_shown_fields :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      dd_shown_valid |-> dd_shown_tag == $past(
+      m_desc_data[`SMB_DESC_TAG]
+  ) && dd_shown_status == $past(
+      m_desc_data[`SMB_DESC_STATUS]
+  ));
+
+  c_dd_shown_held :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) desc_new && port_dd && !m_desc_ready);
+
   a_only_quiesce_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) desc_new && $past(
       qsc_stop
@@ -154,7 +191,7 @@ module smb_be_chk (
       }
   ));
 
-  // The command level takes one descriptor a cycle, so smb_top can merge the two issues
+  // The command level takes one descriptor a cycle
   a_one_command_taken :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
       !(cmd_valid && cmd_ready && cp_desc_valid && cp_desc_ready));

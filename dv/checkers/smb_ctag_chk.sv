@@ -32,6 +32,13 @@ module smb_ctag_chk (
     input logic cmd_valid,
     input logic cmd_ready,
     input logic [`SMB_DESC_W-1:0] cmd_desc,
+    input logic cmd_write,
+    input logic sent_valid,
+    input logic [`SMB_TAG_W-1:0] sent_tag,
+    input logic sent_write,
+    input logic dd_shown_valid,
+    input logic [`SMB_TAG_W-1:0] dd_shown_tag,
+    input logic [`SMB_STATUS_W-1:0] dd_shown_status,
     input logic h2dq_valid,
     input logic h2dq_ready,
     input logic [`SMB_XF_W-1:0] h2dq_xfer,
@@ -375,21 +382,42 @@ module smb_ctag_chk (
   a_stop_not_completed :
   assert property (@(posedge clk) disable iff (!rst_n_sampled) stop_valid |-> !completed_reg[stop_tag]);
 
-  // A taken command descriptor of a Write, a Zone Append or a Set Zone Descriptor Extension
-  // pushes its tag on exactly one host-to-device lane in that cycle, and nothing else
-  // pushes there
+  // A command descriptor is flagged as moving host data exactly when it is a Write, a Zone
+  // Append or a Set Zone Descriptor Extension
   wire [7:0] cmd_opc = cmd_desc[`SMB_DESC_OPC];
   wire [16:0] cmd_cdw13 = cmd_desc[`SMB_DESC_ZCDW13];
   wire cmd_set_ext = (cmd_opc == `SMB_OPC_ZONE_SEND) && (cmd_cdw13[7:0] == `SMB_ZSA_SET_ZDE);
   wire cmd_is_write = (cmd_opc == `SMB_OPC_WRITE) || (cmd_opc == `SMB_OPC_ZONE_APPEND) ||
       cmd_set_ext;
 
+  a_write_flag :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      cmd_valid && cmd_desc[`SMB_DESC_TYPE] == `SMB_DT_CMD |-> cmd_write == cmd_is_write);
+
+  // Note the Writes whose descriptor has left for smb_be but not yet been handed over on m_desc
+  logic [`SMB_NTAG-1:0] write_out_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      write_out_reg <= '0;
+    end else begin
+      if (sent_valid) write_out_reg[sent_tag] <= 1'b0;
+      if (cmd_take && cmd_write) write_out_reg[cmd_tag] <= 1'b1;
+    end
+  end
+
+  // The handshake of a Write's descriptor pushes its tag on exactly one host-to-device lane in
+  // the cycle it is reported, and nothing else pushes there, so no Write reaches a stream
+  // before the back end has taken its descriptor
+  a_sent_write_out :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled)
+      sent_valid && sent_write |-> write_out_reg[sent_tag]);
   a_write_pushes_once :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      cmd_take && cmd_is_write |-> (h2d_push_urgent ^ h2d_push_normal) && (push_tag == cmd_tag));
+      sent_valid && sent_write |-> (h2d_push_urgent ^ h2d_push_normal) && (push_tag == sent_tag));
   a_push_from_write :
   assert property (@(posedge clk) disable iff (!rst_n_sampled)
-      h2d_push_urgent || h2d_push_normal |-> cmd_take && cmd_is_write);
+      h2d_push_urgent || h2d_push_normal |-> sent_valid && sent_write);
 
   // PI remap is set only on a Zone Append with PI type 1 or 2
   a_desc_piremap :
@@ -438,8 +466,7 @@ module smb_ctag_chk (
       if (bec_placing) placed_reg[bec_tag] <= 1'b1;
       if (qsc_stop || abs_valid) mark_open_reg <= 1'b0;
       else if (mark_valid && mark_ok) mark_open_reg <= 1'b1;
-      if (h2d_done_valid && !h2d_done_move && h2d_done_status != `SMB_ST_SUCCESS)
-        data_err_reg[h2d_done_tag] <= 1'b1;
+      if (dd_shown_valid && dd_shown_status != `SMB_ST_SUCCESS) data_err_reg[dd_shown_tag] <= 1'b1;
     end
   end
 
@@ -583,7 +610,10 @@ module smb_ctag_chk (
   cover property (@(posedge clk) disable iff (!rst_n_sampled) tag_avail == 0);
   c_events_together :
   cover property (@(posedge clk) disable iff (!rst_n_sampled)
-      bec_valid && h2d_done_valid && d2h_done_valid);
+      bec_valid && dd_shown_valid && d2h_done_valid);
+  c_bec_with_data_done :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled)
+      bec_valid && dd_shown_valid && bec_tag == dd_shown_tag);
 
 endmodule
 

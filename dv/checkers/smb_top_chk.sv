@@ -40,7 +40,12 @@ module smb_top_chk (
     input wire m_dram_wvalid,
     input wire m_dram_bready,
     input wire m_dram_arvalid,
-    input wire m_dram_rready
+    input wire m_dram_rready,
+
+    // Internal signals, connected by name through the bind
+    input wire                 h2dq_valid,
+    input wire                 h2dq_ready,
+    input wire [`SMB_XF_W-1:0] h2dq_xfer
 );
 
   // Hold rst_n from the falling edge, so that the disable reads the reset of the coming
@@ -247,6 +252,33 @@ module smb_top_chk (
   c_abort_sq_with_send_open :
   cover property (@(posedge clk) disable iff (!rst_n_sampled)
       desc_taken && desc_type == `SMB_DT_ABORT_SQ && send_open != '0);
+
+  // Note the commands that move host data and whose descriptor the back end has taken
+  wire host_data_taken = cmd_taken && (desc_opc == `SMB_OPC_WRITE ||
+      desc_opc == `SMB_OPC_ZONE_APPEND || extension_taken);
+  wire intake = h2dq_valid && h2dq_ready && !h2dq_xfer[`SMB_XF_MOVE];
+  wire [`SMB_TAG_W-1:0] intake_tag = h2dq_xfer[`SMB_XF_TAG];
+  logic [TagCount-1:0] tag_handed_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cpl_taken && cpl_quiesce)) begin
+      tag_handed_over <= '0;
+    end else begin
+      if (intake) tag_handed_over[intake_tag] <= 1'b0;
+      if (cmd_taken) tag_handed_over[desc_tag] <= host_data_taken;
+    end
+  end
+
+  // A Write, a Zone Append or a Set Zone Descriptor Extension enters a host-to-device stream
+  // only after the back end has taken its command descriptor, and once
+  a_intake_after_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n_sampled) intake |-> tag_handed_over[intake_tag])
+  else $error("stream intake of tag %0d before its descriptor was taken", $sampled(intake_tag));
+
+  c_intake_after_held_handshake :
+  cover property (@(posedge clk) disable iff (!rst_n_sampled) host_data_taken && $past(
+      m_desc_valid && !m_desc_ready
+  ));
 
   // Shadow the ZDES field of each namespace's zone word as firmware writes it
   wire apb_write = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite;

@@ -23,6 +23,7 @@ module tb_smb_be;
   logic cmd_valid = 1'b0;
   wire cmd_ready;
   logic [`SMB_DESC_W-1:0] cmd_desc = '0;
+  logic cmd_write = 1'b0;
   logic dd_valid = 1'b0;
   wire dd_ready;
   logic [`SMB_TAG_W-1:0] dd_tag = '0;
@@ -48,6 +49,13 @@ module tb_smb_be;
   wire [`SMB_TAG_W-1:0] bec_tag;
   wire [`SMB_STATUS_W-1:0] bec_status;
   wire [63:0] bec_lba;
+  wire sent_valid;
+  wire [`SMB_TAG_W-1:0] sent_tag;
+  wire sent_write;
+  wire sent_urgent;
+  wire dd_shown_valid;
+  wire [`SMB_TAG_W-1:0] dd_shown_tag;
+  wire [`SMB_STATUS_W-1:0] dd_shown_status;
   wire ev_valid;
   wire [`SMB_EV_W-1:0] ev_data;
   wire idle;
@@ -60,6 +68,7 @@ module tb_smb_be;
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd_desc       (cmd_desc),
+      .cmd_write      (cmd_write),
       .dd_valid       (dd_valid),
       .dd_ready       (dd_ready),
       .dd_tag         (dd_tag),
@@ -94,6 +103,13 @@ module tb_smb_be;
       .bec_tag        (bec_tag),
       .bec_status     (bec_status),
       .bec_lba        (bec_lba),
+      .sent_valid     (sent_valid),
+      .sent_tag       (sent_tag),
+      .sent_write     (sent_write),
+      .sent_urgent    (sent_urgent),
+      .dd_shown_valid (dd_shown_valid),
+      .dd_shown_tag   (dd_shown_tag),
+      .dd_shown_status(dd_shown_status),
       .ev_valid       (ev_valid),
       .ev_data        (ev_data),
       .idle           (idle)
@@ -115,6 +131,7 @@ module tb_smb_be;
   int taken[NSOURCE] = '{0, 0, 0, 0, 0};
   int serial = 0;
   logic [`SMB_DESC_W-1:0] expected[$];
+  bit expected_write[$];
 
   // Build a descriptor of each kind, stamped with a serial number
   function automatic logic [`SMB_DESC_W-1:0] command_desc(bit copy);
@@ -158,12 +175,14 @@ module tb_smb_be;
         desc[`SMB_DESC_TYPE] = `SMB_DT_ABORT_SQ;
         desc[`SMB_DESC_SQID] = sqdel_qid;
         expected.push_back(desc);
+        expected_write.push_back(1'b0);
       end
       if (take[ABT]) begin
         automatic logic [`SMB_DESC_W-1:0] desc = '0;
         desc[`SMB_DESC_TYPE] = `SMB_DT_ABORT_TAG;
         desc[`SMB_DESC_TAG]  = abt_tag;
         expected.push_back(desc);
+        expected_write.push_back(1'b0);
       end
       if (take[DD]) begin
         automatic logic [`SMB_DESC_W-1:0] desc = '0;
@@ -172,9 +191,16 @@ module tb_smb_be;
         desc[`SMB_DESC_BLOCKS] = dd_blocks;
         desc[`SMB_DESC_STATUS] = dd_status;
         expected.push_back(desc);
+        expected_write.push_back(1'b0);
       end
-      if (take[CMD]) expected.push_back(cmd_desc);
-      if (take[COPY]) expected.push_back(cp_desc_data);
+      if (take[CMD]) begin
+        expected.push_back(cmd_desc);
+        expected_write.push_back(cmd_write);
+      end
+      if (take[COPY]) begin
+        expected.push_back(cp_desc_data);
+        expected_write.push_back(1'b0);
+      end
 
       // Offer new descriptors
       if (take[SQDEL]) sqdel_valid <= 1'b0;
@@ -203,6 +229,7 @@ module tb_smb_be;
             CMD: begin
               cmd_valid <= 1'b1;
               cmd_desc  <= command_desc(1'b0);
+              cmd_write <= 1'($urandom);
             end
             default: begin
               cp_desc_valid <= 1'b1;
@@ -220,6 +247,53 @@ module tb_smb_be;
         if (expected.size() != 0) void'(expected.pop_front());
       end
       m_desc_ready <= ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  // Report each command descriptor in the cycle after its handshake, and each data-done in
+  // the cycle after its first cycle on the stream
+  bit desc_held = 1'b0;
+  bit sent_due = 1'b0;
+  bit [`SMB_TAG_W-1:0] sent_due_tag;
+  bit sent_due_write;
+  bit sent_due_urgent;
+  bit shown_due = 1'b0;
+  bit [`SMB_TAG_W-1:0] shown_due_tag;
+  bit [`SMB_STATUS_W-1:0] shown_due_status;
+  int sent_reports = 0;
+  int shown_reports = 0;
+  int held_shown_reports = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit [3:0] kind = m_desc_data[`SMB_DESC_TYPE];
+      if (sent_valid != sent_due) fail($sformatf("handshake report %0b, expected %0b", sent_valid,
+                                                 sent_due));
+      else if (sent_valid && (sent_tag != sent_due_tag || sent_write != sent_due_write ||
+                              sent_urgent != sent_due_urgent))
+        fail($sformatf("handshake report tag %0d write %0b urgent %0b, expected %0d %0b %0b",
+                       sent_tag, sent_write, sent_urgent, sent_due_tag, sent_due_write,
+                       sent_due_urgent));
+      if (dd_shown_valid != shown_due)
+        fail($sformatf("data-done report %0b, expected %0b", dd_shown_valid, shown_due));
+      else if (dd_shown_valid && (dd_shown_tag != shown_due_tag ||
+                                  dd_shown_status != shown_due_status))
+        fail($sformatf("data-done report tag %0d status %h, expected %0d %h", dd_shown_tag,
+                       dd_shown_status, shown_due_tag, shown_due_status));
+      sent_reports += int'(sent_valid);
+      shown_reports += int'(dd_shown_valid);
+
+      sent_due = m_desc_valid && m_desc_ready && kind == `SMB_DT_CMD;
+      sent_due_tag = m_desc_data[`SMB_DESC_TAG];
+      sent_due_write = (expected_write.size() != 0) && expected_write[0];
+      sent_due_urgent = m_desc_data[`SMB_DESC_URGENT];
+      shown_due = m_desc_valid && !desc_held && kind == `SMB_DT_DATA_DONE;
+      shown_due_tag = m_desc_data[`SMB_DESC_TAG];
+      shown_due_status = m_desc_data[`SMB_DESC_STATUS];
+      held_shown_reports += int'(shown_due && !m_desc_ready);
+      desc_held = m_desc_valid && !m_desc_ready;
+      if (m_desc_valid && m_desc_ready && expected_write.size() != 0)
+        void'(expected_write.pop_front());
     end
   end
 
@@ -304,6 +378,9 @@ module tb_smb_be;
     run("Copy only", '{0, 0, 0, 0, 300});
     $display("  %0d passed, %0d failed", passed, failed);
 
+    $display("handshake reports: %0d commands, %0d data-dones (%0d shown before a held handshake)",
+             sent_reports, shown_reports, held_shown_reports);
+    if (sent_reports == 0 || held_shown_reports == 0) fail("reports not exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "smb_be descriptor test failed");
     $finish;

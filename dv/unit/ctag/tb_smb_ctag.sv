@@ -84,6 +84,14 @@ module tb_smb_ctag;
   logic                              cmd_valid;
   logic                              cmd_ready = 1'b0;
   logic [        `SMB_DESC_W-1:0]    cmd_desc;
+  logic                              cmd_write;
+  logic                              sent_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    sent_tag = '0;
+  logic                              sent_write = 1'b0;
+  logic                              sent_urgent = 1'b0;
+  logic                              dd_shown_valid = 1'b0;
+  logic [         `SMB_TAG_W-1:0]    dd_shown_tag = '0;
+  logic [      `SMB_STATUS_W-1:0]    dd_shown_status = '0;
   logic                              h2dq_valid;
   logic                              h2dq_ready = 1'b0;
   logic [          `SMB_XF_W-1:0]    h2dq_xfer;
@@ -369,7 +377,16 @@ module tb_smb_ctag;
     bit         urgent;
   } item_t;
 
+  // Command descriptors on their way through smb_be to the m_desc handshake
+  typedef struct {
+    longint due;
+    int     tag;
+    bit     write;
+    bit     urgent;
+  } sent_t;
+
   cmd_t   cmds[int];
+  sent_t  sent_q[$];
   int     tag_cid[int];
   bit     in_use[NTAG];
   int     exp_desc_q[$];
@@ -1168,6 +1185,7 @@ module tb_smb_ctag;
     cmds.delete();
     tag_cid.delete();
     exp_desc_q.delete();
+    sent_q.delete();
     exp_mbx_q.delete();
     exp_copy_q.delete();
     send_q.delete();
@@ -1372,6 +1390,7 @@ module tb_smb_ctag;
     int tag;
     int k;
     ev_t e;
+    sent_t sent;
     bit [`SMB_XF_W-1:0] x;
 
     // Hold idle low while a command taken at the last edge is in admission
@@ -1500,11 +1519,20 @@ module tb_smb_ctag;
         if (cmd_desc != expect_desc(cmds[cid], tag))
           fail($sformatf("descriptor cid %0d: got %h expected %h", cid, cmd_desc,
                          expect_desc(cmds[cid], tag)));
-        if (cmds[cid].kind == KIND_WRITE) cmds[cid].await_h2dq = 1'b1;
+        if (cmd_write != (cmds[cid].kind == KIND_WRITE))
+          fail($sformatf("descriptor cid %0d: write flag %0d", cid, cmd_write));
         seen_remap[cid] = cmd_desc[123];
+
+        // Hand the descriptor over on m_desc a few cycles later, as smb_be reports it
+        sent.due    = cycle + rand_range(1, 6);
+        sent.tag    = tag;
+        sent.write  = cmd_write;
+        sent.urgent = cmd_desc[`SMB_DESC_URGENT];
+        sent_q.push_back(sent);
+
         // The completion of a Zone Append is scheduled at its data-done
         if (!(cmds[cid].place && cmds[cid].kind == KIND_WRITE) && !be_hold) begin
-          e.due = cycle + rand_range(1, max_delay);
+          e.due = sent.due + rand_range(1, max_delay);
           e.tag = tag;
           e.status = random_status(EV_BEC);
           e.move = 1'b0;
@@ -1609,7 +1637,12 @@ module tb_smb_ctag;
       lba_of_tag[bec_tag] = bec_lba;
       join_event(EV_BEC, bec_tag, bec_status, 0);
     end
-    if (h2d_done_valid && !h2d_done_move) join_event(EV_H2D, h2d_done_tag, h2d_done_status, 0);
+    if (h2d_done_valid && !h2d_done_move) fail("Write data-done from the stream side");
+    if (dd_shown_valid) join_event(EV_H2D, dd_shown_tag, dd_shown_status, 0);
+    if (sent_valid && sent_write) begin
+      if (!tag_cid.exists(int'(sent_tag))) fail($sformatf("handshake of free tag %0d", sent_tag));
+      else cmds[tag_cid[int'(sent_tag)]].await_h2dq = 1'b1;
+    end
     if (d2h_done_valid && !d2h_done_move) join_event(EV_D2H, d2h_done_tag, d2h_done_status, 0);
     if (fwc_valid && fwc_ready) join_event(EV_FWC, fwc_tag, fwc_status, fwc_dw0);
     if (cpe_valid) join_event(EV_CPE, cpe_tag, cpe_status, 0);
@@ -2033,6 +2066,8 @@ module tb_smb_ctag;
     fetch_drop_valid <= 1'b0;
     bec_valid        <= 1'b0;
     h2d_done_valid   <= 1'b0;
+    dd_shown_valid   <= 1'b0;
+    sent_valid       <= 1'b0;
     d2h_done_valid   <= 1'b0;
     fwc_valid        <= 1'b0;
     tag_free_valid   <= 1'b0;
@@ -2070,6 +2105,7 @@ module tb_smb_ctag;
     int qid;
     int n;
     ev_t e;
+    sent_t sent;
     bit sqe_held;
     bit fwm_held;
     bit grant;
@@ -2189,12 +2225,26 @@ module tb_smb_ctag;
       evq[EV_BEC].delete(k);
     end
     k = take_due(EV_H2D);
-    if (k >= 0) begin
+    if (k >= 0 && evq[EV_H2D][k].move) begin
       h2d_done_valid  <= 1'b1;
       h2d_done_tag    <= 10'(evq[EV_H2D][k].tag);
       h2d_done_status <= evq[EV_H2D][k].status;
-      h2d_done_move   <= evq[EV_H2D][k].move;
+      h2d_done_move   <= 1'b1;
       evq[EV_H2D].delete(k);
+    end else if (k >= 0) begin
+      dd_shown_valid  <= 1'b1;
+      dd_shown_tag    <= 10'(evq[EV_H2D][k].tag);
+      dd_shown_status <= evq[EV_H2D][k].status;
+      evq[EV_H2D].delete(k);
+    end
+
+    // Handshakes of command descriptors, in order
+    if (sent_q.size() > 0 && sent_q[0].due <= cycle) begin
+      sent = sent_q.pop_front();
+      sent_valid  <= 1'b1;
+      sent_tag    <= 10'(sent.tag);
+      sent_write  <= sent.write;
+      sent_urgent <= sent.urgent;
     end
     k = take_due(EV_D2H);
     if (k >= 0) begin
