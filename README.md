@@ -694,13 +694,6 @@ Work on the block may land with known issues. These are the ones open now:
   simulations, so a two-core run may come closer to the 120-minute limit than the 86
   minutes of release 1.4.
 
-- A command's timeout counts from the cycle its command descriptor enters the block's
-  descriptor output queue, not from the back end's handshake on `m_desc`, so a back
-  end that holds `m_desc_ready` low past CMD_TIMEOUT times the command out. For a
-  Copy's destination descriptor this fails four trials of `copy_stops` that expect the
-  age to start at the handshake. They run apart as `top_copy_handover_timeout_s1`,
-  listed in `dv/known_issues.list`. In those trials the destination descriptor still
-  comes before its abort-tag, and the CQE carries the back end's status.
 - The Copy list walker of `smb_dptr` is built as a group of two walkers of which one is
   used, because the walker modules need a power-of-two count. This costs about 4,800
   flops in the unit.
