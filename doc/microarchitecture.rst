@@ -398,10 +398,12 @@ Each costs one cycle.
      - 1 cycle from a Read's data-done to the join
      - Move-done is not delayed
 
-``h2d_done`` reaches the join unregistered. Its order against the back-end
-completion of the same Write selects the completion status, with the back end first
-in a tie, and a delay of one input only would change that order. A Read's data-done
-needs no such care, because it always follows the Read's back-end completion and no
+A Write's data-done reaches the join from ``smb_be`` (``dd_shown``), in the cycle after
+its first cycle on ``m_desc``, and so in step with a back-end completion taken at the
+end of that cycle. Its order against the back-end completion of the same Write selects
+the completion status, with the back end first in a tie, and a delay of one input
+only would change that order. Of ``h2d_done`` the unit uses only firmware move-done.
+A Read's data-done needs no such care, because it always follows the Read's back-end completion and no
 later event of the tag depends on it other than the completion pick. A stop mark or
 timeout that arrives in the extra cycle is applied before the pick, so the Abort
 answer and the CQE still agree. ``qsc_clear`` empties both registers, and the unit
@@ -460,8 +462,11 @@ zoned check after the NSID check, the zone start and ZASL with the MDTS check, a
 PIREMAP check beside the other Invalid Protection Information checks. For the range
 check the first stage leaves NLB out of the SLBA sum, so the same compare tests ZSLBA
 against the size. The descriptor gets ``SMB_DESC_PIREMAP`` from a registered bit.
-The descriptor FIFO carries a Write-kind bit beside each descriptor, and the
-host-to-device lanes are pushed from that bit, not from the opcode.
+The descriptor FIFO carries a Write-kind bit beside each descriptor and passes it to
+``smb_be`` as ``cmd_write``. The host-to-device lanes are pushed from that bit as
+``smb_be`` reports it back with the handshake on ``m_desc`` (``sent_valid``), not from
+the opcode and not when ``smb_be`` takes the descriptor, so no Write reaches a stream
+while its descriptor waits at the port.
 
 Zone Management Send (79h) and Receive (7Ah) are decoded in the first stage as well. A
 Receive is kind Read, a Set Zone Descriptor Extension kind Write and every other Send
@@ -1543,6 +1548,14 @@ held request, so the headroom lags the charged count by three cycles and no gran
 made in the three cycles after another one. Returned blocks and limit updates that
 arrive late only delay a grant.
 
+``smb_be`` reports each command descriptor that the back end takes on ``m_desc``, in
+the next cycle, with its tag, its urgent bit and the Write-kind bit that came with it
+(``sent_valid``). ``smb_err`` starts the tag's age from this report and ``smb_ctag``
+pushes a Write's lane from it. A data-done descriptor is reported in the cycle after
+its first cycle on ``m_desc``, whether or not the back end takes it in that cycle
+(``dd_shown_valid``). A flag beside the output register marks that first cycle. The
+unit reads busy while either report is pending.
+
 A back-end completion is registered once and reaches ``smb_ctag`` one cycle after
 ``s_cpl`` takes it, as ``bec_tag``, ``bec_status`` and ``bec_lba`` (bits 95:32). The
 LBA is passed with every completion to ``smb_cq``, which puts it in a CQE only for a
@@ -1621,7 +1634,7 @@ event, keeps the error log and sweeps the command timeouts.
      - Use
    * - Issue time
      - 1,024 x 32 bits
-     - Cycle at which each tag's command descriptor was taken
+     - Cycle at which the back end took each tag's command descriptor on ``m_desc``
    * - Error log
      - 32 x 64 bits, flops
      - Entries waiting for firmware
