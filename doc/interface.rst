@@ -887,9 +887,9 @@ is the Copy's. Dwords 0 and 1 of a Copy's CQE are 0.
 
 A Copy's descriptors leave in the order above. A Copy neither reserves nor consumes
 credit. Its command timeout counts only while one of its two command descriptors is
-at the back end, from the cycle the descriptor enters the block's descriptor output
-queue (which holds at most two descriptors ahead of ``m_desc``) to its completion, so a Copy
-that waits for its turn, or is in its list or verify step, cannot time out.
+at the back end, from the cycle the back end takes that descriptor on ``m_desc`` to
+its completion, so a Copy that waits for its turn, is in its list or verify step, or
+has a descriptor still held at ``m_desc``, cannot time out.
 
 Abort, timeout and SQ deletion stop a Copy at the step it is in, and it completes with
 the stop's status (see Abort, and SQ deletion under Admin commands):
@@ -1622,6 +1622,11 @@ free before its SQE has been read.
      - At once
      - The status of the check
 
+A data-done descriptor counts as sent, and as arrived for the status order, in the
+first cycle it is offered on ``m_desc``, where it stays until the back end takes it.
+A back-end completion taken on ``s_cpl`` at the end of that cycle counts as arriving
+first.
+
 Two statuses override the table. A command marked stopped by Abort completes with
 Command Abort Requested, unless it is a placed Zone Append or Send. Otherwise an I/O
 command whose completion is picked while its SQ is marked deleting completes with
@@ -1773,7 +1778,7 @@ so a Read that Abort stopped before its check failed logs 007h.
      - Data stopped, abort-tag descriptor, tag kept until the back end completes it
      - The first error in arrival order, else 0/06h Internal Error
      - 40h
-     - Cycles since the command descriptor
+     - Cycles since the back end took the command descriptor
    * - Command admitted unindexed
      - Abort cannot find it
      - None
@@ -1800,8 +1805,8 @@ Command timeouts are checked by a sweep that reads one tag every SWEEP_INTERVAL
 cycles, or every three cycles when SWEEP_INTERVAL is below 3, so a full sweep takes
 1,024 of these periods. A new SWEEP_INTERVAL takes effect when the period running at
 its write ends. After a timeout the sweep waits until the timeout's error-log entry
-has been taken. A command's age counts from the cycle its command descriptor was
-taken, and a command whose back-end completion has arrived is no longer checked. A
+has been taken. A command's age counts from the cycle in which the back end takes its
+command descriptor on ``m_desc``, and a command whose back-end completion has arrived is no longer checked. A
 command is therefore found at most one full sweep plus one period after its age
 reaches CMD_TIMEOUT, while the error log has room. A timed-out command gets an abort-tag descriptor (see
 Descriptors), and its tag stays in use until the back end completes it. Its data is
@@ -1901,7 +1906,8 @@ Requests that meet on one resource
    * - Credit limit update and a drain in the same cycle
      - Both applied. The credit check in that cycle uses the old values.
    * - Back-end completion and data-done of one Write in one cycle
-     - The back-end completion counts as first
+     - The back-end completion counts as first. The data-done's cycle is the first cycle
+       it is offered on ``m_desc``.
    * - Abort and the completion of the same command
      - See Abort. The CQE always agrees with the answer.
    * - Abort stop and the data-done of the same Write
