@@ -803,11 +803,12 @@ module tb_smb_d2h;
     for (int k = 0; k < 40; k++) begin
       if (k % 2 == 0) begin
         automatic int bytes = 512 * $urandom_range(1, 256);
-        add("read", bytes, 1'b0, 0, $urandom_range(0, 1), $urandom_range(0, 1) ? 0 : 2);
+        // Style 8 is a free SGL or a PRP1 at dword offset 8, since PRP1 must be dword aligned
+        add("read", bytes, 1'b0, 0, $urandom_range(0, 1), $urandom_range(0, 1) ? 0 : 8);
       end else begin
         automatic int bytes = pick_length();
         add("mixed report", bytes, 1'b1, pick_rlen(bytes), $urandom_range(0, 1), $urandom_range(0, 1
-            ) ? 4 * $urandom_range(0, 1023) : 2);
+            ) ? 4 * $urandom_range(0, 1023) : 8);
       end
     end
     drain("reads and reports mixed", start, 40);
