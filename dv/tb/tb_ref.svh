@@ -972,9 +972,10 @@ class tb_scoreboard;
   function void host_aw(tb_wr_rec w);
     bit [63:0] pfn = w.addr >> 12;
     check_bme("host AW", w.addr, w.t_aw_valid);
-    if (writes_forbidden && w.t_aw > forbid_from)
-      tb_log::error($sformatf("host AW at %h id %0d after the controller stopped (from cycle %0d)",
-                              w.addr, w.id, forbid_from));
+    // An address shown before the stop cannot be withdrawn, so it counts from its first valid cycle
+    if (writes_forbidden && w.t_aw_valid > forbid_from)
+      tb_log::error($sformatf("host AW at %h id %0d shown at cycle %0d, after the controller stopped (from cycle %0d)",
+                              w.addr, w.id, w.t_aw_valid, forbid_from));
     if (page_cmd.exists(pfn)) begin
       tb_cmd c = page_cmd[pfn];
       w.kind = 1;

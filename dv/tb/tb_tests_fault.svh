@@ -603,7 +603,9 @@ class test_quiesce_idle extends tb_review_test;
 
     // Vary the back end's answer time and the host's write responses from round to round
     env.be.lat_min = 0;
-    env.be.lat_max = (index % 2 == 1) ? 3 : 150;
+    env.be.lat_max = (index % 4 == 3) ? 150 : index % 3;
+    env.be.desc_ready_pct = 100;
+    env.be.cpl_valid_pct = 100;
     env.host.b_lat_min = 2;
     env.host.b_lat_max = tb_urand_range(10, 200);
     read_pct = 60 + 5 * (index % 5);
@@ -661,7 +663,7 @@ class test_quiesce_idle extends tb_review_test;
     env.host.awready_pct = 49;
     env.bringup(0, 4);
     round(0, 180);
-    for (int i = 1; i < 24; i++) round(i, 140 + 4 * i + tb_urand_range(0, 3));
+    for (int i = 1; i < 40; i++) round(i, 150 + 2 * i + tb_urand_range(0, 1));
     tb_log::info("enable and traffic after the quiesces");
     reenable();
     env.create_io_queues(9, 64, 64, 4);
