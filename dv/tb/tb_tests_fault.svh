@@ -606,8 +606,9 @@ class test_quiesce_idle extends tb_review_test;
     env.be.lat_max = (index % 4 == 3) ? 150 : index % 3;
     env.be.desc_ready_pct = 100;
     env.be.cpl_valid_pct = 100;
-    env.host.b_lat_min = 2;
-    env.host.b_lat_max = tb_urand_range(10, 200);
+    env.host.b_lat_max = tb_urand_range(10, 400);
+    env.host.b_lat_min = (index % 2 == 0) ? env.host.b_lat_max : 2;
+    env.host.bvalid_pct = (index % 2 == 0) ? 100 : 90;
     read_pct = 60 + 5 * (index % 5);
     write_pct = 90 - read_pct;
 
