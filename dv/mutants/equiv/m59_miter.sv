@@ -41,6 +41,7 @@ module m59_miter (
     input logic [            `SMB_NSTREAM*6-1:0] head_end,
     input logic                                  block_take,
     input logic                                  block_pull,
+    input logic [                          31:0] slot_failed,
 
     // Results of the shared engine and tuple store
     input logic [               `SMB_DATA_W-1:0] engine_data,
@@ -67,12 +68,14 @@ module m59_miter (
   logic [     `SMB_DADDR_W-1:0] copy``_block_addr;     \
   logic [      `SMB_STRB_W-1:0] copy``_block_strb;     \
   logic [      `SMB_DATA_W-1:0] copy``_block_data;     \
-  logic [`SMB_NSTREAM*8+`SMB_STATUS_W+`SMB_STREAM_W+`SMB_DADDR_W+`SMB_STRB_W+`SMB_DATA_W+12:0] \
+  logic                         copy``_drop_valid;     \
+  logic [                  4:0] copy``_drop_slot;      \
+  logic [`SMB_NSTREAM*8+`SMB_STATUS_W+`SMB_STREAM_W+`SMB_DADDR_W+`SMB_STRB_W+`SMB_DATA_W+18:0] \
       copy``_out;                                      \
   assign copy``_out = {copy``_check_fail, copy``_check_status, copy``_tuple_room,   \
       copy``_tuple_boundary, copy``_take_valid, copy``_take_stream, copy``_take_skip, \
       copy``_take_count, copy``_block_valid, copy``_block_slot, copy``_block_addr,    \
-      copy``_block_strb, copy``_block_data};
+      copy``_block_strb, copy``_block_data, copy``_drop_valid, copy``_drop_slot};
 
 `define M59_META(copy)                              \
   smb_h2d_meta copy (                               \
@@ -116,6 +119,7 @@ module m59_miter (
       .head_tuple16  (head_tuple16),                \
       .head_slot     (head_slot),                   \
       .head_end      (head_end),                    \
+      .slot_failed   (slot_failed),                 \
       .take_valid    (copy``_take_valid),           \
       .take_stream   (copy``_take_stream),          \
       .take_skip     (copy``_take_skip),            \
@@ -126,7 +130,9 @@ module m59_miter (
       .block_strb    (copy``_block_strb),           \
       .block_data    (copy``_block_data),           \
       .block_take    (block_take),                  \
-      .block_pull    (block_pull)                   \
+      .block_pull    (block_pull),                  \
+      .drop_valid    (copy``_drop_valid),           \
+      .drop_slot     (copy``_drop_slot)             \
   );
 
   `M59_OUTPUTS(gold)
