@@ -38,54 +38,53 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.5
+## Release 1.5.1
 
-This README describes release 1.5 of the block, which adds the data path of the Copy
-command (19h) of the NVM Command Set. A host can now copy up to 256 source ranges of
-a namespace to one destination range of it without moving the data over the host
-port. A new unit, `smb_copy`, reads and checks the range list and drives the copy
-through the back end in two steps, and between them it checks the source's protection
-information and builds the destination's in buffer DRAM. At the ports:
+This README describes release 1.5.1 of the block. It mends faults of release 1.5 and
+adds no feature:
 
-- Admission takes Copy while firmware enables it in COPY_CTRL, checks the descriptor
-  format (format 0 of 32 bytes on namespaces without protection information or with
-  16b Guard, format 1 of 40 bytes on 32b and 64b Guard), the range count against the
-  namespace's MSRC (1/83h), and PRINFOR, PRINFOW, STCR and STCW.
-- Each namespace gains MSSRL, MSRC and MCL in a Copy table on APB. MCL never exceeds
-  one data slot of sectors, so a whole Copy fits its tag's slots.
-- The range entries are read on `m_axi` ID 21 and checked in list order (MSSRL, LBA
-  range, the type 1 reference tag of each range, MCL, and then SDLBA plus the total).
-  A failed entry read restarts the list once.
-- The back end gets one range descriptor (a new type, 6) per entry and then the
-  source command descriptor, reads the ranges into the tag's slots and completes. On
-  a protected namespace the block then reads the slots over `m_dram`, checks each
-  sector as PRINFOR asks, generates or checks the destination tuple as PRINFOW asks and
-  writes the tuples back, and only after the last tuple write's response sends the
-  destination command descriptor. The descriptor keeps its 128 bits.
-- `smb_hif` now arbitrates the buffer-DRAM write channel between `smb_h2d` and
-  `smb_copy` and the read channel between `smb_d2h` and `smb_copy`, and routes the
-  responses by ID.
-- Abort, timeout and SQ deletion stop a Copy at each step, a stopped Copy completes
-  only once its DRAM and host traffic has drained, it gets at most one abort-tag
-  descriptor and never before its source descriptor, and its timeout counts only
-  while one of its command descriptors is at the back end.
+- A completion whose events have all arrived is posted within a bounded number of
+  other CQEs. The join of `smb_ctag` takes the tags of each 32-tag group in round
+  robin, where it used to take the lowest, which let the upper tags of a busy group
+  wait without bound and their SQs stop fetching.
+- A host-to-slot move whose last byte lies in the last line of a host page, where
+  that line straddles two slot lines, completes. It used to hang.
+- Firmware moves, completions, queue operations and Abort requests are taken only
+  while the controller is enabled and ready. Written after a quiesce or a shutdown,
+  they used to act after the next enable.
+- A buffer-DRAM read error stops a Read, so no host write of the failed page or a
+  later one is issued.
+- The error-log entries 26h and 27h carry the status of the check.
+- A command's timeout age, the entry of a Write into a host-to-device stream and the
+  arrival of a Write's data-done all count from the back end's handshake on `m_desc`
+  (`smb_be` reports each handshake).
+- A firmware move whose PRP1 is not dword aligned fails with 0/13h and moves nothing.
+- A stopped Write starts no further tuple burst to its metadata slot.
+- The quiesce clears only once every unit has been idle for four cycles in a row, and
+  the idle of `smb_d2h` and `smb_ctag` covers every event they can still produce.
+- The BAR0 read checker models bursts offered back to back, and `make coverage` now
+  fails on a unit below its goal and on a missed cover point or bin that is not
+  listed with its reason.
 
-Release 1.4 added Zone Management Send and Receive, and its behaviour is unchanged.
+Release 1.5 added the data path of the Copy command (19h) of the NVM Command Set in a
+new unit, `smb_copy`, and release 1.4 Zone Management Send and Receive. Their
+behaviour is unchanged apart from the timeout age of a Copy, which now counts from
+the handshake of its command descriptor.
 
 On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on ec81b7e on six cores (`taskset -c 2-7`) in 42 minutes. The regression lane (lint, elab, `make test`, `make coverage`) and `make formal` passed. `make mutants` failed there only because two new rows (M81, M82) still named the lines before the last change of `smb_copy_list.v`, which moved them by one. 044fdcd moves the two rows to their lines and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
-| `make test` | 216 simulations: 215 passed and the one listed known issue (`top_copy_handover_timeout_s1`) failed as listed. The measured targets keep the figures of release 1.3.1, and the Copy verify step reads 0.987 beats per cycle. |
-| `make coverage` | From the run on ec81b7e: 99.4% of lines and 98.2% of branches, every unit over its 90% goal (`smb_copy` 98.5% and 97.5%, `smb_ctag` 99.0% and 97.6%), 42 of 43 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit), and 578 of 582 covergroup bins, the four missed listed as unreachable. |
+| `.ci/run` in a clean clone with an empty HOME | Run on e4fa643 on eight cores, with layouts and synthesis running beside it. Lint, elab, `make test`, `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone (M59), whose miter did not yet connect the metadata unit's new slot-failed input and drop outputs. fcc1213 connects them and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
+| `make test` | 228 simulations, all passed, the 12 new tests among them. No test is listed as a known issue. Every target is met (Measured results). |
+| `make coverage` | From the run on e4fa643: 99.5% of lines and 98.5% of branches, every unit over its 90% goal (the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
-| `make mutants` | On 044fdcd, in a clean clone: of the 80 rows, 66 killed (nine of the ten new rows of release 1.5 among them), 12 proved equivalent (M78 of release 1.5 among them) and 2 waived. The seven checker faults each make their assertion fire. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_err` alone by 5.0 ps, `smb_d2h` alone by 10.0 ps, `smb_copy` alone by 22.6 ps and the whole design by 45.7 ps. |
-| `make pnr` | `smb_copy` (on its second layout), `smb_regs`, `smb_dptr`, `smb_hif`, `smb_be` and `smb_err` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps. `smb_ctag` fails after two layouts: the second meets setup and routes with no DRC violation but misses hold at BC by 170.8 ps on register-to-port paths (Layout, Known issues). The other units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of `smb_copy`, `smb_regs`, `smb_ctag`, `smb_dptr`, `smb_hif`, `smb_be` and `smb_err` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
+| `make mutants` | On fcc1213, in a clean clone: of the 80 rows, 66 killed, 12 proved equivalent and 2 waived. The seven checker faults each make their assertion fire. No new rows were drawn over the lines changed in this release. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_regs` alone by 2.7 ps, `smb_err` alone by 8.4 ps, `smb_d2h` alone by 9.7 ps and the whole design by 30.1 ps. |
+| `make pnr` | `smb_regs`, `smb_dptr`, `smb_h2d`, `smb_ctag`, `smb_d2h`, `smb_err` and `smb_be` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout. The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of the seven units above are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | Not run on release 1.5. |
+| `make soak` | Not run on release 1.5.1. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -220,12 +219,12 @@ once):
 |---|---|---|---|
 | 128 KiB sequential reads, bytes per cycle | at least 40 | 63.0 | `perf_seq` |
 | 128 KiB sequential writes, bytes per cycle | at least 40 | 63.9 | `perf_seq` |
-| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | 60.9, 55.2 | `perf_seq` |
+| The same on a 64b Guard namespace with PRACT clear, reads and writes | at least 40 | 60.9, 54.7 | `perf_seq` |
 | The same with one SGL Data Block per command, reads and writes | at least 40 | 63.0, 64.0 | `perf_sgl` |
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
 | PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 377 | `perf_urgent` |
-| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 372 | `perf_disable` |
+| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 375 | `perf_disable` |
 
 The verify step of a 128 KiB Copy on a 64b Guard namespace (256 sectors of 512 bytes,
 PI type 1, PRINFOW PRACT set) reads 2,112 beats of data and tuples in 2,139 cycles
@@ -250,34 +249,32 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 884,690 | 168,735 | 281 | +45.7 |
-| `smb_regs` | 17,169 | 4,193 | 14 | +15.2 |
+| `smb_top` | 901,283 | 169,771 | 281 | +30.1 |
+| `smb_regs` | 17,248 | 4,193 | 14 | +2.7 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
-| `smb_ctag` | 216,159 | 32,346 | 107 | +14.4 |
-| `smb_dptr` | 111,285 | 27,019 | 24 | +33.5 |
-| `smb_h2d` | 190,944 | 40,997 | 36 | +43.4 |
-| `smb_d2h` | 63,086 | 10,454 | 48 | +10.0 |
+| `smb_ctag` | 229,424 | 33,344 | 107 | +41.2 |
+| `smb_dptr` | 111,231 | 27,019 | 24 | +25.8 |
+| `smb_h2d` | 191,584 | 41,057 | 36 | +37.6 |
+| `smb_d2h` | 62,879 | 10,454 | 48 | +9.7 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
-| `smb_be` | 1,799 | 497 | 0 | +79.9 |
-| `smb_err` | 52,588 | 8,124 | 4 | +5.0 |
+| `smb_be` | 1,846 | 525 | 0 | +31.6 |
+| `smb_err` | 53,247 | 8,126 | 4 | +8.4 |
 | `smb_hif` | 9,103 | 2,106 | 0 | +21.1 |
 | `smb_copy` | 63,891 | 10,782 | 28 | +22.6 |
 
-Every design keeps the margin, on the RTL of release 1.5 in one run. The worst path
-of the whole design runs inside the join of `smb_ctag`, from its group pick to the
-kind of the completion it picked. `smb_copy` alone keeps +22.6 ps, its worst path
-running from a range memory's read row into a bank's step register. `smb_ctag` alone
-lost 3.2 ps against release 1.4 and keeps +14.4 ps, from the CID table's lookup set
-into a tag's stopped flag. `smb_be` gained 79.5 ps, because its command level now
-takes turns between two sources from a register. The thinnest units alone are
-`smb_err` (+5.0 ps) from its `abt_ready` input into the abort-tag pending bits, and
-`smb_d2h` (+10.0 ps) from its `b_id` input into a write response count. In the whole
-design these inputs come from `smb_be` and `smb_hif`, whose outputs come from
-registers or a short select, so the full port delay is not spent there. The three
-guards of `smb_pi` run side by side on every beat.
+Every design keeps the margin, on the RTL of release 1.5.1 in one run. The worst path
+of the whole design runs inside the join of `smb_ctag`, from its output's pending flag
+to the LBA of the completion it holds. The group of the join's pick is now chosen a
+cycle ahead of the tag, and `smb_ctag` alone keeps +41.2 ps, from the mailbox pop tag
+input into the tag pool's in-flight count. `smb_copy` alone keeps +22.6 ps, its worst
+path running from a range memory's read row into a bank's step register. The thinnest
+units alone are `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB read
+data, `smb_err` (+8.4 ps) and `smb_d2h` (+9.7 ps), each from an input port. In the
+whole design these inputs come from registers or a short select, so the full port
+delay is not spent there. The three guards of `smb_pi` run side by side on every beat.
 `build/synth/report.txt` lists the worst paths of every
 design.
 
@@ -310,51 +307,55 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5 added
-`smb_copy` and changed the RTL of `smb_regs`, `smb_ctag`, `smb_dptr`, `smb_hif`,
-`smb_be` and `smb_err`, so those seven were laid out on the RTL of release 1.5, one to
-three at a time on two or three cores each. `smb_d2h` and `smb_h2d` keep their layouts
-of release 1.4, `smb_cq` its layout of release 1.2, `smb_pi` and `smb_qctx` theirs of
-release 1.1, and `smb_arb` and `smb_fetch` theirs of release 1.0. The RTL of each of
-these units did not change since, apart from the register FIFO of release 1.3.1, whose
-new read multiplexer serves only FIFOs whose depth is not a power of two, and the only
-such FIFOs are in `smb_ctag`. The definitions they share gained the Copy fields, which
-none of them uses, and the count of event sources, which only `smb_err` reads. Cells exclude fillers, area includes the macros, and
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.1
+changed the RTL of `smb_regs`, `smb_dptr`, `smb_h2d`, `smb_ctag`, `smb_d2h`, `smb_err`
+and `smb_be`, so those seven were laid out on the RTL of release 1.5.1, two or three at
+a time on two or three cores each, and each passes on its first layout. `smb_copy` and
+`smb_hif` keep their layouts of release 1.5, `smb_cq` its layout of release 1.2,
+`smb_pi` and `smb_qctx` theirs of release 1.1, and `smb_arb` and `smb_fetch` theirs of
+release 1.0. The RTL of each of these units did not change since, apart from the
+register FIFO of release 1.3.1, whose new read multiplexer serves only FIFOs whose
+depth is not a power of two, and the only such FIFOs are in `smb_ctag`. The definitions
+they share gained the Copy fields in release 1.5, which none of them uses, and the count
+of event sources, which only `smb_err` reads. `smb_top` itself, whose wiring changed,
+is not laid out whole. It is covered by `make synth` and `make gls`. Cells exclude fillers, area includes the macros, and
 time is the wall time of synthesis, layout and the equivalence check on a shared
 machine, so the times compare poorly between rows.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `smb_be` | 3,987 | 433.2 | 0 | 175.4 | 18.4 | 0 | 0 | proved | 37 | pass |
+| `smb_be` | 4,140 | 450.8 | 0 | 214.4 | 18.7 | 0 | 0 | proved | 44 | pass |
 | `smb_pi` | 24,746 | 2,987.4 | 0 | 169.3 | 18.6 | 0 | 0 | proved | 619 | pass |
 | `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 174 | pass |
 | `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
 | `smb_hif` | 28,737 | 2,773.5 | 0 | 72.2 | 10.1 | 0 | 0 | proved | 63 | pass |
-| `smb_regs` | 48,403 | 6,529.2 | 14 | 25.5 | 14.9 | 0 | 0 | proved | 88 | pass |
+| `smb_regs` | 42,892 | 6,185.3 | 14 | 21.6 | 12.5 | 0 | 0 | proved | 97 | pass |
 | `smb_cq` | 48,813 | 8,029.9 | 8 | 22.8 | 15.9 | 0 | 0 | proved | 506 | pass |
-| `smb_d2h` | 132,615 | 27,210.2 | 48 | 107.2 | 1.9 | 0 | 0 | proved | 539 | pass |
-| `smb_err` | 74,406 | 9,370.4 | 4 | 199.2 | 16.0 | 0 | 0 | proved | 157 | pass |
-| `smb_dptr` | 195,007 | 25,287.4 | 24 | 142.8 | 16.9 | 0 | 0 | proved | 258 | pass |
+| `smb_d2h` | 134,981 | 27,429.9 | 48 | 176.2 | 4.9 | 0 | 0 | proved | 365 | pass |
+| `smb_err` | 72,413 | 9,233.5 | 4 | 165.9 | 16.7 | 0 | 0 | proved | 212 | pass |
+| `smb_dptr` | 185,676 | 24,201.6 | 24 | 266.1 | 13.8 | 0 | 0 | proved | 319 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
-| `smb_h2d` | 367,441 | 52,602.6 | 36 | 93.5 | 27.6 | 0 | 0 | proved | 992 | pass |
+| `smb_h2d` | 370,243 | 52,291.9 | 36 | 52.5 | 23.9 | 0 | 0 | proved | 1,011 | pass |
 | `smb_copy` | 127,206 | 19,707.1 | 28 | 224.9 | 7.8 | 0 | 0 | proved | 540 | pass |
-| `smb_ctag` | 369,837 | 69,099.0 | 107 | 69.2 | -170.8 | 0 | 0 | proved | 2,036 | FAIL |
+| `smb_ctag` | 436,718 | 74,522.8 | 107 | 17.0 | 8.6 | 0 | 0 | proved | 1,847 | pass |
 
-Every unit but `smb_ctag` routes with no DRC violation, meets setup at WC and hold
-at BC, and is proved equal to its RTL, at full size. `smb_hif` now carries the
+Every unit routes with no DRC violation, meets setup at WC and hold at BC, and is
+proved equal to its RTL, at full size. `smb_hif` now carries the
 buffer-DRAM write data of two clients, and its 5,564 pins need a core utilization of 7%
 (`syn/config.mk`) for enough die edge. The first layout of `smb_copy` missed hold at BC
 by 30.6 ps on paths from its `rst_n` and `qsc_stop` inputs straight to two readies,
 and its RTL now drives them from registers and the count of a FIFO, after which the
-second layout passes. On the RTL of release 1.5 both layouts of `smb_ctag` fail hold at
+second layout passes. On the RTL of release 1.5 both layouts of `smb_ctag` failed hold at
 BC on paths from registers to output ports: the first by 190.2 ps (to
 `aer_return_valid`), with 50 router DRC violations and an input-to-memory path from
 `cpe_tag` that missed by 31 ps, and the second, after the Copy completion was
 registered before that memory, by 170.8 ps (to `cpl_dw0`), with no DRC violation. In
 both, the virtual port clock, which takes the latest arrival of the clock tree, arrives
 more than 250 ps after the launching registers' clock, a spread the layouts of
-release 1.4 did not have. Setup is met (+69.2 ps) and the netlist is proved equal. After
-two layouts the unit is listed in the known issues with the second result. On the RTL of release 1.4 the
+release 1.4 did not have. On the RTL of release 1.5.1, whose join chooses its group a
+cycle ahead of the tag, the first layout of `smb_ctag` meets setup (+17.0 ps) and hold
+(+8.6 ps) with no DRC violation. The cause of the earlier spread was not studied
+further. On the RTL of release 1.4 the
 first layout of `smb_ctag` met setup (+20.1 ps) but missed hold at BC by 11.9 ps, on
 paths inside the join from a tag's place flag to its placed flag, which lost up to 32
 ps of the 20 ps hold repair margin in routing (proved equal). `syn/config.mk` now
@@ -415,8 +416,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.5. Synthesis of `smb_top` took 129 s on two threads of a busy
-machine, `prp1_rw` 40 s and the reset bench 3 s.
+RTL of release 1.5.1. Synthesis of `smb_top` took 223 s on two threads of a busy
+machine, `prp1_rw` 58 s and the reset bench 3 s.
 
 ## Verification
 
@@ -436,7 +437,7 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 216 simulations, three of them from a random initial
+after one. `make test` runs 228 simulations, three of them from a random initial
 state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -535,15 +536,15 @@ have unit benches, with models of their own written from the specification, and 
 DRAM arbitration of `smb_hif` and the descriptor merge of `smb_be` have benches as
 well.
 
-Coverage from the Verilator runs of `make test` (one exclusion with its reason in
-`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.4 that the release
-table names: 99.5% of lines and 98.2% of branches, against a goal of 90%, and every
-unit meets the goal on its own. `smb_d2h`, with the zero fill of a report, reaches 100%
-of lines and 99.5% of branches, and `smb_ctag` 98.9% and 97.7%. The lowest are `smb_err` (94.3% of branches, the
-parity paths), `smb_qctx` and `smb_regs` (95.5%). All 38 cover points of the checkers
-are hit, among them a retried SQE read, a stalled SQE release in `smb_fetch`, a Read
-stop that withdraws a host write address the host port has not taken, and placed,
-failed and aborted Sends at the back-end ports.
+Coverage from the Verilator runs of `make test` (the exclusions with their reasons in
+`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.5.1 that the release
+table names: 99.5% of lines and 98.5% of branches, against a goal of 90% that every
+unit must meet on its own. `smb_ctag` reaches 99.0% and 97.6%, `smb_copy` 98.5% and
+97.5%, and the lowest is `smb_qctx` (95.5% of branches). 45 of the 46 cover points of
+the checkers are hit, among them a retried SQE read, a stalled SQE release in
+`smb_fetch`, a Read stop that withdraws a host write address the host port has not
+taken, and placed, failed and aborted Sends at the back-end ports. The one missed,
+`c_dst_drop`, is listed with its reason, and `make coverage` fails on any other.
 
 The testbench also carries covergroups, sampled by its agents and scoreboard, over
 command shapes, injected errors, back-end errors and timeouts by command state, queue
@@ -553,7 +554,9 @@ measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin 
 its reason and the tests added since for it. On the RTL of release 1.4, 532 of 533
 bins are hit, every bin of the Zone Management covergroups (each Send action with and
 without Select All, each Receive action by filter and outcome, and each stop of each
-kind) among them. The missed bin is unreachable (a DRAM write error after data-done, which
+kind) among them. On the RTL of release 1.5.1, 578 of 582 bins are hit, and the four
+missed are listed as unreachable in `dv/verilator/unreachable_bins.list`. The first
+missed bin is unreachable (a DRAM write error after data-done, which
 waits for every DRAM write response). The protection information adds bins of format by PI type by PRACT by
 direction by sector size, and of each check failure per format.
 
@@ -686,13 +689,26 @@ Work on the block may land with known issues. These are the ones open now:
 
 - No top-level test reaches the case where a stop drops a Copy's destination
   descriptor before the descriptor queue takes it, so the checker's cover point
-  `c_dst_drop` is never hit in `make coverage`. The drop was run only in a directed
-  bench of `smb_copy` alone that is not part of the project.
+  `c_dst_drop` is never hit in `make coverage`. It is listed with that reason in
+  `dv/verilator/unreached_covers.list`. The drop was run only in a directed bench of
+  `smb_copy` alone that is not part of the project.
+- `quiesce_idle`, the test of the quiesce that cleared state while `smb_d2h` and
+  `smb_ctag` were still busy, passes on the RTL of release 1.5 as well (seeds 1 to 40
+  were tried), so no test of the project shows that fault before its mend. The mend
+  was checked by `quiesce_idle`, `cc_en_toggle`, `perf_disable` and the checker
+  assertion `a_clear_when_idle` over the whole regression. Likewise the SQ deletion
+  cases of `meta_stop_burst` pass on the RTL of release 1.5, and only its Abort cases
+  show the late tuple burst that was mended.
+- The abort-tag descriptors of `smb_err` are picked as the join used to pick
+  completions, the lowest pending tag of a group first. Every pending abort-tag holds
+  its tag until the back end completes it, so a tag cannot be pending again before
+  it has gone out, and no test has shown one wait long. This was found by reading the
+  RTL and was not changed.
 
-- `.ci/run` was not timed on two cores for release 1.5. On six cores its `make test`
-  took 1,395 s against 1,330 s on four cores for release 1.4, and the release adds 30
-  simulations, so a two-core run may come closer to the 120-minute limit than the 86
-  minutes of release 1.4.
+- `.ci/run` was not timed on two cores for release 1.5 or 1.5.1. On eight cores, with
+  layouts running beside it, its `make test` took 1,346 s for release 1.5.1, which adds
+  12 simulations, against 2,523 s on two cores for release 1.4, so a two-core run may
+  come closer to the 120-minute limit than the 86 minutes of release 1.4.
 
 - The Copy list walker of `smb_dptr` is built as a group of two walkers of which one is
   used, because the walker modules need a power-of-two count. This costs about 4,800
@@ -700,11 +716,6 @@ Work on the block may land with known issues. These are the ones open now:
 - A stopped Copy's pointer walk runs to its end, reading its remaining PRP list or SGL
   segment lines, although no more range entries are read.
 
-- The layout of `smb_ctag` on the RTL of release 1.5 fails `make pnr` after two
-  layouts. The second meets setup at WC (+69.2 ps), routes every net with no DRC
-  violation and is proved equal to its RTL, but misses hold at BC by 170.8 ps on paths
-  from registers to output ports, because the virtual port clock arrives more than
-  250 ps after the launching registers' clock (Layout).
 - Zone Management descriptors carry no SQ ID or CID, so the scoreboard matches each to
   the oldest waiting command with the same opcode, namespace, SLBA, length and Command
   Dword 13. Two such commands waiting at once on different SQs can be matched to each
