@@ -181,11 +181,10 @@ module smb_be (
   // A data-done counts in its first cycle offered, whenever the back end takes it, so its
   // report lines up with a completion taken at the end of that cycle.
   reg                      sent_valid_reg;
-  reg  [   `SMB_TAG_W-1:0] sent_tag_reg;
+  reg  [   `SMB_TAG_W-1:0] shown_tag_reg;
   reg                      sent_write_reg;
   reg                      sent_urgent_reg;
   reg                      dd_shown_valid_reg;
-  reg  [   `SMB_TAG_W-1:0] dd_shown_tag_reg;
   reg  [`SMB_STATUS_W-1:0] dd_shown_status_reg;
 
   wire [              3:0] desc_type = desc_data_reg[`SMB_DESC_TYPE];
@@ -201,19 +200,18 @@ module smb_be (
   end
 
   always @(posedge clk) begin
-    sent_tag_reg        <= desc_data_reg[`SMB_DESC_TAG];
+    shown_tag_reg       <= desc_data_reg[`SMB_DESC_TAG];
     sent_write_reg      <= desc_write_reg;
     sent_urgent_reg     <= desc_data_reg[`SMB_DESC_URGENT];
-    dd_shown_tag_reg    <= desc_data_reg[`SMB_DESC_TAG];
     dd_shown_status_reg <= desc_data_reg[`SMB_DESC_STATUS];
   end
 
   assign sent_valid      = sent_valid_reg;
-  assign sent_tag        = sent_tag_reg;
+  assign sent_tag        = shown_tag_reg;
   assign sent_write      = sent_write_reg;
   assign sent_urgent     = sent_urgent_reg;
   assign dd_shown_valid  = dd_shown_valid_reg;
-  assign dd_shown_tag    = dd_shown_tag_reg;
+  assign dd_shown_tag    = shown_tag_reg;
   assign dd_shown_status = dd_shown_status_reg;
 
   // Alternate the command level between smb_ctag and smb_copy

@@ -357,7 +357,7 @@ module smb_h2d (
   wire                               meta_take_valid;
   wire                               meta_drop_valid;
   wire [                        4:0] meta_drop_slot;
-  wire [                       31:0] slot_failed;
+  wire [         `SMB_NSTREAM*4-1:0] slot_failed;
   wire [                        2:0] meta_take_stream;
   wire                               meta_take_skip;
   wire [                        3:0] meta_take_count;

@@ -55,7 +55,7 @@ module smb_h2d_meta (
     input wire [           `SMB_NSTREAM-1:0] head_tuple16,
     input wire [         `SMB_NSTREAM*2-1:0] head_slot,
     input wire [         `SMB_NSTREAM*6-1:0] head_end,
-    input wire [                       31:0] slot_failed,
+    input wire [         `SMB_NSTREAM*4-1:0] slot_failed,
 
     output wire                     take_valid,
     output wire [`SMB_STREAM_W-1:0] take_stream,

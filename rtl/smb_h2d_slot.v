@@ -63,7 +63,7 @@ module smb_h2d_slot (
     input  wire [                        3:0] meta_take_count,
     input  wire                               meta_drop_valid,
     input  wire [                        4:0] meta_drop_slot,
-    output wire [                       31:0] slot_failed,
+    output wire [         `SMB_NSTREAM*4-1:0] slot_failed,
 
     // Drain heads and progress
     output wire [           `SMB_NSTREAM-1:0] head_valid,
