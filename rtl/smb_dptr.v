@@ -325,7 +325,7 @@ module smb_dptr (
     cp_walk_xfer[`SMB_XF_META]
   };
 
-  // Report idle with no list read outstanding
+  // Report idle with no list read outstanding and no page under way
   assign idle = !ar_valid_reg && (track_count == {(TRACK_PTR_W + 1) {1'b0}}) && !h2d_pending &&
       !d2h_pending && !cp_pending;
 

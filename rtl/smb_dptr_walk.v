@@ -157,7 +157,7 @@ module smb_dptr_walk #(
   end
 
   assign walk_ready = free_reg & ~rewalk_hold_reg;
-  assign pending = |line_pending;
+  assign pending = |line_pending || |inflight;
 
   wire walk_fire = walk_valid && walk_ready[walk_idx];
 
@@ -348,11 +348,13 @@ module smb_dptr_walk #(
   wire [        8:0] rw_skip = chain_skip_reg[rw_idx];
 
   // Pick the next page to send
+  // No page starts during a quiesce, as no list read does, so the lines that return then
+  // are dropped and the units fed by the walkers stay quiet once the pages under way are out.
   reg  [      N-1:0] page_req;
 
   always @(*) begin
     for (pw = 0; pw < N; pw = pw + 1) begin
-      page_req[pw] = active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw] &&
+      page_req[pw] = !qsc_stop && active_reg[pw] && !init_reg[pw] && !inflight[pw] && pg_room[pw] &&
           !rewalk_want[pw];
       if (meta_pend_reg[pw]) begin
         page_req[pw] = page_req[pw];

@@ -358,6 +358,7 @@ module smb_h2d (
   wire                               meta_drop_valid;
   wire [                        4:0] meta_drop_slot;
   wire [         `SMB_NSTREAM*4-1:0] slot_failed;
+  wire                               slot_close_busy;
   wire [                        2:0] meta_take_stream;
   wire                               meta_take_skip;
   wire [                        3:0] meta_take_count;
@@ -425,6 +426,7 @@ module smb_h2d (
       .meta_drop_valid  (meta_drop_valid),
       .meta_drop_slot   (meta_drop_slot),
       .slot_failed      (slot_failed),
+      .close_busy       (slot_close_busy),
       .head_valid       (head_valid),
       .head_failed      (head_failed),
       .head_closed      (head_closed),
@@ -588,7 +590,12 @@ module smb_h2d (
       .idle          (drain_idle)
   );
 
-  assign idle = (s_busy == {`SMB_NSTREAM{1'b0}}) && !ar_valid && !beat_valid_reg && drain_idle;
+  // Report idle only once no close is on its way to the drain heads and no failed head
+  // waits for its skip, since the drain still skips during a quiesce
+  wire skip_due = |(head_valid & head_failed & head_closed);
+
+  assign idle = (s_busy == {`SMB_NSTREAM{1'b0}}) && !ar_valid && !beat_valid_reg && drain_idle &&
+      (s_close_valid == {`SMB_NSTREAM{1'b0}}) && !slot_close_busy && !skip_due;
 
   wire unused_ok = &{1'b0, s_wr_ptr, commit_stream, stop_hit, r_resp[0], in_offset[17]};
 

@@ -64,6 +64,7 @@ module smb_h2d_slot (
     input  wire                               meta_drop_valid,
     input  wire [                        4:0] meta_drop_slot,
     output wire [         `SMB_NSTREAM*4-1:0] slot_failed,
+    output wire                               close_busy,
 
     // Drain heads and progress
     output wire [           `SMB_NSTREAM-1:0] head_valid,
@@ -370,6 +371,8 @@ module smb_h2d_slot (
       close_d3_reg <= close_d2_reg;
     end
   end
+
+  assign close_busy = |{close_d1_reg, close_d2_reg, close_d3_reg};
 
   always @(posedge clk) begin
     for (q = 0; q < `SMB_NSTREAM; q = q + 1) begin
