@@ -86,6 +86,7 @@ class tb_axi_slave;
   bit interleave = 1;
   bit fixed_mode = 0;
   int fixed_lat = 320;
+  int id_lat[int];
 
   // Write address hold
   int aw_hold_id_lo;
@@ -305,7 +306,8 @@ class tb_axi_slave;
     r.t_ar = now;
     r.t_ar_valid = ar_valid_since;
     ar_valid_since = -1;
-    r.due  = now + (fixed_mode ? fixed_lat : tb_urand_range(rd_lat_min, rd_lat_max));
+    if (id_lat.exists(r.id)) r.due = now + id_lat[r.id];
+    else r.due = now + (fixed_mode ? fixed_lat : tb_urand_range(rd_lat_min, rd_lat_max));
     if (vif.arsize !== 3'd6 || vif.arburst !== 2'b01)
       tb_log::error($sformatf("%s: AR size %0d burst %0d, expected INCR of 64 bytes", name,
                               vif.arsize, vif.arburst));

@@ -674,6 +674,101 @@ class test_quiesce_idle extends tb_review_test;
   endtask
 endclass
 
+// CC.EN cleared while commands of SQ 9 wait for PRP list reads that return during the
+// quiesce, with the quiesce completion delayed by 0 to 7 cycles
+class test_quiesce_list_return extends tb_review_test;
+  localparam int LIST_LATENCY = 900;
+  localparam int READS_DELETED = 0;
+  localparam int WRITES_DELETED = 1;
+  localparam int NOT_DELETED = 2;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 3_000_000;
+  endfunction
+
+  // List reads of the walkers still open at the host
+  function int open_list_reads();
+    int count = 0;
+    foreach (env.host.rd_q[i]) if (env.host.rd_q[i].id == `SMB_ID_LIST) count++;
+    if (env.host.r_pending && env.host.cur.id == `SMB_ID_LIST) count++;
+    return count;
+  endfunction
+
+  task round(int index, int kind, int pages, int cpl_latency);
+    bit [31:0] value;
+    longint cycles;
+    int open_reads;
+    bit deleting = kind != NOT_DELETED;
+    bit [7:0] first_opc = (kind == WRITES_DELETED) ? `SMB_OPC_WRITE : `SMB_OPC_READ;
+    bit [7:0] second_opc = (kind == READS_DELETED) ? `SMB_OPC_READ : `SMB_OPC_WRITE;
+    string what = $sformatf("round %0d (%s of %0d and 3 pages%s, quiesce completion after %0d cycles)", index,
+                            kind == WRITES_DELETED ? "Writes" : (kind == READS_DELETED ? "Reads" : "Read and Write"),
+                            pages, deleting ? ", SQ deleted" : "", cpl_latency);
+    if (index > 0) reenable();
+    env.create_io_queues(9, 64, 64, 4);
+
+    // Two commands of SQ 9 whose PRP lists the host returns late
+    env.be.lat_min = 0;
+    env.be.lat_max = 0;
+    env.host.id_lat[`SMB_ID_LIST] = LIST_LATENCY;
+    env.drv.submit(env.make_io(first_opc, 9, 1, pages * 8 - 1));
+    env.drv.wait_cycles(4);
+    env.drv.submit(env.make_io(second_opc, 9, 1, 23));
+    env.drv.wait_cycles(300);
+
+    // Delete SQ 9, which stops both commands, then clear CC.EN while the list reads are open
+    rfw.direct_qop = 1;
+    if (deleting) rfw.write(16'(SMB_APB_QOP_CMD), 32'(QOP_DELETE_SQ) | (32'd9 << SMB_QOP_CMD_QID_SHIFT));
+    env.drv.wait_cycles(100);
+    rfw.read(16'(SMB_APB_QOP_STATUS), value);
+    if (deleting && !(value & SMB_QOP_STATUS_BUSY_MASK))
+      tb_log::error($sformatf("%s: Delete SQ not waiting at the clear, QOP_STATUS %h", what, value));
+    open_reads = open_list_reads();
+    if (open_reads == 0) tb_log::error($sformatf("%s: no list read open at the clear", what));
+    env.be.lat_min = cpl_latency;
+    env.be.lat_max = cpl_latency;
+    rfw.quiescing = 1;
+    env.disable_controller(8000, cycles);
+    tb_log::info($sformatf("%s: CSTS.RDY fell %0d cycles after CC.EN was cleared with %0d list reads open", what,
+                           cycles, open_reads));
+    env.host.id_lat.delete();
+
+    // Check that the deletion was cancelled by the quiesce
+    if (deleting) begin
+      rfw.read(16'(SMB_APB_QOP_STATUS), value);
+      if (!(value & SMB_QOP_STATUS_DONE_MASK) ||
+          ((value >> SMB_QOP_STATUS_ST_SHIFT) & 7) != tb_recovery_reg::QOP_CANCELLED)
+        tb_log::error($sformatf("%s: QOP_STATUS reads %h, expected done with status 6", what, value));
+      rfw.write(16'(SMB_APB_QOP_STATUS), SMB_QOP_STATUS_DONE_MASK);
+    end
+    rfw.direct_qop = 0;
+    rfw.quiescing = 0;
+  endtask
+
+  virtual task body();
+    int index = 0;
+    env.hw_reset();
+    env.host.rd_lat_min = 20;
+    env.host.rd_lat_max = 40;
+    env.bringup(0, 4);
+    for (int kind = READS_DELETED; kind <= NOT_DELETED; kind++) begin
+      for (int latency = 0; latency < 8; latency++) begin
+        for (int pages = 3; pages < 8; pages += 2) begin
+          round(index, kind, pages, latency);
+          index++;
+        end
+      end
+    end
+    tb_log::info("enable and traffic after the quiesces");
+    reenable();
+    env.create_io_queues(9, 64, 64, 4);
+    queues = '{1, 5, 9};
+    run_traffic(30, 10);
+    env.drain();
+  endtask
+endclass
+
 function automatic tb_test tb_create_fault_test(string name, tb_env env);
   test_move_last_line t_move_last_line;
   test_d2h_dram_error t_d2h_dram_error;
@@ -681,6 +776,7 @@ function automatic tb_test tb_create_fault_test(string name, tb_env env);
   test_move_prp1_offset t_move_prp1_offset;
   test_meta_stop_burst t_meta_stop_burst;
   test_quiesce_idle t_quiesce_idle;
+  test_quiesce_list_return t_quiesce_list_return;
   case (name)
     "move_last_line": begin
       t_move_last_line = new(env);
@@ -705,6 +801,10 @@ function automatic tb_test tb_create_fault_test(string name, tb_env env);
     "quiesce_idle": begin
       t_quiesce_idle = new(env);
       return t_quiesce_idle;
+    end
+    "quiesce_list_return": begin
+      t_quiesce_list_return = new(env);
+      return t_quiesce_list_return;
     end
     default: return null;
   endcase
