@@ -595,7 +595,7 @@ module smb_h2d (
   wire skip_due = |(head_valid & head_failed & head_closed);
 
   assign idle = (s_busy == {`SMB_NSTREAM{1'b0}}) && !ar_valid && !beat_valid_reg && drain_idle &&
-      (s_close_valid == {`SMB_NSTREAM{1'b0}}) && !slot_close_busy && !skip_due;
+      !slot_close_busy && !skip_due;
 
   wire unused_ok = &{1'b0, s_wr_ptr, commit_stream, stop_hit, r_resp[0], in_offset[17]};
 

@@ -472,7 +472,10 @@ module smb_h2d_stream #(
   assign ev_info = ev_info_reg;
   assign wr_ptr = wr_ptr_reg;
   assign bnd_ptr = boundary_ptr_reg;
-  assign busy = (out_reads_reg != 4'd0);
+  // Stay busy while a read, a check or a close of the stream is still to come, so the
+  // quiesce does not take a stream that is about to close for a quiet one
+  assign busy = (out_reads_reg != 4'd0) || check1_valid_reg || check2_valid_reg || empty_close ||
+      ((state_reg == ST_FAIL) && seen_last_reg);
 
   wire unused_ok = &{
     1'b0,
