@@ -122,6 +122,27 @@ class tb_fault_move_hook extends tb_fw_hook;
   endfunction
 endclass
 
+// Poisons once the first read that starts at a move's given slot offset. Beats of earlier
+// reads of the same host line are left alone.
+class tb_fault_read_arm extends tb_axi_observer;
+  tb_fault_move_hook hook;
+  tb_err_rule rule;
+  int slot_x;
+  bit [63:0] target;
+  bit armed;
+
+  virtual function void on_ar(string name, tb_rd_req r);
+    if (rule == null || armed || hook.cmd == null) return;
+    target = hook.cmd.host_addr(slot_x);
+    if (r.addr != target) return;
+    rule.lo = {target[63:6], 6'd0};
+    rule.hi = rule.lo;
+    rule.from_ar = r.t_ar;
+    rule.count = 1;
+    armed = 1;
+  endfunction
+endclass
+
 // Common set-up of the fault tests
 class tb_fault_test extends tb_data_test;
   tb_fault_watch host_watch;
@@ -203,10 +224,15 @@ endclass
 
 // Host-to-slot moves that end in the last line of a host page, in the second slot line
 class test_move_last_line extends tb_fault_test;
+  tb_fault_read_arm arm;
+
   function new(tb_env env);
     super.new(env);
     move_hook = new(env);
     watchdog = 3_000_000;
+    arm = new();
+    arm.hook = move_hook;
+    env.host.observers.push_back(arm);
   endfunction
 
   // Move from offset 0 to a last byte at page offset last_byte of host page pages - 1
@@ -220,6 +246,42 @@ class test_move_last_line extends tb_fault_test;
     if (prp1_off % 64 == 0 || last_byte < 4032 + prp1_off % 64) tb_log::error($sformatf("%s: not a last-line case", what));
     move_case(1, prp1_off, buflen == 0 ? start + length : whole, chain, start, length, buflen, 0, 0, what, c);
     if (chain && c.list_pages.size() < 2) tb_log::error($sformatf("%s: the PRP list does not chain", what));
+  endtask
+
+  // Poison the closing read of such a move once. That read starts at the move's last slot
+  // line boundary, inside the host page's last line, and goes out only after the stream
+  // has moved its boundary up to it, so the refetch must resume the page from there.
+  task poisoned_close(int prp1_off, int pages, int last_byte);
+    int length = (4096 - prp1_off) + 4096 * (pages - 2) + last_byte + 1;
+    int rollbacks = env.fw.count_events(`SMB_EVC_H2D_ROLLBACK);
+    int waited = 0;
+    string what = $sformatf("PRP1 offset %0d, move of %0d bytes ending at byte %0d of page %0d, closing read poisoned",
+                            prp1_off, length, last_byte, pages - 1);
+    tb_cmd c;
+    bit [63:0] last_page;
+
+    // Arm on the read of the last slot line
+    arm.slot_x = (length - 1) & ~63;
+    arm.armed = 0;
+    arm.rule = env.host.add_rd_rule(0, 0, tb_err_rule::POISON, 0);
+    move_case(1, prp1_off, length, 0, 0, length, length, 0, 0, what, c);
+    while (env.fw.count_events(`SMB_EVC_H2D_ROLLBACK) == rollbacks && waited < 5000) begin
+      env.drv.wait_cycles(10);
+      waited += 10;
+    end
+
+    // One refetch, then success with the slot compared by the firmware hook
+    last_page = c.pages[pages-1];
+    if (!arm.armed) tb_log::error($sformatf("%s: no read started at slot offset %0d", what, arm.slot_x));
+    else if (arm.target[63:12] != last_page[63:12] || arm.target[5:0] == 6'd0)
+      tb_log::error($sformatf("%s: closing read at %h is not inside the last line of page %h", what, arm.target,
+                              last_page));
+    if (arm.rule.hits != 1) tb_log::error($sformatf("%s: the poison hit %0d beats, expected 1", what, arm.rule.hits));
+    if (env.fw.count_events(`SMB_EVC_H2D_ROLLBACK) != rollbacks + 1)
+      tb_log::error($sformatf("%s: %0d rollback entries logged, expected 1", what,
+                              env.fw.count_events(`SMB_EVC_H2D_ROLLBACK) - rollbacks));
+    arm.rule.count = 0;
+    arm.rule = null;
   endtask
 
   task move_range(int prp1_off, int length, bit chain, int buflen);
@@ -250,6 +312,14 @@ class test_move_last_line extends tb_fault_test;
       if (off % 64 == 0) off += 4 * tb_urand_range(1, 15);
       last_byte = 4 * tb_urand_range((4032 + off % 64) / 4, 1023) + 3;
       last_line(off, 2 + i % 3, last_byte, 0, i % 3, (i % 4 == 3) ? 4 * tb_urand_range(1, (4096 - off) / 4 - 1) : 0);
+    end
+
+    tb_log::info("moves ending in a host page's last line with the closing read poisoned once");
+    poisoned_close(800, 2, 4079);
+    for (int i = 0; i < 5; i++) begin
+      int off = 4 * tb_urand_range(1, 1023);
+      if (off % 64 == 0) off += 4 * tb_urand_range(1, 15);
+      poisoned_close(off, 2 + i % 3, 4 * tb_urand_range((4032 + off % 64) / 4, 1023) + 3);
     end
 
     tb_log::info("moves whose last page comes through a chained PRP list");
