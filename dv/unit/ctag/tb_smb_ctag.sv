@@ -1352,6 +1352,7 @@ module tb_smb_ctag;
   bit   edge_move_wait = 1'b0;
   bit   edge_move_pass = 1'b0;
   bit   admit_prev = 1'b0;
+  bit   cpe_prev = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
@@ -1374,6 +1375,7 @@ module tb_smb_ctag;
         fail("a valid is high after the first reset cycle");
       reset_prev = 1'b0;
       admit_prev = 1'b0;
+      cpe_prev   = 1'b0;
     end else begin
       reset_prev = 1'b1;
       monitor_cycle();
@@ -1396,6 +1398,11 @@ module tb_smb_ctag;
     // Hold idle low while a command taken at the last edge is in admission
     if (admit_prev && idle) fail("idle while a command taken at the last edge is in admission");
     admit_prev = sqe_valid && sqe_ready && !qsc_stop;
+
+    // Hold idle low while a move-done or a Copy completion taken at the last edge waits
+    if (mvd_valid && idle) fail("idle while a move-done is offered");
+    if (cpe_prev && idle) fail("idle while a Copy completion taken at the last edge waits");
+    cpe_prev = cpe_valid && !qsc_clear;
 
     // Counts as the design saw them up to the last edge
     if (tag_avail != model_avail)
