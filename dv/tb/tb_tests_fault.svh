@@ -1,6 +1,6 @@
 // Fault tests of moves, device-to-host errors, stops and the quiesce
 
-// Write addresses seen on one port, with the cycle each was first valid
+// Write addresses and reads seen on one port, with the cycle each was first valid
 class tb_fault_watch extends tb_axi_observer;
   tb_wr_rec aws[$];
   tb_rd_req failed_reads[$];
@@ -13,6 +13,12 @@ class tb_fault_watch extends tb_axi_observer;
 
   virtual function void on_aw(string name, tb_wr_rec w);
     aws.push_back(w);
+  endfunction
+
+  tb_rd_req ars[$];
+
+  virtual function void on_ar(string name, tb_rd_req r);
+    ars.push_back(r);
   endfunction
 
   virtual function void on_rbeat(string name, tb_rd_req r, bit [1:0] resp, bit poison);
@@ -439,6 +445,8 @@ endclass
 // Writes with host tuples stopped by an Abort and by SQ deletion after their first page
 class test_meta_stop_burst extends tb_fault_test;
   localparam int META16 = 9;
+  // Cycles from the start of the deletion sequence to its QOP_CMD write
+  localparam int QOP_LEAD = 12;
 
   function new(tb_env env);
     super.new(env);
@@ -470,6 +478,29 @@ class test_meta_stop_burst extends tb_fault_test;
         tb_log::error($sformatf("%s: DRAM burst on ID %0d at %h starts at cycle %0d, after the stop bound %0d", what,
                                 w.id, a, w.t_aw_valid, bound));
     end
+  endfunction
+
+  // Latest first-valid cycle of the tag's DRAM bursts from an index on, or -1
+  function longint latest_start(int tag, int first);
+    bit [63:0] data_lo = 64'(env.be.data_base) + (64'(tag) << `SMB_SLOT_SHIFT);
+    bit [63:0] meta_lo = 64'(env.be.meta_base) + (64'(tag) << `SMB_MSLOT_SHIFT);
+    longint latest = -1;
+    for (int i = first; i < dram_watch.aws.size(); i++) begin
+      bit [63:0] a = dram_watch.aws[i].addr & 64'hFF_FFFF_FFFF;
+      if (((a >= data_lo && a < data_lo + (64'd1 << `SMB_SLOT_SHIFT)) ||
+           (a >= meta_lo && a < meta_lo + (64'd1 << `SMB_MSLOT_SHIFT))) && dram_watch.aws[i].t_aw_valid > latest)
+        latest = dram_watch.aws[i].t_aw_valid;
+    end
+    return latest;
+  endfunction
+
+  // Host reads of the streams from an index on that are due within a cycle range
+  function bit read_due(int first, longint lo, longint hi);
+    for (int i = first; i < host_watch.ars.size(); i++) begin
+      tb_rd_req r = host_watch.ars[i];
+      if (r.id >= `SMB_ID_H2D0 && r.id < `SMB_ID_H2D0 + 8 && r.due >= lo && r.due <= hi) return 1;
+    end
+    return 0;
   endfunction
 
   function tb_data_cmd make(int sqid, int nsid);
@@ -531,17 +562,13 @@ class test_meta_stop_burst extends tb_fault_test;
     check_late(c.tag, first, bound, what);
   endtask
 
-  task delete_case(int nsid, int delay);
-    tb_data_cmd c = make(2, nsid);
-    string what = $sformatf("SQ deletion %0d cycles after the first page, namespace %0d", delay, nsid);
-    int first;
-    int tag;
+  // Delete SQ 2 under a Write of it, then check that no DRAM burst of the Write starts
+  // more than 32 cycles after the request
+  task delete_sq(tb_data_cmd c, string what, output longint t_delete);
+    int tag = c.tag;
+    int first = dram_watch.aws.size();
+    longint latest;
     bit [10:0] st;
-    model.submit(c);
-    wait_first_page(c, what);
-    tag = c.tag;
-    repeat (delay) @(posedge env.ctl.clk);
-    first = dram_watch.aws.size();
     c.exp_status.push_back(`SMB_ST_ABORT_SQ_DELETE);
 
     // Delete the SQ through the queue-operation registers, for exact timing. Mask the
@@ -554,13 +581,41 @@ class test_meta_stop_burst extends tb_fault_test;
     env.drv.sqs[2].created = 0;
     env.ref_model.sq[2].created = 0;
     env.drv.wait_cycles(400);
-    tb_log::info($sformatf("%s: Delete SQ 2 written at cycle %0d", what, env.fw.last_qop_t));
+    t_delete = env.fw.last_qop_t;
+    latest = latest_start(tag, first);
+    tb_log::info($sformatf("%s: Delete SQ 2 written at cycle %0d, %s", what, t_delete,
+                           latest < 0 ? "no later DRAM burst of the Write" :
+                           $sformatf("the Write's last DRAM burst starts %0d cycles %s it",
+                                     latest >= t_delete ? latest - t_delete : t_delete - latest,
+                                     latest >= t_delete ? "after" : "before")));
     if (!c.done) begin
       c.cancelled = 1;
       env.sb.live.delete(c.sqid * 65536 + c.cid);
     end
-    check_late(tag, first, env.fw.last_qop_t + 32, what);
+    check_late(tag, first, t_delete + 32, what);
     env.drv.create_sq(2, 64, 2);
+  endtask
+
+  // Deletion after the first page, while its tuple blocks may still wait for the DRAM port
+  task delete_case(int nsid, int delay);
+    tb_data_cmd c = make(2, nsid);
+    string what = $sformatf("SQ deletion %0d cycles after the first page, namespace %0d", delay, nsid);
+    int first_read = host_watch.ars.size();
+    int held = 0;
+    longint t_delete;
+    model.submit(c);
+    wait_first_page(c, what);
+    repeat (delay) @(posedge env.ctl.clk);
+
+    // Hold the deletion while a host read of the Write is due from 16 cycles before the
+    // request to 48 after it, so no page commits near the stop and only tuple blocks
+    // picked before the deletion can meet it
+    while (read_due(first_read, env.ctl.cycle + QOP_LEAD - 16, env.ctl.cycle + QOP_LEAD + 48)) begin
+      @(posedge env.ctl.clk);
+      held++;
+    end
+    if (held != 0) what = $sformatf("%s, held %0d cycles for host reads", what, held);
+    delete_sq(c, what, t_delete);
   endtask
 
   virtual task body();
@@ -575,7 +630,11 @@ class test_meta_stop_burst extends tb_fault_test;
       abort_case(META16, delay);
     end
     env.fw.qop_wait_max = 30000;
-    for (int delay = 150; delay < 330; delay += 6) begin
+
+    // Slow DRAM write data, so a page's tuple blocks wait behind its data bursts
+    tb_log::info("SQ deletion after the first page, DRAM write data ready in 10% of cycles");
+    env.dram.wready_pct = 10;
+    for (int delay = 0; delay <= 40; delay += 2) begin
       delete_case(3, delay);
       delete_case(META16, delay);
     end
