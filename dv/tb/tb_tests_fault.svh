@@ -618,12 +618,50 @@ class test_meta_stop_burst extends tb_fault_test;
     delete_sq(c, what, t_delete);
   endtask
 
+  // Deletion timed from the due cycle of the last host read of the Write's second page,
+  // so that it lands across that page's commit
+  task commit_case(int nsid, int offset);
+    tb_data_cmd c = make(2, nsid);
+    string what = $sformatf("SQ deletion %0d cycles from the last read of the second page, namespace %0d", offset, nsid);
+    int first_read = host_watch.ars.size();
+    bit [63:0] last_read = c.pages[1] + 64'hE00;
+    longint due = -1;
+    int waited = 0;
+    longint t_delete;
+    model.submit(c);
+    while (due < 0 && waited < 60000) begin
+      @(posedge env.ctl.clk);
+      waited++;
+      for (int i = first_read; i < host_watch.ars.size(); i++)
+        if (host_watch.ars[i].addr == last_read) due = host_watch.ars[i].due;
+    end
+    if (due < 0 || !c.desc_seen) begin
+      tb_log::error($sformatf("%s: no host read of %h", what, last_read));
+      wait_cqe(c, 200000, what);
+      return;
+    end
+    while (env.ctl.cycle < due + offset - QOP_LEAD) @(posedge env.ctl.clk);
+    delete_sq(c, what, t_delete);
+    if (t_delete - due != offset)
+      tb_log::info($sformatf("%s: the request came %0d cycles from the due cycle", what, t_delete - due));
+  endtask
+
   virtual task body();
     start();
     model.set_namespace(META16, 0, 2, 0, 0, 0);
     env.host.rd_lat_min = 300;
     env.host.rd_lat_max = 300;
     bring_up(2);
+    if ($test$plusargs("DELETE_AT_COMMIT")) begin
+      env.fw.qop_wait_max = 30000;
+      tb_log::info("60 KiB Writes with host tuples and with 16-byte metadata, SQ deletion across a page commit");
+      for (int offset = -26; offset <= 2; offset++) begin
+        commit_case(3, offset);
+        commit_case(META16, offset);
+      end
+      finish();
+      return;
+    end
     tb_log::info("60 KiB Writes with host tuples and with 16-byte metadata, stopped after the first page");
     for (int delay = 0; delay < 12; delay += 2) begin
       abort_case(3, delay);
