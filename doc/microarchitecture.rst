@@ -1139,8 +1139,9 @@ before the drain takes it is dropped, and its pending write response is taken of
 place, so no tuple burst of a stopped command starts after its data bursts have
 stopped.
 
-A deletion sweep visits one command place per cycle, so a command of a deleting SQ is
-marked failed within 32 cycles. A stop from ``smb_ctag``, for an Abort or a command
+Every command place keeps a registered flag that its SQ is being deleted, so a command
+of a deleting SQ is marked failed two cycles after the deletion flag of its SQ rises, or
+after it takes its place. A stop from ``smb_ctag``, for an Abort or a command
 timeout alike, marks the place of its tag failed in the same way with the stop's
 status, unless the place is a move, has already failed, or is offering or loading its
 data-done. ``crd_free_valid`` and ``done_valid`` follow one cycle after the data-done

@@ -326,13 +326,26 @@ module smb_h2d_slot (
   assign crd_free_blocks = finish_free_reg;
   assign crd_use_valid   = crd_use_valid_reg;
 
-  // Deletion sweep, one slot per cycle
-  reg [4:0] sweep_reg;
-  wire [`SMB_QID_W-1:0] sweep_qid = slot_qid_reg[sweep_reg];
+  // Match the deleted queues against every slot
+  // The flag of each slot is registered from its queue ID, and cleared in the cycle the slot
+  // is allocated, so a new command never takes the flag of the slot's previous one.
   wire [(1 << `SMB_QID_W)-1:0] deleting_all = {{((1 << `SMB_QID_W) - `SMB_NQ) {1'b0}}, sq_deleting};
-  wire sweep_hit = slot_valid_reg[sweep_reg] && !slot_move_reg[sweep_reg] &&
-      !slot_failed_reg[sweep_reg] && deleting_all[sweep_qid] &&
-      !(finish_busy_reg && (finish_slot_reg == sweep_reg));
+  reg [NSLOT-1:0] slot_deleting_reg;
+  reg [NSLOT-1:0] delete_hit;
+  integer d;
+
+  always @(posedge clk) begin
+    for (d = 0; d < NSLOT; d = d + 1) begin
+      slot_deleting_reg[d] <= deleting_all[slot_qid_reg[d]] && !(start && (start_slot == d[4:0]));
+    end
+  end
+
+  always @(*) begin
+    for (d = 0; d < NSLOT; d = d + 1) begin
+      delete_hit[d] = slot_deleting_reg[d] && slot_valid_reg[d] && !slot_move_reg[d] &&
+          !slot_failed_reg[d] && !(finish_busy_reg && (finish_slot_reg == d[4:0]));
+    end
+  end
 
   // Stop by tag, compared with every slot at once
   integer p;
@@ -410,10 +423,8 @@ module smb_h2d_slot (
         done_ptr_reg[k]  <= 3'd0;
         meta_ptr_reg[k]  <= 3'd0;
       end
-      sweep_reg         <= 5'd0;
       crd_use_valid_reg <= 1'b0;
     end else begin
-      sweep_reg         <= sweep_reg + 5'd1;
       crd_use_valid_reg <= use_valid && !slot_move_reg[use_slot];
 
       for (k = 0; k < NSLOT; k = k + 1) begin
@@ -502,11 +513,11 @@ module smb_h2d_slot (
         slot_failed_reg[ret_slot] <= 1'b1;
         slot_status_reg[ret_slot] <= `SMB_ST_DATA_XFER_ERROR;
       end
-      if (sweep_hit) begin
-        slot_failed_reg[sweep_reg] <= 1'b1;
-        slot_status_reg[sweep_reg] <= `SMB_ST_ABORT_SQ_DELETE;
-      end
       for (k = 0; k < NSLOT; k = k + 1) begin
+        if (delete_hit[k]) begin
+          slot_failed_reg[k] <= 1'b1;
+          slot_status_reg[k] <= `SMB_ST_ABORT_SQ_DELETE;
+        end
         if (stop_hit[k]) begin
           slot_failed_reg[k] <= 1'b1;
           slot_status_reg[k] <= stop_status;
