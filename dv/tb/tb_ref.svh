@@ -1323,19 +1323,53 @@ class tb_scoreboard;
     return null;
   endfunction
 
-  // Zone Management commands may share every field, so a descriptor takes the oldest
-  // outstanding one with the same opcode, namespace, SLBA, transfer and Command Dword 13
+  // Zone Management commands may share every field that a descriptor carries. One SQ
+  // admits its commands in queue order, so only the oldest waiting twin of each SQ can own
+  // the descriptor, and only once its SQE has been read. Owners on two SQs cannot be told
+  // apart, and such a match is reported because its tags may be swapped.
+  function bit zm_fits(tb_cmd c, bit [127:0] d);
+    return !c.desc_seen && !c.cqe_seen && !c.cancelled && c.opc == d[`SMB_DESC_OPC] &&
+        4'(c.nsid - 1) == d[`SMB_DESC_NSID] && c.slba == d[`SMB_DESC_SLBA] &&
+        ref_model.zm_dwords(c) == d[`SMB_DESC_ZDW] && c.cdw13[16:0] == d[`SMB_DESC_ZCDW13];
+  endfunction
+
   function tb_cmd take_zm(bit [127:0] d);
-    foreach (zms[i]) begin
-      tb_cmd c = zms[i];
-      if (c.desc_seen || c.opc != d[`SMB_DESC_OPC] || 4'(c.nsid - 1) != d[`SMB_DESC_NSID] ||
-          c.slba != d[`SMB_DESC_SLBA] || ref_model.zm_dwords(c) != d[`SMB_DESC_ZDW] ||
-          c.cdw13[16:0] != d[`SMB_DESC_ZCDW13])
-        continue;
-      zms.delete(i);
+    int oldest[int];
+    int pick = -1;
+    string owners = "";
+    int count = 0;
+    foreach (zms[i]) if (zm_fits(zms[i], d) && !oldest.exists(zms[i].sqid)) oldest[zms[i].sqid] = i;
+    foreach (oldest[q]) begin
+      if (fetched_at(zms[oldest[q]]) < 0) continue;
+      count++;
+      owners = {owners, " ", zms[oldest[q]].name()};
+      if (pick < 0 || oldest[q] < pick) pick = oldest[q];
+    end
+    if (count > 1)
+      tb_log::error($sformatf("Zone Management descriptor %h fits waiting commands on %0d SQs:%s", d, count, owners));
+    if (pick < 0) begin
+      if (oldest.num() != 0)
+        tb_log::error($sformatf("Zone Management descriptor %h fits only commands whose SQE was not read", d));
+      return null;
+    end
+    begin
+      tb_cmd c = zms[pick];
+      zms.delete(pick);
       return c;
     end
-    return null;
+  endfunction
+
+  // SQ of a waiting Zone Management command that shares every descriptor field with c on
+  // another SQ, or -1. A test that sends c on that SQ keeps the match unambiguous.
+  function int zm_twin_sq(tb_cmd c);
+    foreach (zms[i]) begin
+      tb_cmd w = zms[i];
+      if (w.sqid == c.sqid || w.desc_seen || w.cqe_seen || w.cancelled) continue;
+      if (w.opc == c.opc && w.nsid == c.nsid && w.slba == c.slba && ref_model.zm_dwords(w) == ref_model.zm_dwords(c) &&
+          w.cdw13[16:0] == c.cdw13[16:0])
+        return w.sqid;
+    end
+    return -1;
   endfunction
 
   // A tag is freed once its CQE write has been issued, so its next command may reach the

@@ -755,6 +755,10 @@ class test_zone_mix extends tb_zone_test;
         count++;
       end else if (tb_chance(25)) begin
         tb_cmd c = tb_chance(50) ? random_receive(sqid) : random_send(sqid);
+        int twin = env.sb.zm_twin_sq(c);
+        // Queue a twin of a waiting command behind it, because the scoreboard cannot tell
+        // twins on different SQs apart
+        if (twin >= 0) c.sqid = twin;
         env.drv.submit(c);
       end else begin
         tb_cmd c = random_cmd(sqid);
