@@ -96,6 +96,7 @@ class tb_cmd;
   longint t_doorbell;
   longint t_desc;
   longint t_cqe;
+  longint t_cqe_shown;
   longint t_tag_reuse;
   bit done;
 

@@ -1116,6 +1116,7 @@ class tb_scoreboard;
     c.cqe = e;
     c.cqe_seen = 1;
     c.t_cqe = w.t_aw;
+    c.t_cqe_shown = w.t_aw_valid;
     cqes++;
     status = e[123:113];
     if (cov != null) begin

@@ -656,6 +656,66 @@ class test_zone_mgmt_cc_en extends tb_zm_race_test;
     endcase
   endfunction
 
+  // Back-end jobs that may complete with success now
+  function int due_jobs();
+    int count = 0;
+    foreach (env.be.jobs[i]) begin
+      tb_be_job j = env.be.jobs[i];
+      if (!j.quiesce && !j.wait_dd && !j.held && !j.aborted && !j.sq_aborted && j.due <= env.ctl.cycle &&
+          j.status == `SMB_ST_SUCCESS)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Commands whose back-end completion with success was taken after cycle t
+  function int successes_after(ref tb_cmd cmds[$], input longint t);
+    int count = 0;
+    foreach (cmds[i])
+      if (port_watch.cpl_t.exists(cmds[i].serial) && port_watch.cpl_t[cmds[i].serial] > t &&
+          port_watch.cpl_status[cmds[i].serial] == `SMB_ST_SUCCESS)
+        count++;
+    return count;
+  endfunction
+
+  // Hold the back end's completions until one is due, then clear CC.EN. Once the clear has
+  // its response, let them out while the descriptor port is held, so the block takes them
+  // before its quiesce descriptor. A success taken then was carried out and must never get
+  // a CQE. The other rounds reach this case only by chance.
+  task clear_over_completions(int r, ref tb_cmd cmds[$], output longint cycles);
+    longint t_before = env.t_disabled;
+    int desc_ready_pct = env.be.desc_ready_pct;
+    int waited = 0;
+    int due;
+    int taken = 0;
+    env.be.hold = 1;
+    while (due_jobs() == 0 && waited < 4000) begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end
+    due = due_jobs();
+    env.be.desc_ready_pct = 0;
+    fork
+      env.disable_controller(40000, cycles);
+      begin
+        while (env.t_disabled == t_before) @(posedge env.ctl.clk);
+        env.be.hold = 0;
+        waited = 0;
+        while (taken == 0 && env.be.jobs.size() != 0 && waited < 4000) begin
+          @(posedge env.ctl.clk);
+          waited++;
+          taken = successes_after(cmds, env.t_disabled + env.stop_slack);
+        end
+        env.be.desc_ready_pct = desc_ready_pct;
+      end
+    join
+    taken = successes_after(cmds, env.t_disabled + env.stop_slack);
+    tb_log::info($sformatf("round %0d: %0d completions held over the clear, %0d taken with success after it", r, due,
+                           taken));
+    if (taken == 0)
+      tb_log::error($sformatf("round %0d: no back-end completion with success was taken after the clear", r));
+  endtask
+
   function tb_cmd random_cmd_of(int sqid, bit [63:0] zslba);
     bit [7:0] actions[$] = '{`SMB_ZSA_OPEN, `SMB_ZSA_CLOSE, `SMB_ZSA_FINISH, `SMB_ZSA_RESET, `SMB_ZSA_SET_ZDE};
     int roll = $urandom % 100;
@@ -714,7 +774,8 @@ class test_zone_mgmt_cc_en extends tb_zm_race_test;
       kit.stopped(cmds[i], 3);
     end
     tb_log::info($sformatf("round %0d: CC.EN cleared with %0d of %0d commands in flight", r, in_flight, cmds.size()));
-    env.disable_controller(40000, cycles);
+    if (r == ROUNDS - 1) clear_over_completions(r, cmds, cycles);
+    else env.disable_controller(40000, cycles);
 
     // Count from the write response of the CC.EN clear, as the scoreboard does
     t_clear = env.t_disabled;
@@ -724,7 +785,8 @@ class test_zone_mgmt_cc_en extends tb_zm_race_test;
     foreach (cmds[i]) begin
       tb_cmd c = cmds[i];
       bit carried = port_watch.cpl_status.exists(c.serial) && port_watch.cpl_status[c.serial] == `SMB_ST_SUCCESS;
-      if (c.cqe_seen && c.t_cqe > t_clear + env.stop_slack) late++;
+      // A CQE address shown in time may be taken late by the host
+      if (c.cqe_seen && c.t_cqe_shown > t_clear + env.stop_slack) late++;
       if (!c.cqe_seen && !c.cancelled) tb_log::error($sformatf("round %0d: %s neither completed nor cancelled", r, c.name()));
       if (c.cqe_seen && c.cqe[123:113] == `SMB_ST_SUCCESS && !carried)
         tb_log::error($sformatf("round %0d: %s completed with success, but the back end did not carry it out", r,
