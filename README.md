@@ -38,33 +38,37 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.5.1
+## Release 1.5.2
 
-This README describes release 1.5.1 of the block. It mends faults of release 1.5 and
-adds no feature:
+This README describes release 1.5.2 of the block. It mends faults that remained
+after release 1.5.1 and adds no feature:
 
-- A completion whose events have all arrived is posted within a bounded number of
-  other CQEs. The join of `smb_ctag` takes the tags of each 32-tag group in round
-  robin, where it used to take the lowest, which let the upper tags of a busy group
-  wait without bound and their SQs stop fetching.
-- A host-to-slot move whose last byte lies in the last line of a host page, where
-  that line straddles two slot lines, completes. It used to hang.
-- Firmware moves, completions, queue operations and Abort requests are taken only
-  while the controller is enabled and ready. Written after a quiesce or a shutdown,
-  they used to act after the next enable.
-- A buffer-DRAM read error stops a Read, so no host write of the failed page or a
-  later one is issued.
-- The error-log entries 26h and 27h carry the status of the check.
-- A command's timeout age, the entry of a Write into a host-to-device stream and the
-  arrival of a Write's data-done all count from the back end's handshake on `m_desc`
-  (`smb_be` reports each handshake).
-- A firmware move whose PRP1 is not dword aligned fails with 0/13h and moves nothing.
-- A stopped Write starts no further tuple burst to its metadata slot.
-- The quiesce clears only once every unit has been idle for four cycles in a row, and
-  the idle of `smb_d2h` and `smb_ctag` covers every event they can still produce.
-- The BAR0 read checker models bursts offered back to back, and `make coverage` now
-  fails on a unit below its goal and on a missed cover point or bin that is not
-  listed with its reason.
+- The PRP walkers start no page record during a quiesce, and `smb_h2d` counts in its
+  idle a stream that is about to close, a close on its way through the slot unit and
+  a failed head that waits for its skip. A list line that returned during a quiesce
+  used to close a stopped stream after every unit had reported idle, and the drain
+  then skipped its slot, so the clear could act while `smb_h2d` was busy.
+- A Write of an SQ that is being deleted is marked failed from a registered flag of
+  its command place, in the second cycle after the deletion flag of its SQ rises. A
+  sweep of one place per cycle used to let its DRAM bursts start up to 36 cycles after
+  the Delete SQ request, beyond the 32 cycles of the specification.
+- `smb_be` reports the tags of taken and shown descriptors from one register.
+
+New and extended tests show each fault: `quiesce_list_return` fails on the RTL of
+release 1.5 (through `smb_d2h` and `smb_ctag`) and of release 1.5.1 (through
+`smb_h2d`), and the SQ deletion cases of `meta_stop_burst` and its run
+`meta_stop_burst_commit` fail on the RTL of releases 1.5 and 1.5.1. The testbench
+reports a Zone Management descriptor that fits waiting commands on two SQs, and
+24 mutant rows were drawn over the lines changed since release 1.5.
+
+Release 1.5.1 mended faults of release 1.5. A completion whose events have all
+arrived is posted within a bounded number of other CQEs, a host-to-slot move that
+ends in the last line of a host page completes, firmware requests are taken only
+while the controller is enabled and ready, a buffer-DRAM read error stops a Read,
+the error-log entries 26h and 27h carry the status of the check, a command's
+timeout age and a Write's entry into a stream count from the handshake on `m_desc`,
+a move whose PRP1 is not dword aligned fails with 0/13h, and a stopped Write starts
+no further tuple burst.
 
 Release 1.5 added the data path of the Copy command (19h) of the NVM Command Set in a
 new unit, `smb_copy`, and release 1.4 Zone Management Send and Receive. Their
@@ -75,16 +79,16 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on e4fa643 on eight cores, with layouts and synthesis running beside it. Lint, elab, `make test`, `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone (M59), whose miter did not yet connect the metadata unit's new slot-failed input and drop outputs. fcc1213 connects them and changes nothing else, and `make mutants` passes whole on it in a clean clone (below). Later commits change only the README. No run on two cores was made for this release. |
-| `make test` | 228 simulations, all passed, the 12 new tests among them. No test is listed as a known issue. Every target is met (Measured results). |
-| `make coverage` | From the run on e4fa643: 99.5% of lines and 98.5% of branches, every unit over its 90% goal (the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
+| `.ci/run` in a clean clone with an empty HOME | Run on 9b1b623 on eight cores, with a layout, synthesis, the gate-level run and a soak beside it at a load average near 55 (81 minutes in all). Lint, elab, `make test` (3,129 s), `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone, M04, whose proof takes about 190 s of CPU and ran into its 600-second limit on the loaded machine. `make mutants` then passed whole in the same clone on a quieter machine (below). Later commits change only the README. No run on two cores was made for this release. |
+| `make test` | 230 simulations, all passed, `quiesce_list_return` and `meta_stop_burst_commit` among them. No test is listed as a known issue. Every target is met (Measured results). |
+| `make coverage` | From the run on 9b1b623: 99.5% of lines and 98.5% of branches, every unit over its 90% goal (the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
-| `make mutants` | On fcc1213, in a clean clone: of the 80 rows, 66 killed, 12 proved equivalent and 2 waived. The seven checker faults each make their assertion fire. No new rows were drawn over the lines changed in this release. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_regs` alone by 2.7 ps, `smb_err` alone by 8.4 ps, `smb_d2h` alone by 9.7 ps and the whole design by 30.1 ps. |
-| `make pnr` | `smb_regs`, `smb_dptr`, `smb_h2d`, `smb_ctag`, `smb_d2h`, `smb_err` and `smb_be` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout. The other units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of the seven units above are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
+| `make mutants` | On 9b1b623, in a clean clone: of the 104 rows, 82 killed, 12 proved equivalent, 2 waived and 8 listed as known issues in `dv/mutants/open.tsv` (M100 to M107, Known issues). The seven checker faults each make their assertion fire. |
+| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 1.3 ps, `smb_regs` alone by 2.7 ps, `smb_err` alone by 8.4 ps and the whole design by 30.8 ps. |
+| `make pnr` | `smb_dptr`, `smb_h2d` and `smb_be` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout of this release. The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of the three units above are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | Not run on release 1.5.1. |
+| `make soak` | Two runs on three jobs, on the RTL of release 1.5.1 with only the `smb_be` register change of this release, so before its quiesce and deletion mends. No soak was run on the final RTL. Seeds 5000 to 5199: 200 passed. Seeds 6000 to 6450 of a 600-run soak stopped at a 70-minute limit: 447 passed, `zone_admission` seed 6161 failed on the testbench's own aim (Known issues), and three runs printed their pass but did not exit before the limit on a machine with a load average near 55, and passed when run alone. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -224,7 +228,7 @@ once):
 | The same with one SGL Data Block per 4 KiB, reads and writes | at least 40 | 63.0, 62.7 | `perf_sgl` |
 | 512-byte reads over 64 queues, cycles per completed command | at most 24 | 12.0 | `perf_small` |
 | PRP1-only urgent command with all 127 other queues saturated, doorbell to descriptor, cycles (worst of 16) | at most 450 | 377 | `perf_urgent` |
-| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 375 | `perf_disable` |
+| CC.EN clear with at least 900 commands in flight and data moving both ways, cycles to CSTS.RDY low (worst of 3 clears) | at most 8,000 | 378 | `perf_disable` |
 
 The verify step of a 128 KiB Copy on a 64b Guard namespace (256 sectors of 512 bytes,
 PI type 1, PRINFOW PRACT set) reads 2,112 beats of data and tuples in 2,139 cycles
@@ -249,14 +253,14 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 901,283 | 169,771 | 281 | +30.1 |
+| `smb_top` | 901,267 | 169,798 | 281 | +30.8 |
 | `smb_regs` | 17,248 | 4,193 | 14 | +2.7 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
 | `smb_fetch` | 5,718 | 1,030 | 8 | +20.6 |
 | `smb_ctag` | 229,424 | 33,344 | 107 | +41.2 |
-| `smb_dptr` | 111,231 | 27,019 | 24 | +25.8 |
-| `smb_h2d` | 191,584 | 41,057 | 36 | +37.6 |
+| `smb_dptr` | 111,070 | 27,019 | 24 | +50.5 |
+| `smb_h2d` | 190,324 | 41,032 | 36 | +1.3 |
 | `smb_d2h` | 62,879 | 10,454 | 48 | +9.7 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
@@ -265,14 +269,15 @@ where a port path carries the full port delay of 1,000 ps at each end:
 | `smb_hif` | 9,103 | 2,106 | 0 | +21.1 |
 | `smb_copy` | 63,891 | 10,782 | 28 | +22.6 |
 
-Every design keeps the margin, on the RTL of release 1.5.1 in one run. The worst path
-of the whole design runs inside the join of `smb_ctag`, from its output's pending flag
-to the LBA of the completion it holds. The group of the join's pick is now chosen a
-cycle ahead of the tag, and `smb_ctag` alone keeps +41.2 ps, from the mailbox pop tag
+Every design keeps the margin, on the RTL of release 1.5.2 in one run. The worst path
+of the whole design runs from the `m_dram_awready` input into the slot offsets of
+`smb_h2d`. The group of the join's pick in `smb_ctag` is chosen a cycle ahead of the tag, and
+`smb_ctag` alone keeps +41.2 ps, from the mailbox pop tag
 input into the tag pool's in-flight count. `smb_copy` alone keeps +22.6 ps, its worst
 path running from a range memory's read row into a bank's step register. The thinnest
-units alone are `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB read
-data, `smb_err` (+8.4 ps) and `smb_d2h` (+9.7 ps), each from an input port. In the
+units alone are `smb_h2d` (+1.3 ps), from its page record input into a stream's retry
+flag, `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB read data,
+`smb_err` (+8.4 ps) and `smb_d2h` (+9.7 ps), each from an input port. In the
 whole design these inputs come from registers or a short select, so the full port
 delay is not spent there. The three guards of `smb_pi` run side by side on every beat.
 `build/synth/report.txt` lists the worst paths of every
@@ -307,10 +312,11 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.1
-changed the RTL of `smb_regs`, `smb_dptr`, `smb_h2d`, `smb_ctag`, `smb_d2h`, `smb_err`
-and `smb_be`, so those seven were laid out on the RTL of release 1.5.1, two or three at
-a time on two or three cores each, and each passes on its first layout. `smb_copy` and
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.2
+changed the RTL of `smb_dptr`, `smb_h2d` and `smb_be`, so those three were laid out on
+the RTL of release 1.5.2, on three or four cores each, and each passes on its first
+layout. `smb_regs`, `smb_ctag`, `smb_d2h` and `smb_err` keep their layouts of release
+1.5.1. `smb_copy` and
 `smb_hif` keep their layouts of release 1.5, `smb_cq` its layout of release 1.2,
 `smb_pi` and `smb_qctx` theirs of release 1.1, and `smb_arb` and `smb_fetch` theirs of
 release 1.0. The RTL of each of these units did not change since, apart from the
@@ -324,7 +330,7 @@ machine, so the times compare poorly between rows.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `smb_be` | 4,140 | 450.8 | 0 | 214.4 | 18.7 | 0 | 0 | proved | 44 | pass |
+| `smb_be` | 4,153 | 453.4 | 0 | 252.6 | 19.4 | 0 | 0 | proved | 45 | pass |
 | `smb_pi` | 24,746 | 2,987.4 | 0 | 169.3 | 18.6 | 0 | 0 | proved | 619 | pass |
 | `smb_arb` | 13,474 | 1,367.8 | 0 | 591.3 | 18.8 | 0 | 0 | proved | 174 | pass |
 | `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
@@ -333,9 +339,9 @@ machine, so the times compare poorly between rows.
 | `smb_cq` | 48,813 | 8,029.9 | 8 | 22.8 | 15.9 | 0 | 0 | proved | 506 | pass |
 | `smb_d2h` | 134,981 | 27,429.9 | 48 | 176.2 | 4.9 | 0 | 0 | proved | 365 | pass |
 | `smb_err` | 72,413 | 9,233.5 | 4 | 165.9 | 16.7 | 0 | 0 | proved | 212 | pass |
-| `smb_dptr` | 185,676 | 24,201.6 | 24 | 266.1 | 13.8 | 0 | 0 | proved | 319 | pass |
+| `smb_dptr` | 185,249 | 24,186.7 | 24 | 188.8 | 17.3 | 0 | 0 | proved | 389 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
-| `smb_h2d` | 370,243 | 52,291.9 | 36 | 52.5 | 23.9 | 0 | 0 | proved | 1,011 | pass |
+| `smb_h2d` | 371,668 | 52,929.2 | 36 | 87.0 | 27.7 | 0 | 0 | proved | 1,596 | pass |
 | `smb_copy` | 127,206 | 19,707.1 | 28 | 224.9 | 7.8 | 0 | 0 | proved | 540 | pass |
 | `smb_ctag` | 436,718 | 74,522.8 | 107 | 17.0 | 8.6 | 0 | 0 | proved | 1,847 | pass |
 
@@ -416,8 +422,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.5.1. Synthesis of `smb_top` took 223 s on two threads of a busy
-machine, `prp1_rw` 58 s and the reset bench 3 s.
+RTL of release 1.5.2. Synthesis of `smb_top` took 216 s on four threads of a busy
+machine, `prp1_rw` 125 s and the reset bench 11 s.
 
 ## Verification
 
@@ -437,14 +443,15 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 228 simulations, three of them from a random initial
+after one. `make test` runs 230 simulations, three of them from a random initial
 state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
 outstanding, each reset alone in mid-traffic with an access on every port in the first
 cycle after it, 24 resets of one cycle and longer at random moments in mid-traffic
 with a BAR0 and an APB access in the first cycle after each, CC.EN cleared at every
-phase of a host write burst, 16,384-entry queues held full and wrapped, and the cases
+phase of a host write burst and while stopped Reads and Writes wait for PRP list lines
+that return during the quiesce, 16,384-entry queues held full and wrapped, and the cases
 of the design review's later round (`doc/design_review.rst`, L1 to L5): a 128 KiB
 Write failing at its fifth page by each cause and followed on the same stream, Writes
 stopped while they wait for a stream, a queue deletion running when CC.EN clears,
@@ -537,7 +544,7 @@ DRAM arbitration of `smb_hif` and the descriptor merge of `smb_be` have benches 
 well.
 
 Coverage from the Verilator runs of `make test` (the exclusions with their reasons in
-`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.5.1 that the release
+`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.5.2 that the release
 table names: 99.5% of lines and 98.5% of branches, against a goal of 90% that every
 unit must meet on its own. `smb_ctag` reaches 99.0% and 97.6%, `smb_copy` 98.5% and
 97.5%, and the lowest is `smb_qctx` (95.5% of branches). 45 of the 46 cover points of
@@ -554,7 +561,7 @@ measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin 
 its reason and the tests added since for it. On the RTL of release 1.4, 532 of 533
 bins are hit, every bin of the Zone Management covergroups (each Send action with and
 without Select All, each Receive action by filter and outcome, and each stop of each
-kind) among them. On the RTL of release 1.5.1, 578 of 582 bins are hit, and the four
+kind) among them. On the RTL of release 1.5.2, 578 of 582 bins are hit, and the four
 missed are listed as unreachable in `dv/verilator/unreachable_bins.list`. The first
 missed bin is unreachable (a DRAM write error after data-done, which
 waits for every DRAM write response). The protection information adds bins of format by PI type by PRACT by
@@ -614,7 +621,7 @@ boundary cuts and credit. All three finish with no error, each in under a minute
 `make -C dv/model faults` applies eight deliberate faults to copies of the commit
 model and requires each copy to fail with its expected error.
 
-`make mutants` applies the 80 deliberate faults of `dv/mutants/mutants.tsv`, each to
+`make mutants` applies the 104 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
 drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
 three of them in control logic, six over the lines changed for release 1.2, three of
@@ -624,8 +631,10 @@ and the completion it waits for), and four drawn over the changed lines of `smb_
 six for release 1.3.1, drawn over the changed lines of `smb_dptr` and `smb_h2d`,
 three of them in control logic, and six for release 1.4, drawn over the changed lines
 of `smb_ctag`, `smb_d2h` and `smb_regs` (all six fell in `smb_ctag`), three of them in
-control logic, and ten for release 1.5, drawn over the lines changed for Copy, eight of
-them in `smb_copy` and five in control logic. The runner runs the test named for each fault and
+control logic, ten for release 1.5, drawn over the lines changed for Copy, eight of
+them in `smb_copy` and five in control logic, sixteen (M84 to M99) over the mends of
+release 1.5.1, and eight (M100 to M107) chosen by hand over the idle terms of the
+quiesce in `smb_dptr`, `smb_h2d`, `smb_d2h` and `smb_err`. The runner runs the test named for each fault and
 stops a top-level test at its first printed error, which the testbench never takes
 back, and repeats the equivalence proof of
 every survivor listed in `dv/mutants/equivalent.tsv` (proofs in `dv/mutants/equiv/`).
@@ -660,7 +669,13 @@ and fail a read after a stop. M78 (the sector count of the verify step's range w
 starting at all ones) is proved equivalent by induction beside a shadow count, because
 the walk already ends at the last sector of the last range. M05 and M68 kept their
 faults on lines that changed for Copy (spacing in one, a new `!s1_copy` term in the
-other), and their text follows the new lines.
+other), and their text follows the new lines. Of the rows over the mends of release
+1.5.1, M87 (a refetch that ignores a mid-page boundary) and M96 (an idle flag that
+ignores the move-done queue of `smb_ctag`) first survived. `move_last_line` now
+poisons the last slot-line read of six moves once, so the refetch must resume mid-page,
+and the tag unit bench checks that the unit is not idle while a move-done or a Copy
+completion waits. All sixteen are killed. The eight rows over the quiesce idle terms
+survive and are listed with their reasons in `dv/mutants/open.tsv` (Known issues).
 M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
 which the mutant sets early, agrees with the design's value whenever the lookup reads
 it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
@@ -692,23 +707,22 @@ Work on the block may land with known issues. These are the ones open now:
   `c_dst_drop` is never hit in `make coverage`. It is listed with that reason in
   `dv/verilator/unreached_covers.list`. The drop was run only in a directed bench of
   `smb_copy` alone that is not part of the project.
-- `quiesce_idle`, the test of the quiesce that cleared state while `smb_d2h` and
-  `smb_ctag` were still busy, passes on the RTL of release 1.5 as well (seeds 1 to 40
-  were tried), so no test of the project shows that fault before its mend. The mend
-  was checked by `quiesce_idle`, `cc_en_toggle`, `perf_disable` and the checker
-  assertion `a_clear_when_idle` over the whole regression. Likewise the SQ deletion
-  cases of `meta_stop_burst` pass on the RTL of release 1.5, and only its Abort cases
-  show the late tuple burst that was mended.
+- Eight mutant rows drawn over the idle terms that keep a quiesce from clearing a busy
+  unit (M100 to M107, listed in `dv/mutants/open.tsv`) survive `quiesce_list_return`.
+  Each term is one of several safeguards, the four idle cycles that the quiesce waits
+  for among them, and no test shows the effect of one alone. `quiesce_list_return`
+  itself fails on the RTL of releases 1.5 and 1.5.1.
 - The abort-tag descriptors of `smb_err` are picked as the join used to pick
   completions, the lowest pending tag of a group first. Every pending abort-tag holds
   its tag until the back end completes it, so a tag cannot be pending again before
   it has gone out, and no test has shown one wait long. This was found by reading the
   RTL and was not changed.
 
-- `.ci/run` was not timed on two cores for release 1.5 or 1.5.1. On eight cores, with
-  layouts running beside it, its `make test` took 1,346 s for release 1.5.1, which adds
-  12 simulations, against 2,523 s on two cores for release 1.4, so a two-core run may
-  come closer to the 120-minute limit than the 86 minutes of release 1.4.
+- `.ci/run` was not timed on two cores for releases 1.5, 1.5.1 or 1.5.2. On eight
+  cores, its `make test` took 1,346 s for release 1.5.1, with layouts running beside it,
+  and 3,129 s for release 1.5.2, with a layout, synthesis and a soak beside it
+  at a load average near 55, against 2,523 s on two cores for release 1.4. A two-core
+  run may come closer to the 120-minute limit than the 86 minutes of release 1.4.
 
 - The Copy list walker of `smb_dptr` is built as a group of two walkers of which one is
   used, because the walker modules need a power-of-two count. This costs about 4,800
@@ -716,17 +730,21 @@ Work on the block may land with known issues. These are the ones open now:
 - A stopped Copy's pointer walk runs to its end, reading its remaining PRP list or SGL
   segment lines, although no more range entries are read.
 
-- Zone Management descriptors carry no SQ ID or CID, so the scoreboard matches each to
-  the oldest waiting command with the same opcode, namespace, SLBA, length and Command
-  Dword 13. Two such commands waiting at once on different SQs can be matched to each
-  other's tags and give a false error. `zone_mgmt_cc_en` never sends them, and the
-  other Zone Management tests have not been checked for the case.
-- `zone_mgmt_cc_en` fails under Verilator with seed 4, which is not in the test list:
-  the check that no host write follows the controller's stop compares the time the
-  host memory takes the write address, so the testbench's own back-pressure can move
-  a CQE address shown in time past the stop. Under the simulator, seed 43 fails the
-  test's own check that some command was held at the back end when CC.EN cleared.
-  Neither is a fault of the block, and `make soak` can draw either.
+- Zone Management descriptors carry no SQ ID or CID. The scoreboard matches each to the
+  oldest waiting command with the same opcode, namespace, SLBA, length and Command
+  Dword 13 on the one SQ whose SQE has been read, and fails a run when such commands
+  wait on two SQs, because their tags could be swapped. The tests never send such twins
+  on different SQs: `zone_mgmt_cc_en` leaves the second out, and `zone_mix` and
+  `zone_report` queue it on the first one's SQ. Zone Append descriptors are still
+  matched among appends that already have their CQE or were cancelled, so an append
+  stopped before its descriptor could take the descriptor of a later one with the same
+  length (found by reading the testbench, not seen in a run).
+- `zone_admission` fails on seeds that give namespace 4 an STS of 29 to 32 (seed 6161,
+  which is not in the test list, found by `make soak`). With 16b Guard its reference tag
+  then has 3 bits or fewer, so the case "type 1 with ILBRT not the ZSLBA" can use an
+  ILBRT equal to the ZSLBA in those bits and expects 0/181h where success is correct.
+  This is not a fault of the block, and `make soak` can draw it about once in eight
+  seeds of that test.
 - The back end's rule that it never carries out a Send after the abort-SQ descriptor
   of its SQ is checked by an observer in the testbench, not by the checker on the
   back-end ports, because no descriptor carries the SQ of a command.
