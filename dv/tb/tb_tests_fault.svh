@@ -535,14 +535,20 @@ class test_meta_stop_burst extends tb_fault_test;
   endfunction
 
   // DRAM bursts of a tag whose address was first valid after a cycle
-  function void check_late(int tag, int first, longint bound, string what);
+  // Whether a DRAM burst lies in the data or metadata slot of a tag
+  function bit tag_burst(int tag, tb_wr_rec w);
     bit [63:0] data_lo = 64'(env.be.data_base) + (64'(tag) << `SMB_SLOT_SHIFT);
     bit [63:0] meta_lo = 64'(env.be.meta_base) + (64'(tag) << `SMB_MSLOT_SHIFT);
+    bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
+    return (a >= data_lo && a < data_lo + (64'd1 << `SMB_SLOT_SHIFT)) ||
+        (a >= meta_lo && a < meta_lo + (64'd1 << `SMB_MSLOT_SHIFT));
+  endfunction
+
+  function void check_late(int tag, int first, longint bound, string what);
     for (int i = first; i < dram_watch.aws.size(); i++) begin
       tb_wr_rec w = dram_watch.aws[i];
       bit [63:0] a = w.addr & 64'hFF_FFFF_FFFF;
-      bit ours = (a >= data_lo && a < data_lo + (64'd1 << `SMB_SLOT_SHIFT)) ||
-          (a >= meta_lo && a < meta_lo + (64'd1 << `SMB_MSLOT_SHIFT));
+      bit ours = tag_burst(tag, w);
       if (ours) tb_log::debug($sformatf("%s: DRAM burst ID %0d at %h, %0d beats, valid at %0d", what, w.id, a, w.len, w.t_aw_valid));
       if (ours && w.t_aw_valid > bound)
         tb_log::error($sformatf("%s: DRAM burst on ID %0d at %h starts at cycle %0d, after the stop bound %0d", what,
@@ -552,15 +558,10 @@ class test_meta_stop_burst extends tb_fault_test;
 
   // Latest first-valid cycle of the tag's DRAM bursts from an index on, or -1
   function longint latest_start(int tag, int first);
-    bit [63:0] data_lo = 64'(env.be.data_base) + (64'(tag) << `SMB_SLOT_SHIFT);
-    bit [63:0] meta_lo = 64'(env.be.meta_base) + (64'(tag) << `SMB_MSLOT_SHIFT);
     longint latest = -1;
-    for (int i = first; i < dram_watch.aws.size(); i++) begin
-      bit [63:0] a = dram_watch.aws[i].addr & 64'hFF_FFFF_FFFF;
-      if (((a >= data_lo && a < data_lo + (64'd1 << `SMB_SLOT_SHIFT)) ||
-           (a >= meta_lo && a < meta_lo + (64'd1 << `SMB_MSLOT_SHIFT))) && dram_watch.aws[i].t_aw_valid > latest)
+    for (int i = first; i < dram_watch.aws.size(); i++)
+      if (tag_burst(tag, dram_watch.aws[i]) && dram_watch.aws[i].t_aw_valid > latest)
         latest = dram_watch.aws[i].t_aw_valid;
-    end
     return latest;
   endfunction
 

@@ -26,13 +26,6 @@ class tb_zm_test extends tb_zone_test;
     return c.cqe[123:113];
   endfunction
 
-  // Move a command behind a waiting twin, because the scoreboard cannot tell twins on
-  // different SQs apart
-  function void join_twin(tb_cmd c);
-    int twin = env.sb.zm_twin_sq(c);
-    if (twin >= 0) c.sqid = twin;
-  endfunction
-
   // Submit one command and wait for its CQE
   task run_cmd(tb_cmd c);
     tb_data_cmd d;

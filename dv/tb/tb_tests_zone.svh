@@ -222,6 +222,13 @@ class tb_zone_test extends tb_data_test;
     watchdog = 6_000_000;
   endfunction
 
+  // Move a command behind a waiting twin, because the scoreboard cannot tell twins on
+  // different SQs apart
+  function void join_twin(tb_cmd c);
+    int twin = env.sb.zm_twin_sq(c);
+    if (twin >= 0) c.sqid = twin;
+  endfunction
+
   // Load a zoned namespace of one format at the next bring-up
   function void zoned(int nsid, bit lba4k, int ms, int pitype, int pif, int zsze, bit [63:0] size = 64'h1_0000_0000);
     int sts = (pitype == 0) ? 0 : tb_urand_range(tb_pi::sts_min(pif), tb_pi::sts_max(pif));
@@ -755,10 +762,7 @@ class test_zone_mix extends tb_zone_test;
         count++;
       end else if (tb_chance(25)) begin
         tb_cmd c = tb_chance(50) ? random_receive(sqid) : random_send(sqid);
-        int twin = env.sb.zm_twin_sq(c);
-        // Queue a twin of a waiting command behind it, because the scoreboard cannot tell
-        // twins on different SQs apart
-        if (twin >= 0) c.sqid = twin;
+        join_twin(c);
         env.drv.submit(c);
       end else begin
         tb_cmd c = random_cmd(sqid);
