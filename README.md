@@ -79,7 +79,7 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on 9b1b623 on eight cores, with a layout, synthesis, the gate-level run and a soak beside it at a load average near 55 (81 minutes in all). Lint, elab, `make test` (3,129 s), `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone, M04, whose proof takes about 190 s of CPU and ran into its 600-second limit on the loaded machine. `make mutants` then passed whole in the same clone on a quieter machine (below). Later commits change only the README. No run on two cores was made for this release. |
+| `.ci/run` in a clean clone with an empty HOME | Run on 9b1b623 on eight cores, with a layout, synthesis, the gate-level run and a soak beside it at a load average near 55 (81 minutes in all). Lint, elab, `make test` (3,129 s), `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone, M04, whose proof takes about 190 s of CPU and ran into its 600-second limit on the loaded machine. `make mutants` then passed whole in the same clone on a quieter machine (below). Of the later commits, ab5ecd9 shares two testbench helpers between tests without changing a check, and the 15 tests that use them were rerun and pass. The others change only the README. No run on two cores was made for this release. |
 | `make test` | 230 simulations, all passed, `quiesce_list_return` and `meta_stop_burst_commit` among them. No test is listed as a known issue. Every target is met (Measured results). |
 | `make coverage` | From the run on 9b1b623: 99.5% of lines and 98.5% of branches, every unit over its 90% goal (the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
