@@ -46,6 +46,8 @@ module smb_cq_irq #(
 );
 
   localparam TICK_W = 16;
+  localparam MQ_DEPTH = 8;
+  localparam MQ_PTR_W = 3;
 
   localparam [1:0] SEND_IDLE = 2'd0;
   localparam [1:0] SEND_READ = 2'd1;
@@ -55,6 +57,7 @@ module smb_cq_irq #(
   integer                  dq;
   integer                  aq;
   integer                  bq;
+  integer                  mq;
 
   // Interrupts
   reg     [ `SMB_NVEC-1:0] irq_pending_reg;
@@ -81,12 +84,22 @@ module smb_cq_irq #(
   reg     [ `SMB_NVEC-1:0] send_mask_reg;
   reg                      send_ok_reg;
   reg                      send_stop_reg;
+  wire                     post_closed;
+  wire                     post_park;
   wire                     mq_in_valid;
   wire                     mq_in_ready;
   wire                     mq_out_valid;
   wire                     mq_out_ready;
   wire    [`SMB_VEC_W-1:0] mq_out_data;
-  wire    [           3:0] mq_count;
+  reg     [`SMB_VEC_W-1:0] mq_vec_reg        [ 0:MQ_DEPTH-1];
+  reg     [  MQ_DEPTH-1:0] mq_covered_reg;
+  reg     [  MQ_PTR_W-1:0] mq_wr_ptr_reg;
+  reg     [  MQ_PTR_W-1:0] mq_rd_ptr_reg;
+  reg     [    MQ_PTR_W:0] mq_count_reg;
+  wire                     head_live;
+  wire                     head_drop;
+  reg                      msg_bitmap_reg;
+  reg                      cover_valid_reg;
   wire                     head_send;
   wire                     head_park;
   wire                     take_bitmap;
@@ -161,29 +174,77 @@ module smb_cq_irq #(
     end
   end
 
-  // Queue one message per entry on vectors that do not coalesce
-  assign mq_in_valid = post_fire && post_ien && !cqe_coalesced;
+  // Queue one message per entry on open vectors that do not coalesce
+  // An entry of a closed vector sets its pending bit instead, which parks it in the PBA,
+  // so all entries written while the vector is closed share one message.
+  assign post_closed = msix_mask[post_vector] || !sendable;
+  assign mq_in_valid = post_fire && post_ien && !cqe_coalesced && !post_closed;
+  assign post_park = post_fire && post_ien && !cqe_coalesced && post_closed;
 
-  smb_fifo #(
-      .WIDTH(`SMB_VEC_W),
-      .DEPTH(8),
-      .PTR_W(3)
-  ) u_msgq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (qsc_clear),
-      .in_valid (mq_in_valid),
-      .in_ready (mq_in_ready),
-      .in_data  (post_vector),
-      .out_valid(mq_out_valid),
-      .out_ready(mq_out_ready),
-      .out_data (mq_out_data),
-      .count    (mq_count)
-  );
+  assign mq_in_ready = rst_n && (mq_count_reg != MQ_DEPTH[MQ_PTR_W:0]);
+  assign mq_out_valid = (mq_count_reg != {(MQ_PTR_W + 1) {1'b0}});
+  assign mq_out_data = mq_vec_reg[mq_rd_ptr_reg];
+
+  always @(posedge clk) begin
+    if (mq_in_valid && mq_in_ready) begin
+      mq_vec_reg[mq_wr_ptr_reg] <= post_vector;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || qsc_clear) begin
+      mq_wr_ptr_reg <= {MQ_PTR_W{1'b0}};
+      mq_rd_ptr_reg <= {MQ_PTR_W{1'b0}};
+      mq_count_reg  <= {(MQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (mq_in_valid && mq_in_ready) begin
+        mq_wr_ptr_reg <= mq_wr_ptr_reg + 1'b1;
+      end
+      if (mq_out_ready) begin
+        mq_rd_ptr_reg <= mq_rd_ptr_reg + 1'b1;
+      end
+      case ({
+        mq_in_valid && mq_in_ready, mq_out_ready
+      })
+        2'b10:   mq_count_reg <= mq_count_reg + 1'b1;
+        2'b01:   mq_count_reg <= mq_count_reg - 1'b1;
+        default: mq_count_reg <= mq_count_reg;
+      endcase
+    end
+  end
+
+  // Mark queued entries covered by a PBA, pending or coalescing message
+  // Such a message stands for every entry of its vector written before it, so their own
+  // messages are dropped at the head. The mark lands in the gap cycle after the write,
+  // before the next pick, and an entry queued in that cycle is not marked.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cover_valid_reg <= 1'b0;
+    end else begin
+      cover_valid_reg <= msg_fire && msg_bitmap_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mq_covered_reg <= {MQ_DEPTH{1'b0}};
+    end else begin
+      for (mq = 0; mq < MQ_DEPTH; mq = mq + 1) begin
+        if (mq_in_valid && mq_in_ready && (mq_wr_ptr_reg == mq[MQ_PTR_W-1:0])) begin
+          mq_covered_reg[mq] <= 1'b0;
+        end else if (cover_valid_reg && (mq_vec_reg[mq] == msg_vec_reg)) begin
+          mq_covered_reg[mq] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign head_drop = mq_out_valid && mq_covered_reg[mq_rd_ptr_reg];
+  assign head_live = mq_out_valid && !mq_covered_reg[mq_rd_ptr_reg];
 
   // Park blocked interrupts in the PBA
-  assign sendable = cfg_msix_enable && !cfg_msix_func_mask;
-  assign blocked  = irq_pending_reg & (msix_mask | {`SMB_NVEC{!sendable}});
+  assign sendable  = cfg_msix_enable && !cfg_msix_func_mask;
+  assign blocked   = irq_pending_reg & (msix_mask | {`SMB_NVEC{!sendable}});
 
   always @(*) begin
     blocked_any = 1'b0;
@@ -241,12 +302,12 @@ module smb_cq_irq #(
   // Queued per-entry messages and the picked vectors take turns, so a steady stream of
   // entries cannot hold back a PBA or coalescing message.
   assign take_bitmap = (send_state_reg == SEND_IDLE) && !send_stop_reg && send_grant_valid
-      && (bitmap_turn_reg || !mq_out_valid);
-  assign head_send = (send_state_reg == SEND_IDLE) && !send_stop_reg && mq_out_valid
+      && (bitmap_turn_reg || !head_live);
+  assign head_send = (send_state_reg == SEND_IDLE) && !send_stop_reg && head_live
       && !take_bitmap && send_ok_reg && !send_mask_reg[mq_out_data];
-  assign head_park = (send_state_reg == SEND_IDLE) && !qsc_stop && mq_out_valid && !take_bitmap
+  assign head_park = (send_state_reg == SEND_IDLE) && !qsc_stop && head_live && !take_bitmap
       && !head_send && !blocked_any && (msix_mask[mq_out_data] || !sendable);
-  assign mq_out_ready = head_send || head_park;
+  assign mq_out_ready = head_send || head_park || head_drop;
   assign send_pick = take_bitmap;
   assign send_start = take_bitmap || head_send;
   assign start_vec = take_bitmap ? send_vec : mq_out_data;
@@ -294,6 +355,9 @@ module smb_cq_irq #(
     end
     if (msg_withdraw) begin
       irq_pending_next[msg_vec_reg] = 1'b1;
+    end
+    if (post_park) begin
+      irq_pending_next[post_vector] = 1'b1;
     end
     irq_pending_next = irq_pending_next | irq_due;
   end
@@ -357,6 +421,7 @@ module smb_cq_irq #(
   always @(posedge clk) begin
     if (send_start) begin
       msg_vec_reg <= start_vec;
+      msg_bitmap_reg <= take_bitmap;
       msg_hot_reg <= take_bitmap ? send_grant : ({{(`SMB_NVEC - 1) {1'b0}}, 1'b1} << mq_out_data);
     end
     if (send_state_reg == SEND_READ) begin
@@ -371,10 +436,5 @@ module smb_cq_irq #(
   assign msg_addr  = msg_addr_reg;
   assign msg_data  = msg_data_reg;
   assign send_idle = (send_state_reg == SEND_IDLE);
-
-  // Ignore the queue fill level
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = &{mq_count};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
