@@ -1658,6 +1658,15 @@ one unit and the set time. A full CQ does not hold this message back. A message
 covers every CQE whose write was issued before it, so on a coalescing vector or
 while a vector is masked, several CQEs give one message.
 
+A CQE written while its vector is closed (masked, or MSI-X disabled or the function
+masked) brings no message of its own. It makes its vector pending, which sets the PBA
+bit while the vector stays closed, and the one message sent when the vector opens
+covers it. A message sent for a PBA bit, for a withdrawn message or for a coalescing
+vector also covers the per-CQE messages of its vector that still wait in the block,
+and those are not sent. The vector's state counts at the edges given in the table of
+messages held back by a closing change, and a CQE whose address is first shown on
+``m_axi`` within four cycles of such an edge can count as written on either side.
+
 Error log and status codes
 --------------------------
 
