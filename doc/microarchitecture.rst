@@ -1513,10 +1513,19 @@ Messages are built in ``smb_cq_irq``, which sees each posted CQE (its vector and
 interrupt enable) and hands the parent a message address and data to write when one
 is ready. The parent chooses between a CQE and a message for the one write address
 channel. Messages come from two sources that take turns, so that a steady stream of
-CQEs cannot hold back a PBA or coalescing message. One is a queue of per-CQE messages of
-vectors that do not coalesce. The other picks vectors that are pending, due and
-unmasked, from a registered eligible set. The coalescing tick is a parameter
-(``COAL_TICK``, default 40,000 cycles).
+CQEs cannot hold back a PBA or coalescing message. One is an 8-entry queue of per-CQE
+messages of open vectors that do not coalesce. The other picks vectors that are
+pending, due and unmasked, from a registered eligible set. The coalescing tick is a
+parameter (``COAL_TICK``, default 40,000 cycles).
+
+A CQE posted while its vector is closed is not queued. It sets the vector's pending
+bit, which the PBA takes over while the vector stays closed, so the CQEs of a closed
+vector share one message. A message from the picker stands for every queued message of
+its vector, because the CQE of each of them was written before that message. In the
+gap cycle after such a message's write address is confirmed, every queue entry of its
+vector is marked covered, and a covered entry leaves the head of the queue without a
+message. An entry queued in the gap cycle itself is not marked. A queued entry whose
+vector closes before it reaches the head is still parked there, as below.
 
 MSI-X Enable and Function Mask are registered where they enter ``smb_cq``, because the
 pending-bit update behind them is too long for a path from the port. In the rest of
