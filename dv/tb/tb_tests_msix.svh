@@ -457,9 +457,367 @@ class test_msix_vector_mask extends tb_traffic_test;
   endtask
 endclass
 
+// CQE writes and messages on the host port
+class tb_msix_port_watch extends tb_axi_observer;
+  tb_scoreboard sb;
+  tb_wr_rec cqes[int][$];
+  tb_wr_rec messages[int][$];
+  tb_wr_rec message_addresses[$];
+
+  function new(tb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  virtual function void on_aw(string name, tb_wr_rec w);
+    bit [63:0] pfn = w.addr >> 12;
+    if (w.id != `SMB_ID_CQ) return;
+    if (sb.cq_page.exists(pfn)) cqes[sb.cq_page[pfn]].push_back(w);
+    else message_addresses.push_back(w);
+  endfunction
+
+  // Tell a message's vector by its strobes, once its data beat is in
+  virtual function void on_write(string name, tb_wr_rec w);
+    bit [63:0] addr;
+    if (w.id != `SMB_ID_CQ || sb.cq_page.exists(w.addr >> 12)) return;
+    addr = {w.addr[63:6], 6'd0} + 64'(sb.find_first_lane(w.strb[0]));
+    if (sb.msix_vec.exists(addr)) messages[sb.msix_vec[addr]].push_back(w);
+  endfunction
+
+  function int cqe_count(int qid);
+    return cqes.exists(qid) ? cqes[qid].size() : 0;
+  endfunction
+
+  // Messages of vector v first shown at or after the given cycle
+  function void messages_since(int v, longint since, output tb_wr_rec found[$]);
+    found.delete();
+    if (!messages.exists(v)) return;
+    foreach (messages[v][i]) if (messages[v][i].t_aw_valid >= since) found.push_back(messages[v][i]);
+  endfunction
+endclass
+
+// Firmware hook that completes a Keep Alive once the test opens the gate
+class tb_msix_admin_gate extends tb_fw_hook;
+  localparam bit [7:0] KEEP_ALIVE = 8'h18;
+  virtual tb_ctl_if ctl;
+  bit closed;
+  bit waiting;
+
+  function new(virtual tb_ctl_if ctl);
+    this.ctl = ctl;
+  endfunction
+
+  virtual function bit claims(bit [7:0] opc, bit [31:0] dw[16]);
+    return opc == KEEP_ALIVE;
+  endfunction
+
+  virtual task handle(int tag, bit [31:0] dw[16], output bit [10:0] st);
+    st = `SMB_ST_SUCCESS;
+    waiting = 1;
+    while (closed && ctl.rst_n === 1'b1) @(posedge ctl.clk);
+    waiting = 0;
+  endtask
+endclass
+
+// A vector unmasked while the message due for its last masked CQE waits behind another
+// vector's message
+class test_msix_unmask_queued extends tb_traffic_test;
+  localparam int ROUNDS = 8;
+  localparam int ATTEMPTS = 4;
+  localparam int DATA_QUEUE = 4;
+  localparam int READS = 6;
+  localparam int READ_NLB = 15;
+  localparam int BACKLOG = 8;
+  localparam int BACKLOG_WAIT = 3000;
+  localparam int HELD = 1_000_000;
+  localparam int MIN_MARGIN = 8;
+  localparam int MESSAGE_BOUND = 4000;
+  localparam int SETTLE = 500;
+  localparam int TIMEOUT = 20000;
+
+  tb_msix_port_watch watch;
+  tb_msix_admin_gate gate;
+  int aimed;
+  int aimed_admin;
+  int admin_rounds;
+  int pairs;
+  longint worst_latency;
+
+  // Round in progress
+  string name;
+  int masked;
+  int other;
+  int masked_cqes;
+  int other_cqes;
+  tb_wr_rec second_cqe;
+  tb_wr_rec beside_cqe;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 2_000_000;
+  endfunction
+
+  // Flush on the vector's own SQ, or a Keep Alive for the admin vector. The masked vector's
+  // Flushes go to namespace 1 and the other vector's to namespace 2, so that the back end's
+  // held jobs can be told apart.
+  function tb_cmd masked_cmd();
+    tb_cmd c;
+    if (masked != 0) return env.make_io(`SMB_OPC_FLUSH, masked, 1, 0);
+    c = env.drv.new_admin(tb_msix_admin_gate::KEEP_ALIVE, 0, 0);
+    c.sqid = 0;
+    c.exp_status.push_back(`SMB_ST_SUCCESS);
+    return c;
+  endfunction
+
+  function tb_be_job flush_job(int nsidx);
+    foreach (env.be.jobs[i])
+      if (env.be.jobs[i].opc == `SMB_OPC_FLUSH && env.be.jobs[i].nsidx == nsidx) return env.be.jobs[i];
+    return null;
+  endfunction
+
+  task wait_cqe(int qid, int count, output tb_wr_rec w);
+    w = null;
+    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(qid) < count; waited++) @(posedge env.ctl.clk);
+    if (watch.cqe_count(qid) >= count) w = watch.cqes[qid][count-1];
+    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, qid, TIMEOUT));
+  endtask
+
+  task read_pba_bit(int v, output bit pending);
+    bit [31:0] word;
+    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
+    pending = word[v%32];
+  endtask
+
+  task check_pba(string when);
+    bit [31:0] words[4];
+    int unsure;
+    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
+    void'(env.sb.check_pba(words, when, unsure));
+  endtask
+
+  task open_gate_at(longint cycle);
+    while (env.ctl.cycle < cycle) @(posedge env.ctl.clk);
+    gate.closed = 0;
+  endtask
+
+  // Start Read data and wait until the back end has answered every Read
+  task start_reads();
+    tb_cmd reads[$];
+    for (int i = 0; i < READS; i++) begin
+      reads.push_back(env.make_io(`SMB_OPC_READ, DATA_QUEUE, 1, READ_NLB));
+      env.drv.submit(reads[i]);
+    end
+    foreach (reads[i])
+      for (int waited = 0; waited < TIMEOUT && !reads[i].bec_seen; waited++) @(posedge env.ctl.clk);
+  endtask
+
+  // Post the other vector's CQE and the masked vector's next one a few cycles behind it
+  // while Read data bursts wait for the host to take their data. Succeeds when no message
+  // of vectors 0 to 3 has been taken by the time the unmask is due.
+  task post_pair(int attempt, int lead, output bit kept);
+    int spacing = (masked == 0) ? tb_urand_range(-5, -2) : tb_urand_range(1, 3);
+    int messages = watch.message_addresses.size();
+    tb_be_job beside_job;
+    tb_be_job second_job;
+    longint start;
+    kept = 0;
+    start_reads();
+
+    // Hold both completions in the back end and firmware
+    env.be.lat_min = HELD;
+    env.be.lat_max = HELD;
+    env.be.cpl_valid_pct = 100;
+    gate.closed = 1;
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, other, 2, 0));
+    env.drv.submit(masked_cmd());
+    for (int waited = 0; waited < TIMEOUT; waited++) begin
+      @(posedge env.ctl.clk);
+      beside_job = flush_job(1);
+      second_job = (masked == 0) ? null : flush_job(0);
+      if (beside_job != null && (masked == 0 ? gate.waiting : second_job != null)) break;
+    end
+    env.be.lat_min = 5;
+    env.be.lat_max = 150;
+    if (beside_job == null || (masked == 0 ? !gate.waiting : second_job == null)) begin
+      tb_log::error($sformatf("%s: the Flush of SQ %0d or the second command of vector %0d never arrived", name, other,
+                              masked));
+      if (beside_job != null) beside_job.due = env.ctl.cycle;
+      if (second_job != null) second_job.due = env.ctl.cycle;
+      gate.closed = 0;
+      return;
+    end
+
+    // Let them go a few cycles apart once enough bursts wait for write data. The Keep
+    // Alive goes first, because firmware still writes three registers before its CQE.
+    for (int waited = 0; waited < BACKLOG_WAIT && env.host.aw_q.size() < BACKLOG; waited++) @(posedge env.ctl.clk);
+    start = env.ctl.cycle + 1;
+    beside_job.due = start + (spacing < 0 ? -spacing : 0);
+    if (masked != 0) second_job.due = start + spacing;
+    else begin
+      fork
+        open_gate_at(start + (spacing < 0 ? 0 : spacing));
+      join_none
+    end
+    wait_cqe(other, other_cqes + attempt, beside_cqe);
+    wait_cqe(masked, masked_cqes + 1 + attempt, second_cqe);
+    if (beside_cqe == null || second_cqe == null) return;
+
+    // Wait for the unmask to come due. Vectors 0 to 3 share one 64-byte line of message
+    // addresses, so a message taken on that line meanwhile spoils the try.
+    env.drv.wait_cycles(lead);
+    kept = beside_cqe.t_aw < second_cqe.t_aw_valid;
+    for (int i = messages; i < watch.message_addresses.size(); i++)
+      if (watch.message_addresses[i].addr[63:6] == env.drv.msix_base[63:6]) kept = 0;
+    if (!kept)
+      tb_log::info($sformatf("%s: try %0d, CQEs at cycles %0d and %0d, a message was taken before the unmask", name,
+                             attempt, beside_cqe.t_aw_valid, second_cqe.t_aw_valid));
+  endtask
+
+  task run_round(int round);
+    tb_wr_rec found[$];
+    tb_wr_rec first_cqe;
+    tb_cmd first;
+    longint round_start;
+    longint unmask_start;
+    longint unmask_done;
+    longint beside_shown = -1;
+    longint margin;
+    int attempts = 0;
+    int lead;
+    bit pending;
+    bit kept;
+    bit waited_across;
+
+    name = $sformatf("round %0d", round);
+    round_start = env.ctl.cycle;
+    masked_cqes = watch.cqe_count(masked);
+    other_cqes = watch.cqe_count(other);
+    if (masked == 0) admin_rounds++;
+
+    // Slow the host's write channel. Leave the CQEs unconsumed until the round ends, so
+    // that no CQ doorbell write delays the unmask.
+    env.host.awready_pct = tb_urand_range(20, 40);
+    env.host.wready_pct = tb_urand_range(15, 25);
+    tb_log::info($sformatf("%s: vector %0d masked, vector %0d beside it, host takes AW %0d%% and W %0d%%", name, masked,
+                           other, env.host.awready_pct, env.host.wready_pct));
+    for (int q = 0; q <= 4; q++) env.drv.cqs[q].hold = 1;
+
+    // Mask the vector and post its first CQE
+    env.drv.msix_mask(masked, 1);
+    env.drv.wait_cycles(tb_urand_range(40, 80));
+    gate.closed = 0;
+    first = masked_cmd();
+    env.drv.submit(first);
+    wait_cqe(masked, masked_cqes + 1, first_cqe);
+    for (int waited = 0; waited < TIMEOUT && !first.done; waited++) @(posedge env.ctl.clk);
+    env.drv.wait_cycles(20);
+    read_pba_bit(masked, pending);
+    if (!pending) tb_log::error($sformatf("%s: PBA bit of vector %0d clear after a CQE written while masked", name, masked));
+    env.drv.wait_cycles(tb_urand_range(100, 300));
+
+    // Post CQE pairs until one leaves the other vector's message inside the block
+    do begin
+      attempts++;
+      lead = tb_urand_range(5, 24);
+      post_pair(attempts, lead, kept);
+      if (!kept && attempts < ATTEMPTS) env.drv.wait_cycles(tb_urand_range(50, 150));
+    end while (!kept && attempts < ATTEMPTS && second_cqe != null);
+    pairs += attempts;
+    if (first_cqe == null || second_cqe == null || beside_cqe == null) return;
+
+    // Unmask the vector
+    unmask_start = env.ctl.cycle;
+    env.drv.msix_mask(masked, 0);
+    unmask_done = env.ctl.cycle;
+    env.be.cpl_valid_pct = 90;
+
+    // Let the Reads finish with the channel fast again
+    env.drain();
+    env.host.awready_pct = 80;
+    env.host.wready_pct = 85;
+    for (int q = 0; q <= 4; q++) env.drv.release_cq(q);
+    env.drv.wait_cycles(SETTLE);
+
+    // Count the round when the other message waited from before the last CQE until the unmask
+    watch.messages_since(other, round_start, found);
+    if (found.size() != attempts)
+      tb_log::error($sformatf("%s: %0d messages of vector %0d for its %0d CQEs", name, found.size(), other, attempts));
+    if (found.size() > 0) beside_shown = found[$].t_aw_valid;
+    margin = unmask_done - second_cqe.t_aw_valid;
+    waited_across = beside_cqe.t_aw < second_cqe.t_aw_valid && beside_shown > unmask_done && margin >= MIN_MARGIN;
+    if (waited_across) begin
+      aimed++;
+      if (masked == 0) aimed_admin++;
+    end
+
+    // Expect exactly one message of the masked vector, after the unmask and after its last CQE
+    watch.messages_since(masked, round_start, found);
+    foreach (found[i]) begin
+      if (found[i].t_aw_valid < unmask_start) begin
+        tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d while masked (unmasked at cycle %0d)",
+                                name, masked, found[i].t_aw_valid, unmask_done));
+      end else if (i == 0) begin
+        if (found[i].t_aw_valid - unmask_done > worst_latency) worst_latency = found[i].t_aw_valid - unmask_done;
+        if (found[i].t_aw_valid - unmask_done > MESSAGE_BOUND)
+          tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d, %0d cycles after the unmask", name,
+                                  masked, found[i].t_aw_valid, found[i].t_aw_valid - unmask_done));
+        if (found[i].t_aw_valid <= second_cqe.t_aw)
+          tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d, before its last CQE was taken at cycle %0d",
+                                  name, masked, found[i].t_aw_valid, second_cqe.t_aw));
+      end else begin
+        tb_log::error($sformatf("%s: message %0d of vector %0d shown at cycle %0d after the unmask at cycle %0d, with no CQE of CQ %0d since cycle %0d",
+                                name, i + 1, masked, found[i].t_aw_valid, unmask_done, masked, second_cqe.t_aw_valid));
+      end
+    end
+    if (found.size() == 0)
+      tb_log::error($sformatf("%s: no message of vector %0d after the unmask at cycle %0d", name, masked, unmask_done));
+    read_pba_bit(masked, pending);
+    if (pending) tb_log::error($sformatf("%s: PBA bit of vector %0d still set after the unmask", name, masked));
+    check_pba({name, ", settled"});
+
+    tb_log::info($sformatf("%s: %0d CQEs of vector %0d while masked (first at cycle %0d, last at %0d), CQE of vector %0d at %0d and its message at %0d, unmask at %0d, %0d cycles after the last CQE, %0d message%s after it%s",
+                           name, attempts + 1, masked, first_cqe.t_aw_valid, second_cqe.t_aw_valid, other,
+                           beside_cqe.t_aw_valid, beside_shown, unmask_done, margin, found.size(),
+                           found.size() == 1 ? "" : "s", waited_across ? ", the other message waited across both" : ""));
+  endtask
+
+  virtual task body();
+    int order[$];
+    env.hw_reset();
+    watch = new(env.sb);
+    env.host.observers.push_back(watch);
+    gate = new(env.ctl);
+    env.fw.hook = gate;
+    env.bringup(0, 8);
+    for (int q = 1; q <= 4; q++) begin
+      env.drv.create_cq(q, 64, q);
+      env.drv.create_sq(q, 64, q);
+    end
+    env.drv.wait_cycles(SETTLE);
+    tb_log::info($sformatf("SQ and CQ q on vector q for q = 1 to 4, admin CQ on vector 0, Reads on SQ %0d", DATA_QUEUE));
+
+    // Mask each of vectors 0 to 3 in turn, in a fresh order every four rounds
+    for (int round = 1; round <= ROUNDS; round++) begin
+      int others[$];
+      if (order.size() == 0) begin
+        order = '{0, 1, 2, 3};
+        order.shuffle();
+      end
+      masked = order.pop_front();
+      for (int v = 1; v <= 3; v++) if (v != masked) others.push_back(v);
+      other = others[$urandom%others.size()];
+      run_round(round);
+    end
+
+    tb_log::info($sformatf("%0d of %0d rounds had the other message waiting across the last masked CQE and the unmask (%0d of %0d on the admin vector), %0d CQE pairs posted, longest wait for a message after an unmask %0d cycles",
+                           aimed, ROUNDS, aimed_admin, admin_rounds, pairs, worst_latency));
+    if (aimed == 0) tb_log::error("no round kept the other vector's message waiting across the last masked CQE and the unmask");
+  endtask
+endclass
+
 function automatic tb_test tb_create_msix_test(string name, tb_env env);
   test_msix_enable_mask t_msix_enable_mask;
   test_msix_vector_mask t_msix_vector_mask;
+  test_msix_unmask_queued t_msix_unmask_queued;
   case (name)
     "msix_enable_mask": begin
       t_msix_enable_mask = new(env);
@@ -468,6 +826,10 @@ function automatic tb_test tb_create_msix_test(string name, tb_env env);
     "msix_vector_mask": begin
       t_msix_vector_mask = new(env);
       return t_msix_vector_mask;
+    end
+    "msix_unmask_queued": begin
+      t_msix_unmask_queued = new(env);
+      return t_msix_unmask_queued;
     end
     default: return null;
   endcase
