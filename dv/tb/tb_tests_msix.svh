@@ -814,10 +814,179 @@ class test_msix_unmask_queued extends tb_traffic_test;
   endtask
 endclass
 
+// A vector opened while its CQE waits inside the controller behind another vector's CQE
+// held on the host port, so that the CQE is taken after the opening and its own message
+// is queued while the PBA message of the vector is due
+class test_msix_unmask_held_cqe extends tb_traffic_test;
+  localparam int ROUNDS = 8;
+  localparam int VECTORS = 4;
+  localparam int HOLD_WAIT = 2000;
+  localparam int QUEUE_WAIT = 50;
+  localparam int SETTLE = 500;
+  localparam int TIMEOUT = 20000;
+
+  tb_msix_port_watch watch;
+  string name;
+  int behind_rounds;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 1_000_000;
+  endfunction
+
+  task wait_cqe(int qid, int count, output tb_wr_rec w);
+    w = null;
+    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(qid) < count; waited++) @(posedge env.ctl.clk);
+    if (watch.cqe_count(qid) >= count) w = watch.cqes[qid][count-1];
+    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, qid, TIMEOUT));
+  endtask
+
+  task read_pba_bit(int v, output bit pending);
+    bit [31:0] word;
+    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
+    pending = word[v%32];
+  endtask
+
+  task check_pba(string when);
+    bit [31:0] words[4];
+    int unsure;
+    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
+    void'(env.sb.check_pba(words, when, unsure));
+  endtask
+
+  // Close or open one vector by its mask bit, or every vector by the function mask
+  task set_closed(int v, bit by_function, bit closed);
+    if (by_function) begin
+      env.ctl.cfg_msix_func_mask <= closed;
+      @(posedge env.ctl.clk);
+    end else begin
+      env.drv.msix_mask(v, closed);
+    end
+  endtask
+
+  task run_round(int round, int v, int beside, bit by_function);
+    bit [63:0] cq_lo = env.drv.cqs[beside].base;
+    bit [63:0] cq_hi = cq_lo + 64'(16 * env.drv.cqs[beside].size - 1);
+    int cqes = watch.cqe_count(v);
+    int beside_cqes = watch.cqe_count(beside);
+    int delay = tb_urand_range(8, 60);
+    longint round_start = env.ctl.cycle;
+    longint open_start;
+    longint open_done;
+    longint cpls;
+    tb_cmd second;
+    tb_wr_rec first_cqe;
+    tb_wr_rec second_cqe;
+    tb_wr_rec beside_cqe;
+    tb_wr_rec found[$];
+    bit pending;
+
+    name = $sformatf("round %0d", round);
+    tb_log::info($sformatf("%s: vector %0d closed by %s, vector %0d beside it, host port held for %0d cycles after the opening",
+                           name, v, by_function ? "the function mask" : "its mask bit", beside, delay));
+
+    // Close the vector and post a CQE, which sets its PBA bit
+    set_closed(v, by_function, 1);
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, v, 1, 0));
+    wait_cqe(v, cqes + 1, first_cqe);
+    if (first_cqe == null) return;
+    env.drv.wait_cycles(20);
+    read_pba_bit(v, pending);
+    if (!pending) tb_log::error($sformatf("%s: PBA bit of vector %0d clear after a CQE written while closed", name, v));
+
+    // Hold the other vector's CQE on the host port
+    env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, cq_lo, cq_hi);
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, beside, 1, 0));
+    for (int waited = 0; waited < HOLD_WAIT && !env.host.aw_holding; waited++) @(posedge env.ctl.clk);
+    if (!env.host.aw_holding) begin
+      tb_log::error($sformatf("%s: no CQE of CQ %0d held within %0d cycles", name, beside, HOLD_WAIT));
+      env.host.release_aw();
+      return;
+    end
+
+    // Let the vector's next CQE reach the write address and wait there. The host interface
+    // takes a CQ address only into an empty address queue, so this CQE is taken, and its
+    // vector sampled, only after the held one goes.
+    cpls = env.be.cpl_count;
+    second = env.make_io(`SMB_OPC_FLUSH, v, 1, 0);
+    env.drv.submit(second);
+    for (int waited = 0; waited < TIMEOUT && env.be.cpl_count == cpls; waited++) @(posedge env.ctl.clk);
+    if (env.be.cpl_count == cpls) tb_log::error($sformatf("%s: no completion of %s from the back end", name, second.name()));
+    env.drv.wait_cycles(QUEUE_WAIT);
+
+    // Open the vector, then let the port go
+    open_start = env.ctl.cycle;
+    set_closed(v, by_function, 0);
+    open_done = env.ctl.cycle;
+    env.drv.wait_cycles(delay);
+    env.host.release_aw();
+    wait_cqe(beside, beside_cqes + 1, beside_cqe);
+    wait_cqe(v, cqes + 2, second_cqe);
+    if (second_cqe == null) return;
+    env.drv.wait_cycles(SETTLE);
+    if (second_cqe.t_aw_valid > open_done) behind_rounds++;
+
+    // The one message after the opening covers both CQEs
+    watch.messages_since(v, round_start, found);
+    foreach (found[i]) begin
+      if (found[i].t_aw_valid < open_start)
+        tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d while closed (opened at cycle %0d)", name,
+                                v, found[i].t_aw_valid, open_done));
+      else if (i == 0 && found[i].t_aw_valid <= second_cqe.t_aw)
+        tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d, before its last CQE was taken at cycle %0d",
+                                name, v, found[i].t_aw_valid, second_cqe.t_aw));
+      else if (i > 0)
+        tb_log::error($sformatf("%s: message %0d of vector %0d shown at cycle %0d, with no CQE of CQ %0d since cycle %0d",
+                                name, i + 1, v, found[i].t_aw_valid, v, second_cqe.t_aw_valid));
+    end
+    if (found.size() == 0)
+      tb_log::error($sformatf("%s: no message of vector %0d after the opening at cycle %0d", name, v, open_done));
+    read_pba_bit(v, pending);
+    if (pending) tb_log::error($sformatf("%s: PBA bit of vector %0d still set after the opening", name, v));
+    check_pba({name, ", settled"});
+
+    tb_log::info($sformatf("%s: CQEs of vector %0d shown at cycles %0d and %0d, opened at cycle %0d, %0d message%s after it",
+                           name, v, first_cqe.t_aw_valid, second_cqe.t_aw_valid, open_done, found.size(),
+                           found.size() == 1 ? "" : "s"));
+  endtask
+
+  virtual task body();
+    int order[$];
+    env.hw_reset();
+    watch = new(env.sb);
+    env.host.observers.push_back(watch);
+    env.msix_exact = 0;
+    env.bringup(0, 8);
+    for (int q = 1; q <= VECTORS; q++) begin
+      env.drv.create_cq(q, 64, q);
+      env.drv.create_sq(q, 64, q);
+    end
+    env.drv.wait_cycles(SETTLE);
+    tb_log::info($sformatf("SQ and CQ q on vector q for q = 1 to %0d", VECTORS));
+
+    // Take each vector in turn, in a fresh order every four rounds, and alternate the masks
+    for (int round = 1; round <= ROUNDS; round++) begin
+      int v;
+      int beside;
+      if (order.size() == 0) begin
+        for (int q = 1; q <= VECTORS; q++) order.push_back(q);
+        order.shuffle();
+      end
+      v = order.pop_front();
+      beside = 1 + (v + tb_urand_range(0, VECTORS - 2)) % VECTORS;
+      run_round(round, v, beside, round % 2 == 0);
+    end
+
+    tb_log::info($sformatf("%0d of %0d rounds had the last CQE shown after the opening", behind_rounds, ROUNDS));
+    if (behind_rounds == 0) tb_log::error("no round had the last CQE of its vector shown after the opening");
+  endtask
+endclass
+
 function automatic tb_test tb_create_msix_test(string name, tb_env env);
   test_msix_enable_mask t_msix_enable_mask;
   test_msix_vector_mask t_msix_vector_mask;
   test_msix_unmask_queued t_msix_unmask_queued;
+  test_msix_unmask_held_cqe t_msix_unmask_held_cqe;
   case (name)
     "msix_enable_mask": begin
       t_msix_enable_mask = new(env);
@@ -830,6 +999,10 @@ function automatic tb_test tb_create_msix_test(string name, tb_env env);
     "msix_unmask_queued": begin
       t_msix_unmask_queued = new(env);
       return t_msix_unmask_queued;
+    end
+    "msix_unmask_held_cqe": begin
+      t_msix_unmask_held_cqe = new(env);
+      return t_msix_unmask_held_cqe;
     end
     default: return null;
   endcase
