@@ -621,7 +621,7 @@ boundary cuts and credit. All three finish with no error, each in under a minute
 `make -C dv/model faults` applies eight deliberate faults to copies of the commit
 model and requires each copy to fail with its expected error.
 
-`make mutants` applies the 104 deliberate faults of `dv/mutants/mutants.tsv`, each to
+`make mutants` applies the 112 deliberate faults of `dv/mutants/mutants.tsv`, each to
 a copy of the design. The first 30 were drawn across the twelve units, six more were
 drawn over the RTL lines changed for release 1.1 (`dv/mutants/draw.py --since`),
 three of them in control logic, six over the lines changed for release 1.2, three of
@@ -634,7 +634,9 @@ of `smb_ctag`, `smb_d2h` and `smb_regs` (all six fell in `smb_ctag`), three of t
 control logic, ten for release 1.5, drawn over the lines changed for Copy, eight of
 them in `smb_copy` and five in control logic, sixteen (M84 to M99) over the mends of
 release 1.5.1, and eight (M100 to M107) chosen by hand over the idle terms of the
-quiesce in `smb_dptr`, `smb_h2d`, `smb_d2h` and `smb_err`. The runner runs the test named for each fault and
+quiesce in `smb_dptr`, `smb_h2d`, `smb_d2h` and `smb_err`, and eight (M108 to M115)
+drawn over the lines of `smb_cq_irq` changed for its message queue, four of them in
+control logic. The runner runs the test named for each fault and
 stops a top-level test at its first printed error, which the testbench never takes
 back, and repeats the equivalence proof of
 every survivor listed in `dv/mutants/equivalent.tsv` (proofs in `dv/mutants/equiv/`).
@@ -676,6 +678,11 @@ poisons the last slot-line read of six moves once, so the refetch must resume mi
 and the tag unit bench checks that the unit is not idle while a move-done or a Copy
 completion waits. All sixteen are killed. The eight rows over the quiesce idle terms
 survive and are listed with their reasons in `dv/mutants/open.tsv` (Known issues).
+Of the rows over the message queue, M112 (a covered mark that is never set) first
+survived, and `msix_unmask_held_cqe` now opens a vector while its CQE waits behind a
+held one, so that the vector's PBA message must cover the message queued for that CQE.
+M113 (one more pass of the marking loop, which writes past the covered bits) is proved
+equivalent, and the other six are killed.
 M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
 which the mutant sets early, agrees with the design's value whenever the lookup reads
 it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
