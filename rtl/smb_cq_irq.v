@@ -88,6 +88,7 @@ module smb_cq_irq #(
   wire                     post_park;
   wire                     mq_in_valid;
   wire                     mq_in_ready;
+  wire                     mq_push;
   wire                     mq_out_valid;
   wire                     mq_out_ready;
   wire    [`SMB_VEC_W-1:0] mq_out_data;
@@ -98,7 +99,7 @@ module smb_cq_irq #(
   reg     [    MQ_PTR_W:0] mq_count_reg;
   wire                     head_live;
   wire                     head_drop;
-  reg                      msg_bitmap_reg;
+  reg                      msg_covers_reg;
   reg                      cover_valid_reg;
   wire                     head_send;
   wire                     head_park;
@@ -108,6 +109,8 @@ module smb_cq_irq #(
   reg     [ `SMB_NVEC-1:0] msg_hot_reg;
   reg                      msg_open_reg;
   wire                     msg_withdraw;
+  wire                     msg_busy;
+  wire    [ `SMB_NVEC-1:0] fire_hot;
 
   // Coalescing
   reg     [    TICK_W-1:0] tick_count_reg;
@@ -182,11 +185,12 @@ module smb_cq_irq #(
   assign post_park = post_fire && post_ien && !cqe_coalesced && post_closed;
 
   assign mq_in_ready = rst_n && (mq_count_reg != MQ_DEPTH[MQ_PTR_W:0]);
+  assign mq_push = mq_in_valid && mq_in_ready;
   assign mq_out_valid = (mq_count_reg != {(MQ_PTR_W + 1) {1'b0}});
   assign mq_out_data = mq_vec_reg[mq_rd_ptr_reg];
 
   always @(posedge clk) begin
-    if (mq_in_valid && mq_in_ready) begin
+    if (mq_push) begin
       mq_vec_reg[mq_wr_ptr_reg] <= post_vector;
     end
   end
@@ -197,14 +201,14 @@ module smb_cq_irq #(
       mq_rd_ptr_reg <= {MQ_PTR_W{1'b0}};
       mq_count_reg  <= {(MQ_PTR_W + 1) {1'b0}};
     end else begin
-      if (mq_in_valid && mq_in_ready) begin
+      if (mq_push) begin
         mq_wr_ptr_reg <= mq_wr_ptr_reg + 1'b1;
       end
       if (mq_out_ready) begin
         mq_rd_ptr_reg <= mq_rd_ptr_reg + 1'b1;
       end
       case ({
-        mq_in_valid && mq_in_ready, mq_out_ready
+        mq_push, mq_out_ready
       })
         2'b10:   mq_count_reg <= mq_count_reg + 1'b1;
         2'b01:   mq_count_reg <= mq_count_reg - 1'b1;
@@ -213,15 +217,17 @@ module smb_cq_irq #(
     end
   end
 
-  // Mark queued entries covered by a PBA, pending or coalescing message
-  // Such a message stands for every entry of its vector written before it, so their own
-  // messages are dropped at the head. The mark lands in the gap cycle after the write,
-  // before the next pick, and an entry queued in that cycle is not marked.
+  // Mark queued entries covered by a message that stands for a PBA or pending bit
+  // Such a message covers every entry of its vector written before it, so their own
+  // messages are dropped at the head. A per-entry message counts too when it clears the
+  // vector's PBA or pending bit, so that the number of messages does not depend on which
+  // source is picked first. The mark lands in the gap cycle after the write, before the
+  // next pick, and an entry queued in that cycle is not marked.
   always @(posedge clk) begin
     if (!rst_n) begin
       cover_valid_reg <= 1'b0;
     end else begin
-      cover_valid_reg <= msg_fire && msg_bitmap_reg;
+      cover_valid_reg <= msg_fire && (msg_covers_reg || irq_pending_reg[msg_vec_reg]);
     end
   end
 
@@ -230,7 +236,7 @@ module smb_cq_irq #(
       mq_covered_reg <= {MQ_DEPTH{1'b0}};
     end else begin
       for (mq = 0; mq < MQ_DEPTH; mq = mq + 1) begin
-        if (mq_in_valid && mq_in_ready && (mq_wr_ptr_reg == mq[MQ_PTR_W-1:0])) begin
+        if (mq_push && (mq_wr_ptr_reg == mq[MQ_PTR_W-1:0])) begin
           mq_covered_reg[mq] <= 1'b0;
         end else if (cover_valid_reg && (mq_vec_reg[mq] == msg_vec_reg)) begin
           mq_covered_reg[mq] <= 1'b1;
@@ -243,8 +249,12 @@ module smb_cq_irq #(
   assign head_live = mq_out_valid && !mq_covered_reg[mq_rd_ptr_reg];
 
   // Park blocked interrupts in the PBA
-  assign sendable  = cfg_msix_enable && !cfg_msix_func_mask;
-  assign blocked   = irq_pending_reg & (msix_mask | {`SMB_NVEC{!sendable}});
+  // A vector whose message is under way is parked only after a withdrawal, because a
+  // message that still goes out covers its pending CQEs.
+  assign sendable = cfg_msix_enable && !cfg_msix_func_mask;
+  assign msg_busy = (send_state_reg == SEND_READ) || (send_state_reg == SEND_WAIT);
+  assign blocked  = irq_pending_reg & (msix_mask | {`SMB_NVEC{!sendable}})
+      & ~(msg_hot_reg & {`SMB_NVEC{msg_busy}});
 
   always @(*) begin
     blocked_any = 1'b0;
@@ -342,6 +352,10 @@ module smb_cq_irq #(
   assign msg_withdraw = (send_state_reg == SEND_WAIT) && !qsc_stop && !msg_open_reg;
 
   // Update pending interrupts
+  // A coalescing time that runs out as a message of the vector is confirmed is covered
+  // by that message.
+  assign fire_hot = msg_hot_reg & {`SMB_NVEC{msg_fire}};
+
   always @(*) begin
     irq_pending_next = irq_pending_reg;
     if (blocked_any) begin
@@ -359,7 +373,7 @@ module smb_cq_irq #(
     if (post_park) begin
       irq_pending_next[post_vector] = 1'b1;
     end
-    irq_pending_next = irq_pending_next | irq_due;
+    irq_pending_next = irq_pending_next | (irq_due & ~fire_hot);
   end
 
   always @(posedge clk) begin
@@ -385,10 +399,14 @@ module smb_cq_irq #(
     pba_clr_vec_reg <= start_vec;
   end
 
-  assign pba_set_valid = pba_set_valid_reg;
-  assign pba_set_vec   = pba_set_vec_reg;
+  // Drop a park made in the cycle its vector's message started
+  // The message then covers the parked CQEs if it goes out, and returns them to the
+  // pending bit if it is withdrawn.
+  assign pba_set_valid = pba_set_valid_reg
+      && !((send_state_reg == SEND_READ) && (pba_set_vec_reg == msg_vec_reg));
+  assign pba_set_vec = pba_set_vec_reg;
   assign pba_clr_valid = pba_clr_valid_reg;
-  assign pba_clr_vec   = pba_clr_vec_reg;
+  assign pba_clr_vec = pba_clr_vec_reg;
 
   // Send the message
   always @(posedge clk) begin
@@ -421,7 +439,7 @@ module smb_cq_irq #(
   always @(posedge clk) begin
     if (send_start) begin
       msg_vec_reg <= start_vec;
-      msg_bitmap_reg <= take_bitmap;
+      msg_covers_reg <= take_bitmap || msix_pba[mq_out_data] || irq_pending_reg[mq_out_data];
       msg_hot_reg <= take_bitmap ? send_grant : ({{(`SMB_NVEC - 1) {1'b0}}, 1'b1} << mq_out_data);
     end
     if (send_state_reg == SEND_READ) begin
