@@ -1661,9 +1661,11 @@ while a vector is masked, several CQEs give one message.
 A CQE written while its vector is closed (masked, or MSI-X disabled or the function
 masked) brings no message of its own. It makes its vector pending, which sets the PBA
 bit while the vector stays closed, and the one message sent when the vector opens
-covers it. A message sent for a PBA bit, for a withdrawn message or for a coalescing
-vector also covers the per-CQE messages of its vector that still wait in the block,
-and those are not sent. The vector's state counts at the edges given in the table of
+covers it. Any message that goes out clears its vector's PBA bit, a withdrawn message
+and the coalescing count, because it covers the CQEs behind them. When a vector had
+its PBA bit set, a withdrawn message or a coalescing count as its message went out,
+the per-CQE messages of the vector that still wait in the block are covered as well
+and are not sent. The vector's state counts at the edges given in the table of
 messages held back by a closing change, and a CQE whose address is first shown on
 ``m_axi`` within four cycles of such an edge can count as written on either side.
 
