@@ -657,6 +657,17 @@ class tb_scoreboard;
   longint first_unannounced_t[128];
   int coal_time;
 
+  // Messages each vector may still send: one for each CQE posted while it was open and
+  // not yet paid (by the cycle its address was shown, oldest first), and one shared by
+  // the CQEs posted while it was closed since its last message
+  longint open_debt[128][$];
+  bit closed_group[128];
+  longint debt_scanned_to[128];
+
+  // CQEs waiting for the edges around them to be known, oldest first
+  int unsorted_vector[$];
+  longint unsorted_t[$];
+
   // Vectors last seen pending in the PBA, with their message count at that read
   bit pba_seen[128];
   longint pba_seen_t[128];
@@ -695,6 +706,8 @@ class tb_scoreboard;
 
   localparam longint COAL_UNIT = 40000;
   localparam longint COAL_SLACK = 1000;
+  localparam longint CQE_SIDE_SLACK = 4;
+  localparam longint CQE_SORT_DELAY = CQE_SIDE_SLACK + 2;
 
   function new(tb_ref_model ref_model, tb_mem hmem, tb_mem dmem, virtual tb_ctl_if ctl,
                tb_be_agent be);
@@ -764,6 +777,9 @@ class tb_scoreboard;
         port_edge.push_back(ctl.cycle);
         port_blocked.push_back(blocked);
       end
+
+      // Sort the CQEs whose edges are all known
+      if (unsorted_t.size() != 0) sort_cqes();
     end
   endtask
 
@@ -825,6 +841,56 @@ class tb_scoreboard;
   function bit sent_blocked(int v, tb_wr_rec w);
     for (longint t = w.t_issue; t <= w.t_aw_valid; t++) if (vector_state(v, t) != 1) return 0;
     return 1;
+  endfunction
+
+  // A CQE shown within four cycles of a change of its vector may count on either side,
+  // so it is taken as posted while open if the vector may have been open at any edge
+  // of that range
+  function bit posted_open(int v, longint t);
+    for (longint t2 = t - CQE_SIDE_SLACK; t2 <= t + CQE_SIDE_SLACK; t2++) if (vector_state(v, t2) != 1) return 1;
+    return 0;
+  endfunction
+
+  // Move CQEs into the open debt or the closed group of their vectors. Every CQE whose
+  // edges are known is moved, and with v given, every CQE of vector v as well, taken as
+  // open while its edges are not all known.
+  function void sort_cqes(int v = -1);
+    int i = 0;
+    while (i < unsorted_t.size()) begin
+      int u = unsorted_vector[i];
+      bit known = now() > unsorted_t[i] + CQE_SORT_DELAY;
+      if (!known && u != v) begin
+        if (v < 0) break;
+        i++;
+        continue;
+      end
+      if (!known || posted_open(u, unsorted_t[i])) open_debt[u].push_back(unsorted_t[i]);
+      else closed_group[u] = 1;
+      unsorted_vector.delete(i);
+      unsorted_t.delete(i);
+    end
+  endfunction
+
+  // A vector closed at an edge withdraws the messages still waiting, and sends one
+  // message for all of them once it opens. Fold the open debt of the CQEs shown more
+  // than four cycles before the last such edge ahead of t into the closed group, since
+  // a CQE nearer the edge may count as written after it. Edges before the oldest table
+  // write still recorded are skipped, because the mask is no longer known there.
+  function void fold_debt(int v, longint t);
+    longint low;
+    if (open_debt[v].size() == 0) return;
+    low = open_debt[v][0] + CQE_SIDE_SLACK + 1;
+    if (debt_scanned_to[v] > low) low = debt_scanned_to[v];
+    if (mask_start[v].size() >= 16 && mask_start[v][0] > low) low = mask_start[v][0];
+    for (longint edge_t = t - 1; edge_t >= low; edge_t--) begin
+      if (vector_state(v, edge_t) != 1) continue;
+      while (open_debt[v].size() != 0 && open_debt[v][0] + CQE_SIDE_SLACK < edge_t) begin
+        void'(open_debt[v].pop_front());
+        closed_group[v] = 1;
+      end
+      break;
+    end
+    if (t > debt_scanned_to[v]) debt_scanned_to[v] = t;
   endfunction
 
   // Describe the last port changes and table write before edge t
@@ -1186,6 +1252,8 @@ class tb_scoreboard;
       last_cqe_t[q.vector] = w.t_aw;
       pending[q.vector]++;
       if (unannounced[q.vector]++ == 0) first_unannounced_t[q.vector] = w.t_issue;
+      unsorted_vector.push_back(q.vector);
+      unsorted_t.push_back(w.t_aw_valid);
 
       // Count against the threshold only the CQEs posted while the vector could send
       if (vector_state(q.vector, w.t_aw_valid) == 0) open_unannounced[q.vector]++;
@@ -1241,6 +1309,15 @@ class tb_scoreboard;
     if (check_msix_each && msix_count[v] > cqe_count[v])
       tb_log::error($sformatf("MSI-X vector %0d: message %0d with only %0d CQEs", v, msix_count[v],
                               cqe_count[v]));
+
+    // Pay the closed group first, since that order never fails a message that could be owed
+    sort_cqes(v);
+    fold_debt(v, w.t_issue);
+    if (closed_group[v]) closed_group[v] = 0;
+    else if (open_debt[v].size() != 0) void'(open_debt[v].pop_front());
+    else if (check_msix_each)
+      tb_log::error($sformatf("MSI-X vector %0d: message at cycle %0d covers no CQE that owes one", v,
+                              w.t_aw_valid));
   endfunction
 
   // Back-end side
@@ -1645,6 +1722,16 @@ class tb_scoreboard;
       if (msix_count[v] < cqe_count[v]) cqe_count[v] = msix_count[v];
       if (last_msix_t[v] < last_cqe_t[v]) last_cqe_t[v] = last_msix_t[v];
     end
+
+    // Leave one message to a vector that still owes any, because a disable does not
+    // clear its PBA bit, which may bring that message once the vector opens
+    foreach (unsorted_vector[i]) closed_group[unsorted_vector[i]] = 1;
+    unsorted_vector.delete();
+    unsorted_t.delete();
+    foreach (open_debt[v]) begin
+      if (open_debt[v].size() != 0) closed_group[v] = 1;
+      open_debt[v].delete();
+    end
     foreach (live[k]) live[k].cancelled = 1;
     live.delete();
     if (copy != null) copy.cancel_all();
@@ -1673,6 +1760,7 @@ class tb_scoreboard;
       unannounced[v] = 0;
       open_unannounced[v] = 0;
       pba_seen[v] = 0;
+      closed_group[v] = 0;
     end
   endfunction
 
@@ -1688,8 +1776,12 @@ class tb_scoreboard;
       pending[v] = 0;
       unannounced[v] = 0;
       open_unannounced[v] = 0;
+      open_debt[v].delete();
+      closed_group[v] = 0;
       last_cqe_t[v] = last_msix_t[v];
     end
+    unsorted_vector.delete();
+    unsorted_t.delete();
   endfunction
 
   function void dump_live(int max);
