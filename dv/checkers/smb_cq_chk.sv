@@ -154,9 +154,10 @@ module smb_cq_chk (
         ien_of[ctx_qid_past] <= cqctx_ien;
         vec_of[ctx_qid_past] <= cqctx_vector;
       end
+      // Count a message when its address is confirmed, because a withdrawn message is read again
       for (int v = 0; v < `SMB_NVEC; v++) begin
         owed[v] <= owed[v] + ((post_irq && (32'(post_vec) == v)) ? 1 : 0)
-            - ((msix_rd_en && (32'(msix_rd_vec) == v) && (owed[v] != 0)) ? 1 : 0);
+            - ((aw_fire && sel_msg && (32'(msg_vec) == v) && (owed[v] != 0)) ? 1 : 0);
       end
       if (qsc_clear) owed <= '{default: 0};
       aw_held <= aw_valid && !aw_ready && !aw_check_reg;
