@@ -94,6 +94,11 @@ module smb_cq_irq #(
   wire    [`SMB_VEC_W-1:0] mq_out_data;
   reg     [`SMB_VEC_W-1:0] mq_vec_reg        [ 0:MQ_DEPTH-1];
   reg     [  MQ_DEPTH-1:0] mq_covered_reg;
+  reg     [  MQ_DEPTH-1:0] mq_closed_reg;
+  reg     [  MQ_DEPTH-1:0] mq_seen_reg;
+  wire                     head_seen;
+  wire                     head_covered;
+  wire                     head_closed;
   reg     [  MQ_PTR_W-1:0] mq_wr_ptr_reg;
   reg     [  MQ_PTR_W-1:0] mq_rd_ptr_reg;
   reg     [    MQ_PTR_W:0] mq_count_reg;
@@ -101,8 +106,10 @@ module smb_cq_irq #(
   wire                     head_drop;
   reg                      msg_covers_reg;
   reg                      cover_valid_reg;
+  reg                      seen_valid_reg;
+  reg                      msg_owed_reg;
   wire                     head_send;
-  wire                     head_park;
+  wire                     head_withdraw;
   wire                     take_bitmap;
   wire                     send_start;
   wire    [`SMB_VEC_W-1:0] start_vec;
@@ -217,36 +224,59 @@ module smb_cq_irq #(
     end
   end
 
-  // Mark queued entries covered by a message that stands for a PBA or pending bit
-  // Such a message covers every entry of its vector written before it, so their own
-  // messages are dropped at the head. A per-entry message counts too when it clears the
-  // vector's PBA or pending bit, so that the number of messages does not depend on which
-  // source is picked first. The mark lands in the gap cycle after the write, before the
-  // next pick, and an entry queued in that cycle is not marked.
+  // Mark queued entries behind each message of their vector
+  // A message covers every entry of its vector written before it. Such an entry still
+  // gets its own message while its vector stays open, but is dropped if the vector
+  // closes. A message that stands for a PBA or pending bit, from the picker or a
+  // per-entry message that clears one, covers the entries outright, so that the number
+  // of messages does not depend on which source goes first. The marks land in the gap
+  // cycle after the write, before the next pick, and an entry queued in that cycle is
+  // not marked.
   always @(posedge clk) begin
     if (!rst_n) begin
+      seen_valid_reg  <= 1'b0;
       cover_valid_reg <= 1'b0;
     end else begin
+      seen_valid_reg  <= msg_fire;
       cover_valid_reg <= msg_fire && (msg_covers_reg || irq_pending_reg[msg_vec_reg]);
     end
   end
 
+  // Withdraw queued entries of closed vectors
+  // An entry whose vector closes while it waits is withdrawn as a message under way
+  // would be, so at the head of the queue it only sets its vector's pending bit, and
+  // the vector's entries share one message however briefly it closed.
   always @(posedge clk) begin
     if (!rst_n) begin
+      mq_seen_reg    <= {MQ_DEPTH{1'b0}};
       mq_covered_reg <= {MQ_DEPTH{1'b0}};
+      mq_closed_reg  <= {MQ_DEPTH{1'b0}};
     end else begin
       for (mq = 0; mq < MQ_DEPTH; mq = mq + 1) begin
         if (mq_push && (mq_wr_ptr_reg == mq[MQ_PTR_W-1:0])) begin
+          mq_seen_reg[mq]    <= 1'b0;
           mq_covered_reg[mq] <= 1'b0;
-        end else if (cover_valid_reg && (mq_vec_reg[mq] == msg_vec_reg)) begin
-          mq_covered_reg[mq] <= 1'b1;
+          mq_closed_reg[mq]  <= 1'b0;
+        end else begin
+          if (seen_valid_reg && (mq_vec_reg[mq] == msg_vec_reg)) begin
+            mq_seen_reg[mq] <= 1'b1;
+          end
+          if (cover_valid_reg && (mq_vec_reg[mq] == msg_vec_reg)) begin
+            mq_covered_reg[mq] <= 1'b1;
+          end
+          if (send_mask_reg[mq_vec_reg[mq]] || !send_ok_reg) begin
+            mq_closed_reg[mq] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  assign head_drop = mq_out_valid && mq_covered_reg[mq_rd_ptr_reg];
-  assign head_live = mq_out_valid && !mq_covered_reg[mq_rd_ptr_reg];
+  assign head_seen = mq_seen_reg[mq_rd_ptr_reg];
+  assign head_covered = mq_covered_reg[mq_rd_ptr_reg];
+  assign head_closed = mq_closed_reg[mq_rd_ptr_reg];
+  assign head_drop = mq_out_valid && (head_covered || (head_closed && head_seen));
+  assign head_live = mq_out_valid && !head_covered && !head_closed;
 
   // Park blocked interrupts in the PBA
   // A vector whose message is under way is parked only after a withdrawal, because a
@@ -315,9 +345,9 @@ module smb_cq_irq #(
       && (bitmap_turn_reg || !head_live);
   assign head_send = (send_state_reg == SEND_IDLE) && !send_stop_reg && head_live
       && !take_bitmap && send_ok_reg && !send_mask_reg[mq_out_data];
-  assign head_park = (send_state_reg == SEND_IDLE) && !qsc_stop && head_live && !take_bitmap
-      && !head_send && !blocked_any && (msix_mask[mq_out_data] || !sendable);
-  assign mq_out_ready = head_send || head_park || head_drop;
+  assign head_withdraw = (send_state_reg == SEND_IDLE) && mq_out_valid && !head_covered
+      && head_closed && !head_seen;
+  assign mq_out_ready = head_send || head_withdraw || head_drop;
   assign send_pick = take_bitmap;
   assign send_start = take_bitmap || head_send;
   assign start_vec = take_bitmap ? send_vec : mq_out_data;
@@ -339,7 +369,8 @@ module smb_cq_irq #(
   // The mask is sampled every cycle, so a message that the host port took in the cycle of
   // the table write response is still withdrawn in its confirmation cycle. A withdrawn
   // message goes back to its pending bit, which parks it in the PBA while the vector
-  // stays closed.
+  // stays closed, unless it is a per-entry message whose entry an earlier message
+  // already covered.
   always @(posedge clk) begin
     if (!rst_n) begin
       msg_open_reg <= 1'b0;
@@ -367,11 +398,14 @@ module smb_cq_irq #(
     if (msg_fire) begin
       irq_pending_next[msg_vec_reg] = 1'b0;
     end
-    if (msg_withdraw) begin
+    if (msg_withdraw && msg_owed_reg) begin
       irq_pending_next[msg_vec_reg] = 1'b1;
     end
     if (post_park) begin
       irq_pending_next[post_vector] = 1'b1;
+    end
+    if (head_withdraw) begin
+      irq_pending_next[mq_out_data] = 1'b1;
     end
     irq_pending_next = irq_pending_next | (irq_due & ~fire_hot);
   end
@@ -389,13 +423,13 @@ module smb_cq_irq #(
       pba_set_valid_reg <= 1'b0;
       pba_clr_valid_reg <= 1'b0;
     end else begin
-      pba_set_valid_reg <= blocked_any || head_park;
+      pba_set_valid_reg <= blocked_any;
       pba_clr_valid_reg <= send_start && !qsc_stop && msix_pba[start_vec];
     end
   end
 
   always @(posedge clk) begin
-    pba_set_vec_reg <= blocked_any ? blocked_vec : mq_out_data;
+    pba_set_vec_reg <= blocked_vec;
     pba_clr_vec_reg <= start_vec;
   end
 
@@ -440,6 +474,8 @@ module smb_cq_irq #(
     if (send_start) begin
       msg_vec_reg <= start_vec;
       msg_covers_reg <= take_bitmap || msix_pba[mq_out_data] || irq_pending_reg[mq_out_data];
+      msg_owed_reg <= take_bitmap || msix_pba[mq_out_data] || irq_pending_reg[mq_out_data]
+          || !head_seen;
       msg_hot_reg <= take_bitmap ? send_grant : ({{(`SMB_NVEC - 1) {1'b0}}, 1'b1} << mq_out_data);
     end
     if (send_state_reg == SEND_READ) begin
