@@ -1661,7 +1661,11 @@ while a vector is masked, several CQEs give one message.
 A CQE written while its vector is closed (masked, or MSI-X disabled or the function
 masked) brings no message of its own. It makes its vector pending, which sets the PBA
 bit while the vector stays closed, and the one message sent when the vector opens
-covers it. Any message that goes out clears its vector's PBA bit, a withdrawn message
+covers it. A close also withdraws the per-CQE messages of the vector that still wait
+in the block, however briefly the vector closes. Those whose CQEs were written after
+the vector's last message make it pending as well and share that one message, and the
+others are dropped, so the PBA bit is set only for CQEs written since the vector's last
+message. Any message that goes out clears its vector's PBA bit, a withdrawn message
 and the coalescing count, because it covers the CQEs behind them. When a vector had
 its PBA bit set, a withdrawn message or a coalescing count as its message went out,
 the per-CQE messages of the vector that still wait in the block are covered as well

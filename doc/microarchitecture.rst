@@ -1520,12 +1520,29 @@ parameter (``COAL_TICK``, default 40,000 cycles).
 
 A CQE posted while its vector is closed is not queued. It sets the vector's pending
 bit, which the PBA takes over while the vector stays closed, so the CQEs of a closed
-vector share one message. A message from the picker stands for every queued message of
-its vector, because the CQE of each of them was written before that message. In the
-gap cycle after such a message's write address is confirmed, every queue entry of its
-vector is marked covered, and a covered entry leaves the head of the queue without a
-message. An entry queued in the gap cycle itself is not marked. A queued entry whose
-vector closes before it reaches the head is still parked there, as below.
+vector share one message. A queued entry whose vector closes while it waits is marked
+withdrawn, from the mask and MSI-X state sampled in the cycle before, and at the head
+of the queue it sets its vector's pending bit instead of starting a message. The
+entries of a vector that closed for even one cycle therefore share one message, as a
+message under way that is withdrawn does. An entry is also marked seen in the gap
+cycle after any message of its vector, which covers it. A seen entry is still sent
+while its vector stays open, one message per CQE, but a seen entry that is withdrawn is
+dropped, and so is a seen message under way that is withdrawn, so the PBA bit stands
+only for CQEs written since the vector's last message.
+
+A message that stands for a vector's PBA or pending bit covers every queued entry of
+that vector, because the CQE of each of them was written before the message. This
+holds for a message from the picker and for a per-CQE message that clears the vector's
+PBA or pending bit. In the gap cycle after such a message's write address is
+confirmed, every queue entry of its vector is marked covered, and a covered entry
+leaves the head of the queue without a message. An entry queued in the gap cycle
+itself is not marked.
+
+A vector is not parked while its own message is read or waits for the write channel,
+and a park made in the cycle that message started is dropped, because a message that
+goes out covers the pending CQEs, and one that is withdrawn sets the pending bit
+again. A coalescing time that runs out in the cycle a message of the vector is
+confirmed sets no pending bit, for the same reason.
 
 MSI-X Enable and Function Mask are registered where they enter ``smb_cq``, because the
 pending-bit update behind them is too long for a path from the port. In the rest of
@@ -1533,9 +1550,9 @@ this section the MSI-X state is that registered copy, one cycle behind the port.
 
 A message read starts from registers only. The head of the per-CQE queue is sent on
 the vector mask, the MSI-X state and ``qsc_stop`` as sampled in the cycle before, which
-is how the eligible set sees them too. The head is parked in the PBA only when the live
-mask or state also blocks it, and waits a cycle while the two disagree. A read started
-in the first cycle of a quiesce is dropped before its write and clears no PBA bit.
+is how the eligible set sees them too, and the withdrawn mark follows the same sample.
+A read started in the first cycle of a quiesce is dropped before its write and clears no
+PBA bit.
 
 A message that has been read waits for the write address channel, and it is offered to
 ``smb_hif`` only while its vector is open. The vector's mask bit and the MSI-X state are
