@@ -982,11 +982,593 @@ class test_msix_unmask_held_cqe extends tb_traffic_test;
   endtask
 endclass
 
+// Closing changes that meet a message of their vector in its own cycle
+class test_msix_close_edges extends tb_traffic_test;
+  localparam int UNIT = 40000;
+  localparam int COAL_VECTOR = 20;
+  localparam int COAL_QUEUE = 5;
+  localparam int COAL_THRESHOLD = 1;
+  localparam int COAL_TIME = 1;
+  localparam int SETTLE = 500;
+  localparam int TIMEOUT = 20000;
+  localparam int HELD = 1_000_000;
+  localparam int QUEUED_ROUNDS = 7;
+  localparam int SPACING_LO = -19;
+  localparam int SPACING_HI = -13;
+  localparam int CLEAR = 8;
+  localparam int RESPONSE_ROUNDS = 18;
+  localparam int PULSE_ROUNDS = 14;
+  localparam int THRESHOLD_ROUNDS = 6;
+  localparam int PBA_ROUNDS = 3;
+  localparam int RESPONSE_LO = -4;
+  localparam int RESPONSE_HI = 4;
+  localparam int PULSE_HI = 6;
+  localparam int TICK_LO = -3;
+
+  int plain[$];
+  tb_msix_port_watch watch;
+  string name;
+  string window_names[5];
+  int rounds[5];
+  int reached[5];
+  int response_offsets[int];
+  int pulse_offsets[int];
+  int tick_offsets[int];
+  longint message_phase = -1;
+  longint tick_phase = -1;
+
+  // Latencies measured as the rounds run
+  int response_lead = 6;
+  int message_lead = 6;
+  int release_lead = 2;
+
+  function new(tb_env env);
+    super.new(env);
+    watchdog = 4_000_000;
+    plain = '{4, 8, 12, 16};
+    window_names = '{"", "queued message", "mask response", "port pulse", "coalescing tick"};
+  endfunction
+
+  function bit [63:0] cq_low(int q);
+    return env.drv.cqs[q].base;
+  endfunction
+
+  function bit [63:0] cq_high(int q);
+    return env.drv.cqs[q].base + 64'(16 * env.drv.cqs[q].size - 1);
+  endfunction
+
+  function bit [63:0] line_of(int v);
+    return (env.drv.msix_base + 64'(16 * v)) & ~64'h3F;
+  endfunction
+
+  task read_pba_bit(int v, output bit pending);
+    bit [31:0] word;
+    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
+    pending = word[v%32];
+  endtask
+
+  task check_pba(string when);
+    bit [31:0] words[4];
+    int unsure;
+    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
+    void'(env.sb.check_pba(words, when, unsure));
+  endtask
+
+  task wait_cqe(int q, int count, output tb_wr_rec w);
+    w = null;
+    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(q) < count; waited++) @(posedge env.ctl.clk);
+    if (watch.cqe_count(q) >= count) w = watch.cqes[q][count-1];
+    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, q, TIMEOUT));
+  endtask
+
+  task wait_hold(output bit held);
+    for (int waited = 0; waited < TIMEOUT && !env.host.aw_holding; waited++) @(posedge env.ctl.clk);
+    held = env.host.aw_holding;
+    if (!held) tb_log::error($sformatf("%s: no write address held on the host port within %0d cycles", name, TIMEOUT));
+  endtask
+
+  task wait_until(longint cycle);
+    while (env.ctl.cycle < cycle) @(posedge env.ctl.clk);
+  endtask
+
+  // Edge at which the host takes a CQE address of CQ q, sampled as the host samples it
+  task wait_cqe_taken(int q, output longint taken);
+    taken = -1;
+    for (int waited = 0; waited < TIMEOUT; waited++) begin
+      bit [63:0] addr;
+      @(posedge env.ctl.clk);
+      addr = env.host.vif.awaddr & env.host.addr_mask;
+      if (env.host.vif.awvalid === 1'b1 && env.host.vif.awready === 1'b1 && env.host.vif.awid === 5'(`SMB_ID_CQ) &&
+          addr >= cq_low(q) && addr <= cq_high(q)) begin
+        taken = env.ctl.cycle;
+        return;
+      end
+    end
+    tb_log::error($sformatf("%s: no CQE address of CQ %0d taken within %0d cycles", name, q, TIMEOUT));
+  endtask
+
+  // Check the count of messages of vector v since the round began, that the last CQE has
+  // one after it, the PBA bit, and that no message follows once the round has settled
+  task close_round(int v, longint start, int expected, tb_wr_rec last_cqe, output tb_wr_rec found[$]);
+    bit pending;
+    int count;
+    tb_wr_rec later[$];
+    env.drv.wait_cycles(SETTLE);
+    watch.messages_since(v, start, found);
+    count = found.size();
+    if (expected >= 0 && count != expected)
+      tb_log::error($sformatf("%s: %0d messages of vector %0d since cycle %0d, expected %0d", name, count, v, start,
+                              expected));
+    if (last_cqe != null && (count == 0 || found[$].t_aw_valid <= last_cqe.t_aw))
+      tb_log::error($sformatf("%s: no message of vector %0d after its last CQE, taken at cycle %0d", name, v,
+                              last_cqe.t_aw));
+    read_pba_bit(v, pending);
+    if (pending) tb_log::error($sformatf("%s: PBA bit of vector %0d still set at the end of the round", name, v));
+    check_pba({name, ", settled"});
+
+    env.drv.wait_cycles(SETTLE);
+    watch.messages_since(v, start, later);
+    for (int i = count; i < later.size(); i++)
+      tb_log::error($sformatf("%s: message of vector %0d shown at cycle %0d, after the last one expected at cycle %0d",
+                              name, v, later[i].t_aw_valid, count > 0 ? found[$].t_aw_valid : start));
+  endtask
+
+  // Held Flushes of the namespace with the given index
+  function int flush_jobs(int nsidx, output tb_be_job found[$]);
+    found.delete();
+    foreach (env.be.jobs[i])
+      if (env.be.jobs[i].opc == `SMB_OPC_FLUSH && env.be.jobs[i].nsidx == nsidx) found.push_back(env.be.jobs[i]);
+    return found.size();
+  endfunction
+
+  // Messages that the vector owes in a queued round: those shown by the close, and one more
+  // when a withdrawn message or the CQE while masked leaves it pending. Returns -1 where a CQE
+  // lies within four cycles of the close or two of the last message sent, since it may then
+  // count on either side. Sets hit when a CQE clear of the close still had its message waiting.
+  function int queued_expectation(int v, int q, int cqes, longint start, longint close_t, int kind,
+                                  longint held_from, output bit hit, output int sent);
+    tb_wr_rec found[$];
+    longint limit = kind == 1 ? close_t + 2 : close_t;
+    longint last_sent = -1;
+    int clear = 0;
+    bit pending = kind == 2;
+    bit unsure = 0;
+    watch.messages_since(v, start, found);
+    sent = 0;
+    foreach (found[i]) begin
+      if (found[i].t_aw_valid > limit) break;
+      sent++;
+      last_sent = found[i].t_aw_valid;
+    end
+    for (int i = 0; i < 2; i++) begin
+      longint shown = watch.cqes[q][cqes+i].t_aw_valid;
+      if (shown < close_t - 4) clear++;
+      else unsure = 1;
+      if (i < sent) continue;
+      if (shown > last_sent + 2) pending = 1;
+      else if (shown >= last_sent - 2) unsure = 1;
+    end
+    hit = held_from <= close_t && clear > sent;
+    return unsure ? -1 : sent + pending;
+  endfunction
+
+  // Window 1: the vector's messages wait behind the message that the coalescing vector sends
+  // at the tick, which the host holds
+  task queued_round(int round);
+    string kinds[3] = '{"masked and unmasked over BAR0", "closed by a one-cycle Function Mask",
+                        "masked over BAR0 with a CQE while masked"};
+    int pick = round % 4;
+    int v = plain[pick];
+    int q = pick + 1;
+    int kind = round % 3;
+    int spacing = SPACING_LO + round % (SPACING_HI - SPACING_LO + 1);
+    int cqes = watch.cqe_count(q);
+    int coal_cqes = watch.cqe_count(COAL_QUEUE);
+    longint start = env.ctl.cycle;
+    longint tick = next_phase(env.ctl.cycle + 3000);
+    longint close_t = -1;
+    longint held_from = -1;
+    int expected;
+    int sent;
+    bit held;
+    bit hit;
+    tb_be_job own_jobs[$];
+    tb_wr_rec coal_cqe;
+    tb_wr_rec last_cqe;
+    tb_wr_rec found[$];
+
+    name = $sformatf("queued round %0d", round);
+    rounds[1]++;
+    env.host.awready_pct = 100;
+    env.drv.cqs[q].hold = 1;
+    env.drv.cqs[COAL_QUEUE].hold = 1;
+
+    // Start an aggregation on the coalescing vector, so that its message comes at the tick
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, COAL_QUEUE, 2, 0));
+    wait_cqe(COAL_QUEUE, coal_cqes + 1, coal_cqe);
+
+    // Hold two Flushes of the vector in the back end and complete them around the tick
+    env.be.lat_min = HELD;
+    env.be.lat_max = HELD;
+    repeat (2) env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+    for (int waited = 0; waited < TIMEOUT && flush_jobs(0, own_jobs) != 2; waited++) @(posedge env.ctl.clk);
+    env.be.lat_min = 5;
+    env.be.lat_max = 150;
+    if (own_jobs.size() != 2) begin
+      tb_log::error($sformatf("%s: the Flushes of CQ %0d never reached the back end", name, q));
+      foreach (own_jobs[i]) own_jobs[i].due = env.ctl.cycle;
+      return;
+    end
+    foreach (own_jobs[i]) own_jobs[i].due = tick + spacing + i;
+    wait_until(tick - 100);
+    env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, line_of(COAL_VECTOR), line_of(COAL_VECTOR) + 63);
+    wait_hold(held);
+    if (!held) begin
+      env.host.release_aw();
+      return;
+    end
+    held_from = env.host.aw_held_since;
+    env.drv.wait_cycles(CLEAR);
+
+    // Close the vector while the message waits
+    case (kind)
+      0: begin
+        env.drv.msix_mask(v, 1);
+        close_t = env.ctl.cycle;
+        env.drv.msix_mask(v, 0);
+      end
+      1: begin
+        env.ctl.cfg_msix_func_mask <= 1'b1;
+        close_t = env.ctl.cycle + 1;
+        @(posedge env.ctl.clk);
+        env.ctl.cfg_msix_func_mask <= 1'b0;
+        env.drv.wait_cycles(2);
+      end
+      default: begin
+        env.drv.msix_mask(v, 1);
+        close_t = env.ctl.cycle;
+      end
+    endcase
+
+    // Let the held message go and finish the round
+    env.host.release_aw();
+    if (kind == 2) begin
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 3, last_cqe);
+      env.drv.wait_cycles(20);
+      env.drv.msix_mask(v, 0);
+    end else begin
+      wait_cqe(q, cqes + 2, last_cqe);
+    end
+    env.drv.wait_cycles(SETTLE);
+    expected = queued_expectation(v, q, cqes, start, close_t, kind, held_from, hit, sent);
+    if (hit) reached[1]++;
+    close_round(v, start, expected, last_cqe, found);
+    env.drv.release_cq(q);
+    env.drv.release_cq(COAL_QUEUE);
+
+    tb_log::info($sformatf("%s: vector %0d %s at cycle %0d, its CQEs taken at cycles %0d and %0d, the tick message of vector %0d held from cycle %0d, %0d sent before the close, %0d message%s (expected %s)%s",
+                           name, v, kinds[kind], close_t, watch.cqes[q][cqes].t_aw, watch.cqes[q][cqes+1].t_aw,
+                           COAL_VECTOR, held_from, sent, found.size(), found.size() == 1 ? "" : "s",
+                           expected < 0 ? "either" : $sformatf("%0d", expected),
+                           hit ? ", window reached" : ", no message of the vector waiting at the close"));
+  endtask
+
+  // Window 2: the response of a masking write meets the handshake of the vector's message
+  task response_round(int round);
+    int pick = round % 4;
+    int v = plain[pick];
+    int q = pick + 1;
+    int target = RESPONSE_LO + round % (RESPONSE_HI - RESPONSE_LO + 1);
+    bit hold_message = (round / (RESPONSE_HI - RESPONSE_LO + 1)) % 2;
+    bit second = round % 2;
+    int cqes = watch.cqe_count(q);
+    int lead = hold_message ? release_lead : message_lead;
+    int shift = target + lead - response_lead;
+    int expected;
+    int offset;
+    longint start = env.ctl.cycle;
+    longint mask_start;
+    longint mask_b;
+    longint release_t;
+    bit held;
+    bit sent;
+    bit pending;
+    tb_wr_rec first_cqe;
+    tb_wr_rec last_cqe;
+    tb_wr_rec found[$];
+
+    name = $sformatf("response round %0d", round);
+    rounds[2]++;
+    env.host.awready_pct = 100;
+    env.drv.cqs[q].hold = 1;
+
+    // Hold the vector's CQE, or its message, on the host port
+    if (hold_message) env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, line_of(v), line_of(v) + 63);
+    else env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, cq_low(q), cq_high(q));
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+    wait_hold(held);
+    if (!held) begin
+      env.host.release_aw();
+      return;
+    end
+
+    // Start the masking write and let the port go so that its response meets the message
+    fork
+      begin
+        env.drv.wait_cycles(shift > 0 ? shift : 0);
+        mask_start = env.ctl.cycle;
+        env.drv.msix_mask(v, 1);
+        mask_b = env.ctl.cycle;
+      end
+      begin
+        env.drv.wait_cycles(shift < 0 ? -shift : 0);
+        release_t = env.ctl.cycle;
+        env.host.release_aw();
+      end
+    join
+    response_lead = int'(mask_b - mask_start);
+    wait_cqe(q, cqes + 1, first_cqe);
+    env.drv.wait_cycles(100);
+    watch.messages_since(v, start, found);
+    sent = found.size() != 0 && found[0].t_aw_valid <= mask_b;
+    if (found.size() != 0 && found[0].t_aw_valid < mask_b + 3) begin
+      offset = int'(mask_b - found[0].t_aw);
+      if (hold_message) release_lead = int'(found[0].t_aw - release_t);
+      else if (first_cqe != null) message_lead = int'(found[0].t_aw - first_cqe.t_aw);
+    end else begin
+      // Held back, so place the message where it would have been taken
+      offset = first_cqe == null ? 99 : int'(mask_b - first_cqe.t_aw - message_lead);
+    end
+    if (found.size() != 0 && found[0].t_aw_valid > mask_b && found[0].t_aw_valid < mask_b + 3)
+      tb_log::error($sformatf("%s: message of vector %0d first shown at cycle %0d, after the response of the masking write at cycle %0d",
+                              name, v, found[0].t_aw_valid, mask_b));
+    response_offsets[offset]++;
+    if (offset >= -2 && offset <= 2) reached[2]++;
+
+    // Add a CQE while masked, then unmask
+    last_cqe = first_cqe;
+    if (second) begin
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 2, last_cqe);
+    end
+    env.drv.wait_cycles(20);
+    read_pba_bit(v, pending);
+    if (pending != (!sent || second))
+      tb_log::error($sformatf("%s: PBA bit of vector %0d is %0d while masked, with the first message %s and %0d CQEs",
+                              name, v, pending, sent ? "sent" : "held back", second ? 2 : 1));
+    env.drv.msix_mask(v, 0);
+    expected = (sent && second) ? 2 : 1;
+    close_round(v, start, expected, last_cqe, found);
+    env.drv.release_cq(q);
+
+    tb_log::info($sformatf("%s: vector %0d, %s held, mask response at cycle %0d, message %s, response %0d cycles after its handshake%s, %0d CQE%s and %0d message%s",
+                           name, v, hold_message ? "message" : "CQE", mask_b, sent ? "sent" : "held back", offset,
+                           sent ? "" : " would have been", second ? 2 : 1, second ? "s" : "", found.size(),
+                           found.size() == 1 ? "" : "s"));
+  endtask
+
+  // Window 3: a one-cycle close of the port just after a CQE of an open vector
+  task pulse_round(int round);
+    int pick = round % 4;
+    int v = plain[pick];
+    int q = pick + 1;
+    int delay = round % (PULSE_HI + 1);
+    bit by_enable = (round / (PULSE_HI + 1)) % 2;
+    int cqes = watch.cqe_count(q);
+    int shown;
+    longint start = env.ctl.cycle;
+    longint taken;
+    longint pulse_t;
+    tb_wr_rec last_cqe;
+    tb_wr_rec found[$];
+
+    name = $sformatf("pulse round %0d", round);
+    rounds[3]++;
+    env.host.awready_pct = 100;
+    env.drv.cqs[q].hold = 1;
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+    wait_cqe_taken(q, taken);
+    if (taken < 0) return;
+
+    // Close the port for one cycle, first sampled delay + 1 edges after the CQE
+    repeat (delay) @(posedge env.ctl.clk);
+    pulse_t = env.ctl.cycle + 1;
+    if (by_enable) env.ctl.cfg_msix_enable <= 1'b0;
+    else env.ctl.cfg_msix_func_mask <= 1'b1;
+    @(posedge env.ctl.clk);
+    env.ctl.cfg_msix_enable <= 1'b1;
+    env.ctl.cfg_msix_func_mask <= 1'b0;
+
+    wait_cqe(q, cqes + 1, last_cqe);
+    close_round(v, start, 1, last_cqe, found);
+    env.drv.release_cq(q);
+    shown = found.size() == 0 ? 99 : int'(found[0].t_aw_valid - pulse_t);
+    pulse_offsets[shown]++;
+    // Count a message shown within a cycle of the close or after it, or held back by it
+    if (found.size() != 0 && shown >= -1) reached[3]++;
+
+    tb_log::info($sformatf("%s: vector %0d, CQE taken at cycle %0d, %s pulsed at cycle %0d, message first shown %0d cycles after the pulse, %0d message%s",
+                           name, v, taken, by_enable ? "MSI-X Enable" : "Function Mask", pulse_t, shown,
+                           found.size(), found.size() == 1 ? "" : "s"));
+  endtask
+
+  // First message phase of the coalescing tick after the given cycle
+  function longint next_phase(longint after);
+    longint phase = after - after % UNIT + message_phase;
+    if (phase < after) phase += UNIT;
+    return phase;
+  endfunction
+
+  // Note where a message sent by the aggregation time shows, relative to the tick
+  task find_phase();
+    int cqes = watch.cqe_count(COAL_QUEUE);
+    longint start = env.ctl.cycle;
+    tb_wr_rec cqe;
+    tb_wr_rec found[$];
+    name = "tick phase";
+    env.host.awready_pct = 100;
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, COAL_QUEUE, 1, 0));
+    wait_cqe(COAL_QUEUE, cqes + 1, cqe);
+    for (int waited = 0; waited < UNIT * (COAL_TIME + 1) && found.size() == 0; waited += 100) begin
+      env.drv.wait_cycles(100);
+      watch.messages_since(COAL_VECTOR, start, found);
+    end
+    if (found.size() == 0) begin
+      tb_log::error($sformatf("no message of vector %0d within %0d cycles of its CQE", COAL_VECTOR,
+                              UNIT * (COAL_TIME + 1)));
+      return;
+    end
+    message_phase = found[0].t_aw_valid % UNIT;
+
+    // Place the tick as far ahead of the message as a message follows its CQE
+    cqes = watch.cqe_count(1);
+    start = env.ctl.cycle;
+    env.drv.submit(env.make_io(`SMB_OPC_FLUSH, 1, 1, 0));
+    wait_cqe(1, cqes + 1, cqe);
+    env.drv.wait_cycles(100);
+    watch.messages_since(plain[0], start, found);
+    if (cqe == null || found.size() == 0) begin
+      tb_log::error($sformatf("no message of vector %0d for its CQE", plain[0]));
+      message_phase = -1;
+      return;
+    end
+    tick_phase = message_phase - (found[0].t_aw_valid - cqe.t_aw);
+    tb_log::info($sformatf("vector %0d: message by the aggregation time at phase %0d of %0d, vector %0d: message %0d cycles after its CQE, tick taken at phase %0d",
+                           COAL_VECTOR, message_phase, UNIT, plain[0], found[0].t_aw_valid - cqe.t_aw, tick_phase));
+  endtask
+
+  // Window 4: the host takes a message of the coalescing vector, sent for its threshold or
+  // for its PBA bit after an unmask, as the aggregation time of its CQEs runs out
+  task tick_round(int round, int target, bit by_threshold);
+    int v = COAL_VECTOR;
+    int q = COAL_QUEUE;
+    int cqes = watch.cqe_count(q);
+    int offset;
+    longint start = env.ctl.cycle;
+    longint tick;
+    longint release_t;
+    bit held;
+    bit pending;
+    tb_wr_rec first_cqe;
+    tb_wr_rec last_cqe;
+    tb_wr_rec found[$];
+
+    name = $sformatf("tick round %0d", round);
+    rounds[4]++;
+    env.host.awready_pct = 100;
+    env.drv.cqs[q].hold = 1;
+    tick = next_phase(env.ctl.cycle + 3000);
+
+    if (by_threshold) begin
+      // Start an aggregation after one tick and reach the threshold shortly before the next
+      wait_until(tick + 300);
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 1, first_cqe);
+      tick += UNIT;
+      wait_until(tick - 600);
+      env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, line_of(v), line_of(v) + 63);
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 2, last_cqe);
+    end else begin
+      // Mask the vector and let the aggregation time of a CQE run out, which sets the PBA bit
+      env.drv.msix_mask(v, 1);
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 1, first_cqe);
+      wait_until(tick + 300);
+      read_pba_bit(v, pending);
+      if (!pending)
+        tb_log::error($sformatf("%s: PBA bit of vector %0d clear after the aggregation time ran out while masked", name,
+                                v));
+
+      // Start a new aggregation with a second CQE while masked, then unmask shortly before
+      // the next tick with the host holding the PBA message
+      env.drv.submit(env.make_io(`SMB_OPC_FLUSH, q, 1, 0));
+      wait_cqe(q, cqes + 2, last_cqe);
+      tick += UNIT;
+      wait_until(tick - 600);
+      env.host.hold_aw(`SMB_ID_CQ, `SMB_ID_CQ, line_of(v), line_of(v) + 63);
+      env.drv.msix_mask(v, 0);
+    end
+    wait_hold(held);
+    wait_until(tick - message_phase + tick_phase + target - release_lead);
+    release_t = env.ctl.cycle;
+    env.host.release_aw();
+
+    close_round(v, start, 1, last_cqe, found);
+    env.drv.release_cq(q);
+    if (found.size() == 0) return;
+    offset = int'(found[0].t_aw - (tick - message_phase + tick_phase));
+    release_lead = int'(found[0].t_aw - release_t);
+    tick_offsets[offset]++;
+    if (offset == 0) reached[4]++;
+
+    tb_log::info($sformatf("%s: vector %0d, CQEs at cycles %0d and %0d, %s message taken at cycle %0d, %0d cycles from the tick, %0d message%s",
+                           name, v, first_cqe.t_aw, last_cqe.t_aw, by_threshold ? "threshold" : "PBA", found[0].t_aw,
+                           offset, found.size(),
+                           found.size() == 1 ? "" : "s"));
+  endtask
+
+  function string histogram(int counts[int]);
+    string text = "";
+    foreach (counts[k]) text = $sformatf("%s %0d:%0d", text, k, counts[k]);
+    return text;
+  endfunction
+
+  virtual task body();
+    int total;
+    env.hw_reset();
+    watch = new(env.sb);
+    env.host.observers.push_back(watch);
+    env.msix_exact = 0;
+    env.bringup(0, 8);
+
+    // Set up the vectors, with only the last one coalescing
+    foreach (plain[i]) if (plain[i] >= 8) env.drv.msix_setup(plain[i]);
+    env.drv.msix_setup(COAL_VECTOR);
+    env.drv.set_features(8'h08, {16'd0, 8'(COAL_TIME), 8'(COAL_THRESHOLD)});
+    foreach (plain[i]) env.drv.set_features(8'h09, {15'd0, 1'b1, 16'(plain[i])});
+    env.sb.coal_thr = COAL_THRESHOLD;
+    env.sb.coal_time = COAL_TIME;
+    env.sb.coal_vec[COAL_VECTOR] = 1;
+    foreach (plain[i]) begin
+      env.drv.create_cq(i + 1, 64, plain[i]);
+      env.drv.create_sq(i + 1, 64, i + 1);
+    end
+    env.drv.create_cq(COAL_QUEUE, 64, COAL_VECTOR);
+    env.drv.create_sq(COAL_QUEUE, 64, COAL_QUEUE);
+    env.drv.wait_cycles(SETTLE);
+    tb_log::info($sformatf("CQs 1 to 4 on vectors %0d, %0d, %0d and %0d, CQ %0d on vector %0d coalescing over %0d unit and %0d CQEs",
+                           plain[0], plain[1], plain[2], plain[3], COAL_QUEUE, COAL_VECTOR, COAL_TIME,
+                           COAL_THRESHOLD + 1));
+
+    find_phase();
+    if (message_phase >= 0) for (int round = 0; round < QUEUED_ROUNDS; round++) queued_round(round);
+    for (int round = 0; round < RESPONSE_ROUNDS; round++) response_round(round);
+    for (int round = 0; round < PULSE_ROUNDS; round++) pulse_round(round);
+    if (message_phase >= 0) begin
+      for (int round = 0; round < THRESHOLD_ROUNDS; round++) tick_round(round, TICK_LO + round, 1);
+      for (int round = 0; round < PBA_ROUNDS; round++)
+        tick_round(THRESHOLD_ROUNDS + round, TICK_LO + 1 + round, 0);
+    end
+
+    tb_log::info($sformatf("mask response minus message handshake, cycles:%s", histogram(response_offsets)));
+    tb_log::info($sformatf("message shown minus pulse, cycles:%s", histogram(pulse_offsets)));
+    tb_log::info($sformatf("message taken minus tick, cycles:%s", histogram(tick_offsets)));
+    for (int w = 1; w <= 4; w++) begin
+      tb_log::info($sformatf("window %0d (%s): reached in %0d of %0d rounds", w, window_names[w], reached[w],
+                             rounds[w]));
+      if (reached[w] == 0) tb_log::error($sformatf("window %0d (%s) never reached", w, window_names[w]));
+    end
+  endtask
+endclass
+
 function automatic tb_test tb_create_msix_test(string name, tb_env env);
   test_msix_enable_mask t_msix_enable_mask;
   test_msix_vector_mask t_msix_vector_mask;
   test_msix_unmask_queued t_msix_unmask_queued;
   test_msix_unmask_held_cqe t_msix_unmask_held_cqe;
+  test_msix_close_edges t_msix_close_edges;
   case (name)
     "msix_enable_mask": begin
       t_msix_enable_mask = new(env);
@@ -1003,6 +1585,10 @@ function automatic tb_test tb_create_msix_test(string name, tb_env env);
     "msix_unmask_held_cqe": begin
       t_msix_unmask_held_cqe = new(env);
       return t_msix_unmask_held_cqe;
+    end
+    "msix_close_edges": begin
+      t_msix_close_edges = new(env);
+      return t_msix_close_edges;
     end
     default: return null;
   endcase
