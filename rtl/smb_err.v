@@ -127,6 +127,7 @@ module smb_err (
   reg                      read_valid_reg;
   reg     [`SMB_TAG_W-1:0] read_tag_reg;
   reg                      read_stale_reg;
+  reg                      read_live_reg;
   reg                      check_valid_reg;
   reg     [`SMB_TAG_W-1:0] check_tag_reg;
   reg                      check_live_reg;
@@ -531,8 +532,11 @@ module smb_err (
   end
 
   // Read an issue time
-  // An issue to the tag being read returns the old time, and an issue or free in the
-  // following cycle is not yet in the valid bits, so either one skips the tag this round.
+  // The tag's live bits are sampled with the read, which keeps the 1,024-way selects off
+  // the read address that also steers the memory's output into the age subtraction. An
+  // issue to the tag being read returns the old time, and an issue or free in that cycle
+  // or the following one is not in the sample, so either one skips the tag this round.
+  // An abort or answer in that window is caught again by the timeout check.
   assign check_touched = (cmd_issue_valid && (cmd_issue_tag == read_tag_reg))
       || (tag_free_valid && (tag_free_tag == read_tag_reg));
 
@@ -551,10 +555,11 @@ module smb_err (
       read_tag_reg <= sweep_tag_reg;
       read_stale_reg <= (cmd_issue_valid && (cmd_issue_tag == sweep_tag_reg))
           || (tag_free_valid && (tag_free_tag == sweep_tag_reg));
+      read_live_reg <= tag_valid_reg[sweep_tag_reg] && !tag_aborted_reg[sweep_tag_reg] &&
+          !tag_answered_reg[sweep_tag_reg];
     end
     check_tag_reg <= read_tag_reg;
-    check_live_reg <= tag_valid_reg[read_tag_reg] && !tag_aborted_reg[read_tag_reg] &&
-        !tag_answered_reg[read_tag_reg];
+    check_live_reg <= read_live_reg;
     elapsed_reg <= now_reg - issue_time;
   end
 
