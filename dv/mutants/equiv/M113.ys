@@ -1,4 +1,5 @@
-# The picker is cut out on both sides
+# The picker is cut out on both sides, and so is the coalescing state, whose next values
+# are compared as outputs while both copies read the same current values
 read_verilog -sv -lib -Igold/rtl gold/rtl/smb_rr_pick.v
 read_verilog -sv -Igold/rtl gold/rtl/smb_cq_irq.v
 prep -top smb_cq_irq
@@ -9,6 +10,7 @@ select -set outputs t:smb_rr_pick %co1 w:* %i
 expose @inputs
 expose -cut @outputs
 delete t:smb_rr_pick
+expose -cut w:coal_count_reg* w:coal_age_reg* w:coal_armed_reg w:tick_count_reg
 setundef -undriven -zero
 opt -full
 rename smb_cq_irq gold
@@ -23,6 +25,7 @@ select -set outputs t:smb_rr_pick %co1 w:* %i
 expose @inputs
 expose -cut @outputs
 delete t:smb_rr_pick
+expose -cut w:coal_count_reg* w:coal_age_reg* w:coal_armed_reg w:tick_count_reg
 setundef -undriven -zero
 opt -full
 rename smb_cq_irq gate
