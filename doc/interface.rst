@@ -1666,10 +1666,10 @@ in the block, however briefly the vector closes. Those whose CQEs were written a
 the vector's last message make it pending as well and share that one message, and the
 others are dropped, so the PBA bit is set only for CQEs written since the vector's last
 message. Any message that goes out clears its vector's PBA bit, a withdrawn message
-and the coalescing count, because it covers the CQEs behind them. When a vector had
-its PBA bit set, a withdrawn message or a coalescing count as its message went out,
-the per-CQE messages of the vector that still wait in the block are covered as well
-and are not sent. The vector's state counts at the edges given in the table of
+and the coalescing count, because it covers the CQEs behind them. A message sent for
+the vector's PBA bit, for a withdrawn message or by the coalescing rule, or sent while
+the vector has its PBA bit set or a withdrawn message, also covers the per-CQE messages
+of the vector that still wait in the block, and those are not sent. The vector's state counts at the edges given in the table of
 messages held back by a closing change, and a CQE whose address is first shown on
 ``m_axi`` within four cycles of such an edge can count as written on either side.
 
