@@ -242,10 +242,10 @@ module smb_cq_irq #(
     end
   end
 
-  // Withdraw queued entries of closed vectors
+  // Update the marks and withdraw entries of closed vectors
   // An entry whose vector closes while it waits is withdrawn as a message under way
-  // would be, so at the head of the queue it only sets its vector's pending bit, and
-  // the vector's entries share one message however briefly it closed.
+  // would be. At the head it sets its vector's pending bit, or is dropped if already
+  // seen, so the vector's entries share one message however briefly it closed.
   always @(posedge clk) begin
     if (!rst_n) begin
       mq_seen_reg    <= {MQ_DEPTH{1'b0}};
