@@ -38,28 +38,43 @@ discarded in one cycle, before buffer DRAM or the back end's credit sees any of 
    smb_err: CC.EN quiesce and shutdown, CSTS.CFS, error log, command timeouts
 ```
 
-## Release 1.5.2
+## Release 1.5.3
 
-This README describes release 1.5.2 of the block. It mends faults that remained
-after release 1.5.1 and adds no feature:
+This README describes release 1.5.3 of the block. It mends the MSI-X messages of
+`smb_cq`, which could send a second message for CQEs that an earlier message had
+covered, and adds no feature:
 
-- The PRP walkers start no page record during a quiesce, and `smb_h2d` counts in its
-  idle a stream that is about to close, a close on its way through the slot unit and
-  a failed head that waits for its skip. A list line that returned during a quiesce
-  used to close a stopped stream after every unit had reported idle, and the drain
-  then skipped its slot, so the clear could act while `smb_h2d` was busy.
-- A Write of an SQ that is being deleted is marked failed from a registered flag of
-  its command place, in the second cycle after the deletion flag of its SQ rises. A
-  sweep of one place per cycle used to let its DRAM bursts start up to 36 cycles after
-  the Delete SQ request, beyond the 32 cycles of the specification.
-- `smb_be` reports the tags of taken and shown descriptors from one register.
+- A CQE written while its vector is closed no longer waits in the queue of per-CQE
+  messages. It makes its vector pending at once, so every CQE written while a vector
+  is masked shares the one message sent when it opens. Such a CQE used to queue
+  behind a message of another vector that waited for the host, miss its park in the
+  PBA, and go out after the unmask although the PBA message had covered it.
+- A message sent for a PBA bit or a withdrawn message, or a per-CQE message that
+  clears one, covers the per-CQE messages of its vector that still wait, and these
+  are dropped.
+- A close of the vector, even for one cycle, withdraws its waiting per-CQE messages,
+  which then share one message. A withdrawn message whose CQE an earlier message
+  covered is dropped, so the PBA bit stands only for CQEs written since the vector's
+  last message.
+- A vector is not parked while its own message is under way, and a coalescing time
+  that runs out as its message is confirmed sets no pending bit. Each used to leave a
+  PBA or pending bit behind a message that had covered its CQEs.
+- `smb_err` samples a tag's live bits with the timeout sweep's read, so that the whole
+  design keeps its synthesis margin (Measured results). No timeout changes.
 
-New and extended tests show each fault: `quiesce_list_return` fails on the RTL of
-release 1.5 (through `smb_d2h` and `smb_ctag`) and of release 1.5.1 (through
-`smb_h2d`), and the SQ deletion cases of `meta_stop_burst` and its run
-`meta_stop_burst_commit` fail on the RTL of releases 1.5 and 1.5.1. The testbench
-reports a Zone Management descriptor that fits waiting commands on two SQs, and
-24 mutant rows were drawn over the lines changed since release 1.5.
+New tests fail on the RTL of release 1.5.2 and pass on this one: `msix_unmask_queued`
+(the reported case, on vectors 0 to 3), `msix_unmask_held_cqe` (a vector opened while
+its CQE waits behind a held CQE of another vector), `msix_close_edges` (a vector
+closed while its messages wait, with three more windows described under Known issues)
+and seeds 121, 125 and 143 of `msix_enable_mask`, now in the regression. The
+scoreboard bounds each vector's messages by the CQEs that owe one, and the checker of
+`smb_cq` counts a message when its address is confirmed, because a withdrawn message
+is read again. Eight mutant rows were drawn over the changed lines.
+
+Release 1.5.2 mended faults of release 1.5.1. The PRP walkers start no page record
+during a quiesce, `smb_h2d` counts a stream that is about to close in its idle, and a
+Write of an SQ that is being deleted is marked failed within the 32 cycles of the
+specification.
 
 Release 1.5.1 mended faults of release 1.5. A completion whose events have all
 arrived is posted within a bounded number of other CQEs, a host-to-slot move that
@@ -79,16 +94,17 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on 9b1b623 on eight cores, with a layout, synthesis, the gate-level run and a soak beside it at a load average near 55 (81 minutes in all). Lint, elab, `make test` (3,129 s), `make coverage` and `make formal` passed. `make mutants` failed there on one equivalence proof alone, M04, whose proof takes about 190 s of CPU and ran into its 600-second limit on the loaded machine. `make mutants` then passed whole in the same clone on a quieter machine (below). Of the later commits, ab5ecd9 shares two testbench helpers between tests without changing a check, and the 15 tests that use them were rerun and pass. The others change only the README. No run on two cores was made for this release. |
-| `make test` | 230 simulations, all passed, `quiesce_list_return` and `meta_stop_burst_commit` among them. No test is listed as a known issue. Every target is met (Measured results). |
-| `make coverage` | From the run on 9b1b623: 99.5% of lines and 98.5% of branches, every unit over its 90% goal (the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
+| `.ci/run` in a clean clone with an empty HOME | Run on be55b88 on eight cores with nothing else running: every stage passed in 49 minutes (2,933 s). A run on two cores of 648a255, whose RTL differs only in a comment, was stopped at 101 minutes with every stage but `make coverage` passed, so `.ci/run` does not fit the 120-minute limit on two cores (Known issues). The later commits change only the documents. |
+| `make test` | 240 simulations, all passed, the new MSI-X tests and seeds among them (1,557 s on eight cores). No test is listed as a known issue. Every target is met (Measured results). |
+| `make coverage` | 99.5% of lines and 98.5% of branches, every unit over its 90% goal (`smb_cq` at 100% of both, the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
-| `make mutants` | On 9b1b623, in a clean clone: of the 104 rows, 82 killed, 12 proved equivalent, 2 waived and 8 listed as known issues in `dv/mutants/open.tsv` (M100 to M107, Known issues). The seven checker faults each make their assertion fire. |
-| `make synth` | Every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 1.3 ps, `smb_regs` alone by 2.7 ps, `smb_err` alone by 8.4 ps and the whole design by 30.8 ps. |
-| `make pnr` | `smb_dptr`, `smb_h2d` and `smb_be` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout of this release. The other units keep their passing layouts of earlier releases. |
-| Equivalence | The routed netlists of the three units above are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
-| `make gls` | The synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
-| `make soak` | Two runs on three jobs, on the RTL of release 1.5.1 with only the `smb_be` register change of this release, so before its quiesce and deletion mends. No soak was run on the final RTL. Seeds 5000 to 5199: 200 passed. Seeds 6000 to 6450 of a 600-run soak stopped at a 70-minute limit: 447 passed, `zone_admission` seed 6161 failed on the testbench's own aim (Known issues), and three runs printed their pass but did not exit before the limit on a machine with a load average near 55, and passed when run alone. |
+| `make mutants` | Of the 112 rows, 89 killed, 13 proved equivalent, 2 waived and 8 listed as known issues in `dv/mutants/open.tsv` (M100 to M107, Known issues). The seven checker faults each make their assertion fire. The longest equivalence proofs, M04 and M113, took 242 s and 230 s of their 600. |
+| `make synth` | On the RTL of this release: every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 1.3 ps, `smb_regs` alone by 2.7 ps, `smb_err` alone by 4.7 ps and the whole design by 53.4 ps, on six threads, and the whole design again by 53.4 ps on eight. |
+| `make pnr` | `smb_cq` and `smb_err` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout of this release. The other units keep their passing layouts of earlier releases. |
+| Equivalence | The routed netlists of `smb_cq` and `smb_err` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
+| `make gls` | On the RTL of this release, the synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
+| `make soak` | On the RTL of this release, seeds 7000 to 7119 on four jobs: 119 passed, and `zone_admission` seed 7036 failed on the testbench's own aim (Known issues). |
+| MSI-X seeds | On the final message logic, before the `smb_err` change: `msix_enable_mask` seeds 1 to 300, `msix_vector_mask` 1 to 60, and `msix_mask`, `coalesce`, `msix_coalesce_mask`, `msix_unmask_queued`, `msix_unmask_held_cqe`, `cc_en_toggle` and `reset_random` 1 to 10 each: 430 passed. |
 
 None of the known issues below is a data corruption or a hang.
 
@@ -199,19 +215,20 @@ and is not listed in `dv/formal/known_issues.list`. `make lint` also fails on an
 file that the formatter (Verible, default settings) would change. `make synth`,
 `make pnr`, `make gls`, `make soak` and `make model` run outside CI.
 
-Wall time of each stage in the CI runs of release 1.4, in seconds. The two runs went
-at the same time on separate cores of one six-core machine. A lane's stages follow
-one another, and the two lanes overlap.
+Wall time of each stage in the CI runs of release 1.5.3, in seconds, each in a clean
+clone on an otherwise idle machine. The two-core run was pinned to two cores of the
+eight and stopped at 101 minutes, during `make coverage`. A lane's stages follow one
+another, and the two lanes overlap.
 
-| Stage | Lane | Four cores | Two cores |
+| Stage | Lane | Eight cores | Two cores |
 |---|---|---|---|
-| `make lint` | regression | 10 | 10 |
-| `make elab` | regression | 1 | 2 |
-| `make test` | regression | 1,330 | 2,523 |
-| `make coverage` | regression | 1,346 | 2,600 |
-| `make formal` | proof | 183 | 340 |
-| `make mutants` | proof | 657 | 1,212 |
-| `.ci/run` whole | | 2,687 | 5,135 |
+| `make lint` | regression | 16 | 17 |
+| `make elab` | regression | 3 | 2 |
+| `make test` | regression | 1,557 | 3,899 |
+| `make coverage` | regression | 1,357 | stopped after about 2,140 |
+| `make formal` | proof | 120 | 341 |
+| `make mutants` | proof | 708 | 2,057 |
+| `.ci/run` whole | | 2,933 | stopped after 6,056 |
 
 ## Measured results
 
@@ -253,7 +270,7 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 901,267 | 169,798 | 281 | +30.8 |
+| `smb_top` | 896,058 | 169,819 | 281 | +53.4 |
 | `smb_regs` | 17,248 | 4,193 | 14 | +2.7 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
@@ -263,23 +280,30 @@ where a port path carries the full port delay of 1,000 ps at each end:
 | `smb_h2d` | 190,324 | 41,032 | 36 | +1.3 |
 | `smb_d2h` | 62,879 | 10,454 | 48 | +9.7 |
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
-| `smb_cq` | 29,749 | 6,264 | 8 | +34.4 |
+| `smb_cq` | 30,999 | 6,292 | 8 | +41.1 |
 | `smb_be` | 1,846 | 525 | 0 | +31.6 |
-| `smb_err` | 53,247 | 8,126 | 4 | +8.4 |
+| `smb_err` | 52,208 | 8,127 | 4 | +4.7 |
 | `smb_hif` | 9,103 | 2,106 | 0 | +21.1 |
 | `smb_copy` | 63,891 | 10,782 | 28 | +22.6 |
 
-Every design keeps the margin, on the RTL of release 1.5.2 in one run. The worst path
-of the whole design runs from the `m_dram_awready` input into the slot offsets of
-`smb_h2d`. The group of the join's pick in `smb_ctag` is chosen a cycle ahead of the tag, and
-`smb_ctag` alone keeps +41.2 ps, from the mailbox pop tag
-input into the tag pool's in-flight count. `smb_copy` alone keeps +22.6 ps, its worst
-path running from a range memory's read row into a bank's step register. The thinnest
-units alone are `smb_h2d` (+1.3 ps), from its page record input into a stream's retry
-flag, `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB read data,
-`smb_err` (+8.4 ps) and `smb_d2h` (+9.7 ps), each from an input port. In the
-whole design these inputs come from registers or a short select, so the full port
-delay is not spent there. The three guards of `smb_pi` run side by side on every beat.
+Every design keeps the margin, on the RTL of release 1.5.3 in one run of `make synth`
+on six cores, which runs the whole design on six threads. The worst path of the whole
+design runs from the metadata unit's stream register in `smb_h2d` into a guard error
+flag of its `smb_pi`. On the first RTL of the new MSI-X logic, the whole design missed
+the margin by 9.6 ps, the same in two runs on eight threads, on a path inside `smb_err`
+from the timeout sweep's read tag through the issue-time memory's output select into
+the age subtraction. That read tag also drove the 1,024-way selects of each tag's
+live bits. `smb_err` now samples those bits with the sweep's own tag in the read cycle,
+and the whole design keeps the margin. The group of the join's pick in `smb_ctag` is
+chosen a cycle ahead of the tag, and `smb_ctag` alone keeps +41.2 ps, from the mailbox
+pop tag input into the tag pool's in-flight count. `smb_copy` alone keeps +22.6 ps,
+its worst path running from a range memory's read row into a bank's step register.
+The thinnest units alone are `smb_h2d` (+1.3 ps), from its page record input into a
+stream's retry flag, `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB
+read data, `smb_err` (+4.7 ps), from its `abt_ready` input into the abort-pending
+bits, and `smb_d2h` (+9.7 ps), from an input port. In the whole design these inputs
+come from registers or a short select, so the full port delay is not spent there. The
+three guards of `smb_pi` run side by side on every beat.
 `build/synth/report.txt` lists the worst paths of every
 design.
 
@@ -312,21 +336,21 @@ signal pins, and a via dropped into a pin left spacing faults against them.
 A unit passes when every net is routed, the router reports no DRC violation,
 neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
-row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.2
-changed the RTL of `smb_dptr`, `smb_h2d` and `smb_be`, so those three were laid out on
-the RTL of release 1.5.2, on three or four cores each, and each passes on its first
-layout. `smb_regs`, `smb_ctag`, `smb_d2h` and `smb_err` keep their layouts of release
-1.5.1. `smb_copy` and
-`smb_hif` keep their layouts of release 1.5, `smb_cq` its layout of release 1.2,
-`smb_pi` and `smb_qctx` theirs of release 1.1, and `smb_arb` and `smb_fetch` theirs of
-release 1.0. The RTL of each of these units did not change since, apart from the
-register FIFO of release 1.3.1, whose new read multiplexer serves only FIFOs whose
-depth is not a power of two, and the only such FIFOs are in `smb_ctag`. The definitions
-they share gained the Copy fields in release 1.5, which none of them uses, and the count
-of event sources, which only `smb_err` reads. `smb_top` itself, whose wiring changed,
-is not laid out whole. It is covered by `make synth` and `make gls`. Cells exclude fillers, area includes the macros, and
-time is the wall time of synthesis, layout and the equivalence check on a shared
-machine, so the times compare poorly between rows.
+row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.3
+changed the RTL of `smb_cq` and `smb_err`, so those two were laid out on the RTL of
+release 1.5.3, on three and four cores, and each passes on its first layout.
+`smb_dptr`, `smb_h2d` and `smb_be` keep their layouts of release 1.5.2, `smb_regs`,
+`smb_ctag` and `smb_d2h` theirs of release 1.5.1, `smb_copy` and `smb_hif` theirs of
+release 1.5, `smb_pi` and `smb_qctx` theirs of release 1.1, and `smb_arb` and
+`smb_fetch` theirs of release 1.0. The RTL of each of these units did not change
+since, apart from the register FIFO of release 1.3.1, whose new read multiplexer
+serves only FIFOs whose depth is not a power of two, and the only such FIFOs are in
+`smb_ctag`. The definitions they share gained the Copy fields in release 1.5, which
+none of them uses, and the count of event sources, which only `smb_err` reads.
+`smb_top` itself, whose wiring changed, is not laid out whole. It is covered by
+`make synth` and `make gls`. Cells exclude fillers, area includes the macros, and time
+is the wall time of synthesis, layout and the equivalence check on a shared machine,
+so the times compare poorly between rows.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence | Time (s) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -336,9 +360,9 @@ machine, so the times compare poorly between rows.
 | `smb_fetch` | 15,495 | 3,289.3 | 8 | 42.4 | 14.5 | 0 | 0 | proved | 186 | pass |
 | `smb_hif` | 28,737 | 2,773.5 | 0 | 72.2 | 10.1 | 0 | 0 | proved | 63 | pass |
 | `smb_regs` | 42,892 | 6,185.3 | 14 | 21.6 | 12.5 | 0 | 0 | proved | 97 | pass |
-| `smb_cq` | 48,813 | 8,029.9 | 8 | 22.8 | 15.9 | 0 | 0 | proved | 506 | pass |
+| `smb_cq` | 50,737 | 8,048.9 | 8 | 56.7 | 17.6 | 0 | 0 | proved | 739 | pass |
 | `smb_d2h` | 134,981 | 27,429.9 | 48 | 176.2 | 4.9 | 0 | 0 | proved | 365 | pass |
-| `smb_err` | 72,413 | 9,233.5 | 4 | 165.9 | 16.7 | 0 | 0 | proved | 212 | pass |
+| `smb_err` | 73,428 | 9,270.5 | 4 | 106.6 | 12.2 | 0 | 0 | proved | 147 | pass |
 | `smb_dptr` | 185,249 | 24,186.7 | 24 | 188.8 | 17.3 | 0 | 0 | proved | 389 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
 | `smb_h2d` | 371,668 | 52,929.2 | 36 | 87.0 | 27.7 | 0 | 0 | proved | 1,596 | pass |
@@ -422,8 +446,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.5.2. Synthesis of `smb_top` took 216 s on four threads of a busy
-machine, `prp1_rw` 125 s and the reset bench 11 s.
+RTL of release 1.5.3. Synthesis of `smb_top` took 91 s on four threads, `prp1_rw` 29 s
+and the reset bench 2 s.
 
 ## Verification
 
@@ -443,7 +467,7 @@ the rising edge. Its checks run at the last edge before a reset, where the block
 still works normally, and no check or cover point counts an edge that samples reset
 low. Two cover points of the `smb_top` checker show both edges in the reset tests:
 traffic at the last edge before a reset, and a BAR0 or APB access at the first edge
-after one. `make test` runs 230 simulations, three of them from a random initial
+after one. `make test` runs 240 simulations, three of them from a random initial
 state. Among them are random SGL shapes, every SGL error, PRACT clear with each check and its escape values, plain
 metadata, Abort in every state of a command and racing its fetch, strided CIDs that
 fill a set of the CID table, SQ deletion and re-creation with a fetch read
@@ -478,7 +502,9 @@ up to about a hundred page requests, with the bad byte in the first, a middle an
 last block, and fails different pages of one such sector on successive passes: an
 earlier page failing after a later one fails the command, and a page past the failed
 one takes a third pass. `msix_vector_mask` masks a vector over BAR0 while its messages wait behind a
-long Read, and `elog_cqe_reuse` fails a CQE write whose tag is reused before the
+long Read. `msix_unmask_queued`, `msix_unmask_held_cqe` and `msix_close_edges` close
+and open vectors while their CQEs and messages wait behind those of other vectors,
+and the scoreboard bounds every vector's messages by the CQEs that owe one. `elog_cqe_reuse` fails a CQE write whose tag is reused before the
 error returns.
 
 Zone Append has tests of its own (`dv/tb/tb_tests_zone.svh` and
@@ -544,7 +570,7 @@ DRAM arbitration of `smb_hif` and the descriptor merge of `smb_be` have benches 
 well.
 
 Coverage from the Verilator runs of `make test` (the exclusions with their reasons in
-`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.5.2 that the release
+`dv/verilator/exclusions.list`), from the `.ci/run` of release 1.5.3 that the release
 table names: 99.5% of lines and 98.5% of branches, against a goal of 90% that every
 unit must meet on its own. `smb_ctag` reaches 99.0% and 97.6%, `smb_copy` 98.5% and
 97.5%, and the lowest is `smb_qctx` (95.5% of branches). 45 of the 46 cover points of
@@ -561,7 +587,7 @@ measured run hit 225 of 259 bins, and `doc/coverage.rst` gives every missed bin 
 its reason and the tests added since for it. On the RTL of release 1.4, 532 of 533
 bins are hit, every bin of the Zone Management covergroups (each Send action with and
 without Select All, each Receive action by filter and outcome, and each stop of each
-kind) among them. On the RTL of release 1.5.2, 578 of 582 bins are hit, and the four
+kind) among them. On the RTL of release 1.5.3, 578 of 582 bins are hit, and the four
 missed are listed as unreachable in `dv/verilator/unreachable_bins.list`. The first
 missed bin is unreachable (a DRAM write error after data-done, which
 waits for every DRAM write response). The protection information adds bins of format by PI type by PRACT by
@@ -681,8 +707,10 @@ survive and are listed with their reasons in `dv/mutants/open.tsv` (Known issues
 Of the rows over the message queue, M112 (a covered mark that is never set) first
 survived, and `msix_unmask_held_cqe` now opens a vector while its CQE waits behind a
 held one, so that the vector's PBA message must cover the message queued for that CQE.
-M113 (one more pass of the marking loop, which writes past the covered bits) is proved
-equivalent, and the other six are killed.
+M113 (one more pass of the marking loop, which writes past the last entry's marks) is
+proved equivalent, with the coalescing state cut in both copies so that the proof stays
+well inside its limit, and the other six are killed. The rows followed their text
+through the later changes of the message logic.
 M23 is proved by induction on the mutated copy: the live flag of the Abort lookup,
 which the mutant sets early, agrees with the design's value whenever the lookup reads
 it. The waived mutants, M26 and M28, change reset values in `smb_qctx` that no reader
@@ -709,6 +737,18 @@ request held until taken, is checked by the h2d and d2h checkers.
 
 Work on the block may land with known issues. These are the ones open now:
 
+- Three of the MSI-X mends of release 1.5.3 have no test in the project that fails on
+  the RTL of release 1.5.2: a vector parked in the cycle its own message starts, a
+  vector parked while its message waits for the host and confirmed in that cycle, and
+  a coalescing time that runs out in the cycle a message of the vector is confirmed.
+  `msix_close_edges` aims a round at each of them from the ports and reaches the
+  coincidence as far as the ports show it, but passes on the old RTL too. The windows
+  were found by reading the RTL. A bench of `smb_cq` and the MSI-X table alone, which
+  is not part of the project, showed each of them before the mend, and after it ran
+  21 random runs of up to 400,000 cycles, with vector masks, one-cycle pulses, MSI-X
+  Enable and Function Mask changes, coalescing changes and quiesces, and found no
+  extra or lost message.
+
 - No top-level test reaches the case where a stop drops a Copy's destination
   descriptor before the descriptor queue takes it, so the checker's cover point
   `c_dst_drop` is never hit in `make coverage`. It is listed with that reason in
@@ -725,11 +765,14 @@ Work on the block may land with known issues. These are the ones open now:
   it has gone out, and no test has shown one wait long. This was found by reading the
   RTL and was not changed.
 
-- `.ci/run` was not timed on two cores for releases 1.5, 1.5.1 or 1.5.2. On eight
-  cores, its `make test` took 1,346 s for release 1.5.1, with layouts running beside it,
-  and 3,129 s for release 1.5.2, with a layout, synthesis and a soak beside it
-  at a load average near 55, against 2,523 s on two cores for release 1.4. A two-core
-  run may come closer to the 120-minute limit than the 86 minutes of release 1.4.
+- `.ci/run` does not fit the 120-minute limit on two cores. A run of release 1.5.3
+  pinned to two cores was stopped at 101 minutes, with lint, elab, `make test`
+  (3,899 s), `make formal` (341 s) and `make mutants` (2,057 s) passed and
+  `make coverage` through 73 of its 240 tests, after about 35 minutes, most of them
+  spent building its Verilator benches. At that rate the whole run would take about
+  2 hours 45 minutes. Release 1.4 took 86 minutes on two cores, and the regression
+  and the mutant table have grown since. On eight cores the run takes 49
+  minutes.
 
 - The Copy list walker of `smb_dptr` is built as a group of two walkers of which one is
   used, because the walker modules need a power-of-two count. This costs about 4,800
