@@ -324,8 +324,8 @@ module smb_cq_irq #(
 
   // Sample the mask, MSI-X state and quiesce for the send decision
   // The message read starts from registers alone, so it sees these one cycle late. A
-  // read started in the first cycle of a quiesce is dropped in SEND_READ, and a vector
-  // that changed its mask in the last cycle is neither sent nor parked until they agree.
+  // read started in the first cycle of a quiesce is dropped in SEND_READ, and the
+  // withdrawn marks of the queue follow the same samples.
   always @(posedge clk) begin
     if (!rst_n) begin
       send_mask_reg <= {`SMB_NVEC{1'b1}};
