@@ -518,9 +518,42 @@ class tb_msix_admin_gate extends tb_fw_hook;
   endtask
 endclass
 
+// Rounds that watch CQEs and messages on the host port and read the PBA back
+class tb_msix_round_test extends tb_traffic_test;
+  localparam int CQE_TIMEOUT = 20000;
+
+  tb_msix_port_watch watch;
+  string name;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task wait_cqe(int qid, int count, output tb_wr_rec w);
+    w = null;
+    for (int waited = 0; waited < CQE_TIMEOUT && watch.cqe_count(qid) < count; waited++) @(posedge env.ctl.clk);
+    if (watch.cqe_count(qid) >= count) w = watch.cqes[qid][count-1];
+    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, qid, CQE_TIMEOUT));
+  endtask
+
+  task read_pba_bit(int v, output bit pending);
+    bit [31:0] word;
+    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
+    pending = word[v%32];
+  endtask
+
+  task check_pba(string when);
+    bit [31:0] words[4];
+    int unsure;
+    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
+    void'(env.sb.check_pba(words, when, unsure));
+  endtask
+
+endclass
+
 // A vector unmasked while the message due for its last masked CQE waits behind another
 // vector's message
-class test_msix_unmask_queued extends tb_traffic_test;
+class test_msix_unmask_queued extends tb_msix_round_test;
   localparam int ROUNDS = 8;
   localparam int ATTEMPTS = 4;
   localparam int DATA_QUEUE = 4;
@@ -534,7 +567,6 @@ class test_msix_unmask_queued extends tb_traffic_test;
   localparam int SETTLE = 500;
   localparam int TIMEOUT = 20000;
 
-  tb_msix_port_watch watch;
   tb_msix_admin_gate gate;
   int aimed;
   int aimed_admin;
@@ -543,7 +575,6 @@ class test_msix_unmask_queued extends tb_traffic_test;
   longint worst_latency;
 
   // Round in progress
-  string name;
   int masked;
   int other;
   int masked_cqes;
@@ -573,26 +604,6 @@ class test_msix_unmask_queued extends tb_traffic_test;
       if (env.be.jobs[i].opc == `SMB_OPC_FLUSH && env.be.jobs[i].nsidx == nsidx) return env.be.jobs[i];
     return null;
   endfunction
-
-  task wait_cqe(int qid, int count, output tb_wr_rec w);
-    w = null;
-    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(qid) < count; waited++) @(posedge env.ctl.clk);
-    if (watch.cqe_count(qid) >= count) w = watch.cqes[qid][count-1];
-    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, qid, TIMEOUT));
-  endtask
-
-  task read_pba_bit(int v, output bit pending);
-    bit [31:0] word;
-    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
-    pending = word[v%32];
-  endtask
-
-  task check_pba(string when);
-    bit [31:0] words[4];
-    int unsure;
-    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
-    void'(env.sb.check_pba(words, when, unsure));
-  endtask
 
   task open_gate_at(longint cycle);
     while (env.ctl.cycle < cycle) @(posedge env.ctl.clk);
@@ -817,7 +828,7 @@ endclass
 // A vector opened while its CQE waits inside the controller behind another vector's CQE
 // held on the host port, so that the CQE is taken after the opening and its own message
 // is queued while the PBA message of the vector is due
-class test_msix_unmask_held_cqe extends tb_traffic_test;
+class test_msix_unmask_held_cqe extends tb_msix_round_test;
   localparam int ROUNDS = 8;
   localparam int VECTORS = 4;
   localparam int HOLD_WAIT = 2000;
@@ -825,34 +836,12 @@ class test_msix_unmask_held_cqe extends tb_traffic_test;
   localparam int SETTLE = 500;
   localparam int TIMEOUT = 20000;
 
-  tb_msix_port_watch watch;
-  string name;
   int behind_rounds;
 
   function new(tb_env env);
     super.new(env);
     watchdog = 1_000_000;
   endfunction
-
-  task wait_cqe(int qid, int count, output tb_wr_rec w);
-    w = null;
-    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(qid) < count; waited++) @(posedge env.ctl.clk);
-    if (watch.cqe_count(qid) >= count) w = watch.cqes[qid][count-1];
-    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, qid, TIMEOUT));
-  endtask
-
-  task read_pba_bit(int v, output bit pending);
-    bit [31:0] word;
-    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
-    pending = word[v%32];
-  endtask
-
-  task check_pba(string when);
-    bit [31:0] words[4];
-    int unsure;
-    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
-    void'(env.sb.check_pba(words, when, unsure));
-  endtask
 
   // Close or open one vector by its mask bit, or every vector by the function mask
   task set_closed(int v, bit by_function, bit closed);
@@ -983,7 +972,7 @@ class test_msix_unmask_held_cqe extends tb_traffic_test;
 endclass
 
 // Closing changes that meet a message of their vector in its own cycle
-class test_msix_close_edges extends tb_traffic_test;
+class test_msix_close_edges extends tb_msix_round_test;
   localparam int UNIT = 40000;
   localparam int COAL_VECTOR = 20;
   localparam int COAL_QUEUE = 5;
@@ -1006,8 +995,6 @@ class test_msix_close_edges extends tb_traffic_test;
   localparam int TICK_LO = -3;
 
   int plain[$];
-  tb_msix_port_watch watch;
-  string name;
   string window_names[5];
   int rounds[5];
   int reached[5];
@@ -1040,26 +1027,6 @@ class test_msix_close_edges extends tb_traffic_test;
   function bit [63:0] line_of(int v);
     return (env.drv.msix_base + 64'(16 * v)) & ~64'h3F;
   endfunction
-
-  task read_pba_bit(int v, output bit pending);
-    bit [31:0] word;
-    env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * (v / 32)), word);
-    pending = word[v%32];
-  endtask
-
-  task check_pba(string when);
-    bit [31:0] words[4];
-    int unsure;
-    for (int k = 0; k < 4; k++) env.drv.bar_read(16'(SMB_BAR_MSIX_PBA + 4 * k), words[k]);
-    void'(env.sb.check_pba(words, when, unsure));
-  endtask
-
-  task wait_cqe(int q, int count, output tb_wr_rec w);
-    w = null;
-    for (int waited = 0; waited < TIMEOUT && watch.cqe_count(q) < count; waited++) @(posedge env.ctl.clk);
-    if (watch.cqe_count(q) >= count) w = watch.cqes[q][count-1];
-    else tb_log::error($sformatf("%s: no CQE on CQ %0d within %0d cycles", name, q, TIMEOUT));
-  endtask
 
   task wait_hold(output bit held);
     for (int waited = 0; waited < TIMEOUT && !env.host.aw_holding; waited++) @(posedge env.ctl.clk);
