@@ -94,7 +94,7 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on be55b88 on eight cores with nothing else running: every stage passed in 49 minutes (2,933 s). A run on two cores of 648a255, whose RTL differs only in comments, was stopped at 101 minutes with every stage but `make coverage` passed, so `.ci/run` does not fit the 120-minute limit on two cores (Known issues). The later commits change only the documents and one RTL comment. |
+| `.ci/run` in a clean clone with an empty HOME | Run on be55b88 on eight cores with nothing else running: every stage passed in 49 minutes (2,933 s). A run on two cores of 648a255, whose RTL differs only in comments, was stopped at 101 minutes with every stage but `make coverage` passed, so `.ci/run` does not fit the 120-minute limit on two cores (Known issues). Of the later commits, 7a44fda moves the CQE wait and PBA reads that the three new MSI-X tests each carried into one base class without changing a check, and their seven rows were rerun and pass. The others change only the documents and one RTL comment. |
 | `make test` | 240 simulations, all passed, the new MSI-X tests and seeds among them (1,557 s on eight cores). No test is listed as a known issue. Every target is met (Measured results). |
 | `make coverage` | 99.5% of lines and 98.5% of branches, every unit over its 90% goal (`smb_cq` at 100% of both, the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
