@@ -130,7 +130,6 @@ module smb_err (
   reg                      read_live_reg;
   reg                      check_valid_reg;
   reg     [`SMB_TAG_W-1:0] check_tag_reg;
-  reg                      check_live_reg;
   reg     [          31:0] elapsed_reg;
   wire                     check_touched;
   wire                     timed_out;
@@ -536,7 +535,8 @@ module smb_err (
   // the read address that also steers the memory's output into the age subtraction. An
   // issue to the tag being read returns the old time, and an issue or free in that cycle
   // or the following one is not in the sample, so either one skips the tag this round.
-  // An abort or answer in that window is caught again by the timeout check.
+  // An abort or answer in that window is caught again by the timeout check. The sample
+  // holds through the check, because no read starts while one is in flight.
   assign check_touched = (cmd_issue_valid && (cmd_issue_tag == read_tag_reg))
       || (tag_free_valid && (tag_free_tag == read_tag_reg));
 
@@ -559,14 +559,13 @@ module smb_err (
           !tag_answered_reg[sweep_tag_reg];
     end
     check_tag_reg <= read_tag_reg;
-    check_live_reg <= read_live_reg;
-    elapsed_reg <= now_reg - issue_time;
+    elapsed_reg   <= now_reg - issue_time;
   end
 
   // Compare with the timeout
   // Look at the aborted bit again here, because a stop can set it after the read stage and its
   // request can already have left.
-  assign timed_out = check_valid_reg && check_live_reg && (cmd_timeout != 32'd0)
+  assign timed_out = check_valid_reg && read_live_reg && (cmd_timeout != 32'd0)
       && (elapsed_reg >= cmd_timeout) && !qsc_stop_reg
       && !(tag_free_valid && (tag_free_tag == check_tag_reg)) && !tag_aborted_reg[check_tag_reg]
       && !tag_answered_reg[check_tag_reg] && !(bec_valid && (bec_tag == check_tag_reg));
