@@ -94,13 +94,13 @@ On the RTL of this release:
 
 | Check | Result |
 |---|---|
-| `.ci/run` in a clean clone with an empty HOME | Run on be55b88 on eight cores with nothing else running: every stage passed in 49 minutes (2,933 s). A run on two cores of 648a255, whose RTL differs only in comments, was stopped at 101 minutes with every stage but `make coverage` passed, so `.ci/run` does not fit the 120-minute limit on two cores (Known issues). Of the later commits, 7a44fda moves the CQE wait and PBA reads that the three new MSI-X tests each carried into one base class without changing a check, and their seven rows were rerun and pass. The others change only the documents and one RTL comment. |
+| `.ci/run` in a clean clone with an empty HOME | Run on be55b88 on eight cores with nothing else running: every stage passed in 49 minutes (2,933 s). A run on two cores of 648a255, whose RTL differs only in comments, was stopped at 101 minutes with every stage but `make coverage` passed, so `.ci/run` does not fit the 120-minute limit on two cores (Known issues). Of the later commits, 7a44fda moves the CQE wait and PBA reads that the three new MSI-X tests each carried into one base class without changing a check, and their seven rows were rerun and pass. 9fbc958 drops a register of `smb_err` that only copied the timeout sweep's live sample, after which its 69 timeout, abort, stop, reset and MSI-X rows were rerun and pass, and `make synth`, the layout of `smb_err` with its equivalence and `make gls` were run again (below). The others change only the documents and two RTL comments. |
 | `make test` | 240 simulations, all passed, the new MSI-X tests and seeds among them (1,557 s on eight cores). No test is listed as a known issue. Every target is met (Measured results). |
 | `make coverage` | 99.5% of lines and 98.5% of branches, every unit over its 90% goal (`smb_cq` at 100% of both, the lowest `smb_qctx` at 95.5% of branches), 45 of 46 cover points (the checker's `c_dst_drop`, a dropped destination descriptor, is never hit and is listed with its reason in `dv/verilator/unreached_covers.list`), and 578 of 582 covergroup bins, the four missed listed as unreachable. The target fails on a unit below 90% and on a missed cover point or bin that is not listed with its reason. |
 | `make formal` | Every proof passes except the listed 8-entry staging proof, which stays undecided at its 120-second limit in CI. |
 | `make mutants` | Of the 112 rows, 89 killed, 13 proved equivalent, 2 waived and 8 listed as known issues in `dv/mutants/open.tsv` (M100 to M107, Known issues). The seven checker faults each make their assertion fire. The longest equivalence proofs, M04 and M113, took 242 s and 230 s of their 600. |
-| `make synth` | On the RTL of this release: every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 1.3 ps, `smb_regs` alone by 2.7 ps, `smb_err` alone by 4.7 ps and the whole design by 53.4 ps, on six threads, and the whole design again by 53.4 ps on eight. |
-| `make pnr` | `smb_cq` and `smb_err` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, each on its first layout of this release. The other units keep their passing layouts of earlier releases. |
+| `make synth` | On the RTL of this release: every design keeps the 250 ps synthesis margin, `smb_h2d` alone by 1.3 ps, `smb_regs` alone by 2.7 ps, `smb_err` alone by 6.6 ps and the whole design by 21.6 ps. |
+| `make pnr` | `smb_cq` and `smb_err` route with no DRC violation and meet setup at WC and hold at BC at 2,500 ps, `smb_cq` on its first layout of this release and `smb_err` on both of its layouts. The other units keep their passing layouts of earlier releases. |
 | Equivalence | The routed netlists of `smb_cq` and `smb_err` are proved equal to their RTL. The other units keep the proofs of their earlier layouts. |
 | `make gls` | On the RTL of this release, the synthesized `smb_top` netlist passes `prp1_rw` and leaves reset from unknown state with every control output known. |
 | `make soak` | On the RTL of this release, seeds 7000 to 7119 on four jobs: 119 passed, and `zone_admission` seed 7036 failed on the testbench's own aim (Known issues). |
@@ -270,7 +270,7 @@ where a port path carries the full port delay of 1,000 ps at each end:
 
 | Design | Cells | Flops | Macros | Slack beyond the 250 ps margin (ps) |
 |---|---|---|---|---|
-| `smb_top` | 896,058 | 169,819 | 281 | +53.4 |
+| `smb_top` | 901,020 | 169,818 | 281 | +21.6 |
 | `smb_regs` | 17,248 | 4,193 | 14 | +2.7 |
 | `smb_qctx` | 97,967 | 20,845 | 4 | +12.2 |
 | `smb_arb` | 11,001 | 1,048 | 0 | +16.7 |
@@ -282,14 +282,13 @@ where a port path carries the full port delay of 1,000 ps at each end:
 | `smb_pi` | 17,120 | 718 | 0 | +16.7 |
 | `smb_cq` | 30,999 | 6,292 | 8 | +41.1 |
 | `smb_be` | 1,846 | 525 | 0 | +31.6 |
-| `smb_err` | 52,208 | 8,127 | 4 | +4.7 |
+| `smb_err` | 52,580 | 8,126 | 4 | +6.6 |
 | `smb_hif` | 9,103 | 2,106 | 0 | +21.1 |
 | `smb_copy` | 63,891 | 10,782 | 28 | +22.6 |
 
 Every design keeps the margin, on the RTL of release 1.5.3 in one run of `make synth`
-on six cores, which runs the whole design on six threads. The worst path of the whole
-design runs from the metadata unit's stream register in `smb_h2d` into a guard error
-flag of its `smb_pi`. On the first RTL of the new MSI-X logic, the whole design missed
+on eight cores. The worst path of the whole design runs inside the join of `smb_ctag`,
+from its AER output flag into its LBA output register. On the first RTL of the new MSI-X logic, the whole design missed
 the margin by 9.6 ps, the same in two runs on eight threads, on a path inside `smb_err`
 from the timeout sweep's read tag through the issue-time memory's output select into
 the age subtraction. That read tag also drove the 1,024-way selects of each tag's
@@ -300,7 +299,7 @@ pop tag input into the tag pool's in-flight count. `smb_copy` alone keeps +22.6 
 its worst path running from a range memory's read row into a bank's step register.
 The thinnest units alone are `smb_h2d` (+1.3 ps), from its page record input into a
 stream's retry flag, `smb_regs` (+2.7 ps), from its `s_apb_paddr` input into the APB
-read data, `smb_err` (+4.7 ps), from its `abt_ready` input into the abort-pending
+read data, `smb_err` (+6.6 ps), from its `cmd_issue_tag` input into the abort-pending
 bits, and `smb_d2h` (+9.7 ps), from an input port. In the whole design these inputs
 come from registers or a short select, so the full port delay is not spent there. The
 three guards of `smb_pi` run side by side on every beat.
@@ -338,7 +337,8 @@ neither slack is negative in either path group (the clock's and the port
 clock's) and the equivalence check ends in a proof. A missing report fails its
 row. The table below comes from `make pnr` (`syn/pnr_table.py`). Release 1.5.3
 changed the RTL of `smb_cq` and `smb_err`, so those two were laid out on the RTL of
-release 1.5.3, on three and four cores, and each passes on its first layout.
+release 1.5.3, on three and two cores. `smb_cq` passes on its first layout, and
+`smb_err` on both of its layouts, the second on its final RTL.
 `smb_dptr`, `smb_h2d` and `smb_be` keep their layouts of release 1.5.2, `smb_regs`,
 `smb_ctag` and `smb_d2h` theirs of release 1.5.1, `smb_copy` and `smb_hif` theirs of
 release 1.5, `smb_pi` and `smb_qctx` theirs of release 1.1, and `smb_arb` and
@@ -362,7 +362,7 @@ so the times compare poorly between rows.
 | `smb_regs` | 42,892 | 6,185.3 | 14 | 21.6 | 12.5 | 0 | 0 | proved | 97 | pass |
 | `smb_cq` | 50,737 | 8,048.9 | 8 | 56.7 | 17.6 | 0 | 0 | proved | 739 | pass |
 | `smb_d2h` | 134,981 | 27,429.9 | 48 | 176.2 | 4.9 | 0 | 0 | proved | 365 | pass |
-| `smb_err` | 73,428 | 9,270.5 | 4 | 106.6 | 12.2 | 0 | 0 | proved | 147 | pass |
+| `smb_err` | 73,318 | 9,300.9 | 4 | 135.5 | 16.9 | 0 | 0 | proved | 223 | pass |
 | `smb_dptr` | 185,249 | 24,186.7 | 24 | 188.8 | 17.3 | 0 | 0 | proved | 389 | pass |
 | `smb_qctx` | 145,781 | 18,797.0 | 4 | 411.4 | 17.1 | 0 | 0 | proved | 483 | pass |
 | `smb_h2d` | 371,668 | 52,929.2 | 36 | 87.0 | 27.7 | 0 | 0 | proved | 1,596 | pass |
@@ -446,8 +446,8 @@ cycles and checks that every valid, ready and interrupt output is known in reset
 and for 64 cycles after it, and that CSTS and the firmware's CTRL_STATUS read 0.
 The netlist run of `prp1_rw` leaves out the testbench's two probes into the design's
 hierarchy (`SMB_NETLIST`), which the flattened netlist does not have. Both pass on the
-RTL of release 1.5.3. Synthesis of `smb_top` took 91 s on four threads, `prp1_rw` 29 s
-and the reset bench 2 s.
+RTL of release 1.5.3. Synthesis of `smb_top` took 71 s on four threads, `prp1_rw` 29 s
+and the reset bench 1 s.
 
 ## Verification
 
